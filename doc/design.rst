@@ -1,0 +1,554 @@
+Anoa-IFU design specification
+=============================
+
+This document specifies the inside of Anoa-IFU to the level that a unit can be
+built and checked from it. The ports of the block are in the interface
+specification. A fetch block is a contiguous range of halfwords inside one
+32-byte aligned block, and its parity is address bit 5. Offsets inside a
+block count halfwords, 0 to 15.
+
+Units
+-----
+
+============== =============================================================
+Unit           Job
+============== =============================================================
+af_ifu         Top level. Ports, restart bus, unit wiring.
+af_regs        Register port with the CTRL, STATUS, CONFIG and ID registers.
+af_bpu         Prediction pipeline, speculative history and checkpoints.
+af_ftq         Fetch target queue, update queue, delivery read ports.
+af_fetch       Reads the FTQ, sends accesses down the decode path, tail
+               accesses, the first access after a restart, privilege level.
+af_icache      32 KB instruction cache, ITLB port, fetch-directed prefetch.
+af_icache_miss Eight MSHRs and the AXI4 read master (inside af_icache).
+af_predecode   Instruction boundaries, straddle carry, group selection.
+af_decode      RVC expansion, decode, cracking and fusion, eight lanes.
+af_uop_queue   48-entry micro-op queue, alignment and the rename lanes.
+af_ram_*       RAM wrappers with behavioural models.
+============== =============================================================
+
+The micro-op cache, the L0 BTB, the main BTB, TAGE, the return stack and the
+indirect table are not built yet. Their interfaces to the units above are
+given in this document where the units above already drive or receive them.
+
+Micro-op format
+---------------
+
+A micro-op is 109 bits. The decode path produces it, the queue stores it, and
+it leaves the block on ``m_uop_data``.
+
+========= ======= ==============================================================
+Field     Bits    Meaning
+========= ======= ==============================================================
+inst      31:0    Instruction word after RVC expansion. For a fused pair, the
+                  word of the second instruction. For an illegal 16-bit
+                  encoding, the raw halfword in bits 15:0. For a fetch fault,
+                  zero.
+imm       63:32   Immediate, see below.
+fu        67:64   Functional unit class, see below.
+rd_t      69:68   Destination type: 0 none, 1 integer, 2 floating point.
+rd        74:70   Destination register.
+rs1_t     76:75   Source 1 type.
+rs1       81:77   Source 1 register.
+rs2_t     83:82   Source 2 type.
+rs2       88:84   Source 2 register.
+rs3_t     90:89   Source 3 type (floating-point fused multiply-add only).
+rs3       95:91   Source 3 register.
+fused     96      The micro-op is a fused pair.
+crack     97      Second micro-op of a cracked instruction.
+last      98      Last micro-op of its instruction.
+hw_len    101:99  Halfwords covered by the instruction, or by both instructions
+                  of a fused pair (1 to 4).
+pc_off    105:102 Offset of the (first) instruction's first halfword.
+exc       107:106 Exception tag: 0 none, 1 illegal instruction, 2 instruction
+                  page fault, 3 instruction access fault.
+exc_hi    108     The fault is on the second half of a straddling instruction.
+========= ======= ==============================================================
+
+An integer register x0 in any operand position gives type 0 and register
+field 0. A floating-point register is always type 2. Unused operands are
+type 0 with register field 0. A micro-op with an exception tag has
+``inst`` as stated above, ``hw_len`` and ``pc_off`` of its instruction,
+``last`` set, and every other field zero. A fetch fault micro-op has the
+start offset of the access as ``pc_off`` and ``hw_len`` 1; for a fault on
+the second half of a straddling instruction, ``pc_off`` 15 and ``hw_len``
+2.
+
+Functional unit classes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ======= =================================================================
+Value Name    Instructions
+===== ======= =================================================================
+0     ALU     LUI, AUIPC, OP-IMM, OP, OP-IMM-32, OP-32 other than M, fused
+              lui/addi.
+1     BRANCH  BEQ, BNE, BLT, BGE, BLTU, BGEU.
+2     JAL     JAL.
+3     JALR    JALR, fused auipc/jalr.
+4     LOAD    Integer loads.
+5     STA     Address micro-op of an integer or floating-point store.
+6     STD     Data micro-op of an integer store, of SC and of an AMO.
+7     MUL     MUL, MULH, MULHSU, MULHU, MULW.
+8     DIV     DIV, DIVU, REM, REMU and their W forms.
+9     AMO     LR, and the first micro-op of SC and of every AMO.
+10    FPU     Every F and D instruction other than loads and stores.
+11    FLOAD   FLW, FLD.
+12    FSTD    Data micro-op of FSW and FSD.
+13    CSR     CSRRW, CSRRS, CSRRC and their immediate forms.
+14    FENCE   FENCE, FENCE.I.
+15    SYSTEM  ECALL, EBREAK, MRET, SRET, WFI, SFENCE.VMA.
+===== ======= =================================================================
+
+Immediates
+~~~~~~~~~~
+
+``imm`` is the sign-extended immediate of the instruction's format, in the
+32-bit form after RVC expansion: I-type for OP-IMM, OP-IMM-32, loads, JALR,
+FENCE, FENCE.I and SYSTEM; S-type for stores (on the STA micro-op); B-type
+for branches; U-type (``inst[31:12]`` in bits 31:12, zero below) for LUI and
+AUIPC; J-type for JAL. CSR instructions carry the CSR address in bits 11:0
+and, for the immediate forms, the 5-bit immediate in bits 16:12. A fused pair
+carries the U immediate of its first instruction in bits 31:12 and the 12-bit
+I immediate of its second in bits 11:0. Every other micro-op has ``imm``
+zero, including the STD, FSTD and AMO micro-ops and every micro-op of
+R-type, R4-type and floating-point instructions.
+
+Operands
+~~~~~~~~
+
+Operands follow the instruction's format: R-type uses rd, rs1, rs2; R4-type
+also rs3; I-type rd and rs1; S and B types rs1 and rs2; U and J types rd. The
+register file of each operand follows the RV64GC definitions: FMV.X.*,
+FCVT.{W,WU,L,LU}.*, FEQ, FLT, FLE and FCLASS write an integer register;
+FMV.*.X and FCVT.*.{W,WU,L,LU} read an integer rs1; floating-point loads
+and stores take their address from an integer rs1. Instructions without an
+rs2 field in use (FSQRT, FCVT, FMV, FCLASS, LR) have rs2 type 0. CSR
+immediate forms have rs1 type 0. SFENCE.VMA uses rs1 and rs2. FENCE,
+FENCE.I, ECALL, EBREAK, xRET and WFI have no operands.
+
+Cracking
+~~~~~~~~
+
+========================== ===================================== =====================================
+Instruction                First micro-op                        Second micro-op
+========================== ===================================== =====================================
+SB, SH, SW, SD             STA: rs1, S immediate                 STD: rs2
+FSW, FSD                   STA: rs1 (integer), S immediate       FSTD: rs2 (floating point)
+SC.W, SC.D, AMO*.W, AMO*.D AMO: rd, rs1                          STD: rs2
+========================== ===================================== =====================================
+
+LR has a single AMO micro-op with rd and rs1. Both micro-ops of a cracked
+instruction carry the same ``inst``, ``hw_len`` and ``pc_off``; the second
+has ``crack`` set, and only the second has ``last`` set. Every other
+instruction is one micro-op.
+
+Fusion
+~~~~~~
+
+Two consecutive instructions are fused into one micro-op when all of these
+hold:
+
+* both start inside the same FTQ entry's range, in the same access;
+* neither crosses the end of its 32-byte block;
+* the pair is LUI (or C.LUI) rd, then ADDI (or C.ADDI) rd, rd, with the same
+  rd, not x0; or AUIPC rd, then JALR (or C.JALR) rd, imm(rd), with the same
+  rd as destination and base, not x0.
+
+The fused lui/addi micro-op has class ALU, rd, no sources. The fused
+auipc/jalr micro-op has class JALR, rd, no sources. Both have ``fused`` set,
+``pc_off`` of the first instruction, ``hw_len`` the sum of both, ``inst``
+and ``imm`` as stated above. Fusion does not depend on how the
+instructions are grouped into decode cycles.
+
+Legal encodings
+~~~~~~~~~~~~~~~
+
+An encoding is legal when it is an instruction of RV64I, M, A, F, D, C,
+Zicsr or Zifencei, or MRET, SRET, WFI or SFENCE.VMA, with every fixed field
+as the ISA defines it. Fields that the ISA leaves to the implementation
+(FENCE's fm, predecessor, successor, rs1 and rd; FENCE.I's immediate, rs1
+and rd) may hold any value. These are illegal in addition: a static rounding
+mode of 5 or 6 in an instruction with an rm field; LR with rs2 not zero;
+SLLIW, SRLIW and SRAIW with bit 25 set; and the reserved RVC encodings, which
+are the all-zero halfword, C.ADDI4SPN with a zero immediate, C.LUI with a
+zero immediate, C.ADDI16SP with a zero immediate, C.LWSP and C.LDSP with rd
+x0, C.JR with rs1 x0, C.ADDIW with rd x0, quadrant 0 funct3 100, and
+quadrant 1 funct3 100 with bit 12 set and bits 6:5 of 10 or 11. RVC HINT
+encodings are legal and expand like their base instruction. An illegal
+encoding becomes one micro-op with tag 1.
+
+Each RVC instruction expands to the 32-bit instruction that the RVC
+chapter of the unprivileged ISA gives as its equivalent, written in the
+canonical encoding of that instruction (for example C.MV rd, rs2 expands to
+ADD rd, x0, rs2, C.J to JAL x0, C.JR to JALR x0, 0(rs1), C.JALR to
+JALR x1, 0(rs1), C.NOP to ADDI x0, x0, imm).
+
+Fetch blocks and FTQ entries
+----------------------------
+
+An FTQ entry names one fetch block: its start PC (start offset in bits 4:1),
+its end offset, which is the highest offset at which an instruction of the
+entry may start, and its predicted exit. An instruction belongs to the entry
+when it starts at or between the start and end offsets. The instruction at
+the end offset may extend past it and, at offset 15, into the next block.
+
+================= ======= =========================================================
+Field             Width   Meaning
+================= ======= =========================================================
+start_pc          39      Address of the first halfword.
+end_off           4       Highest start offset of an instruction of the entry.
+taken             1       Predicted to exit taken after the instruction at end_off.
+kind              3       Predicted exit kind (as ``redir_kind``).
+target            39      Predicted next address after the entry (the next block
+                          for a fall-through entry ending at offset 15).
+meta              32      Prediction metadata for training, opaque to the FTQ.
+hist              64      Global history before the block.
+ras               18      Return-stack checkpoint before the block.
+================= ======= =========================================================
+
+The FTQ keeps head (oldest live), verified (passed by P2), fetch, prefetch
+and tail pointers, each six bits with the wrap bit on top. Internal FTQ
+indexes are always these six-bit pointers.
+
+Allocation
+~~~~~~~~~~
+
+The FTQ keeps two entries free for a restart. An ordinary pair is written
+only while at least four entries are free; the first pair after a restart
+needs two. The update queue holds 40 records, and a slot is reserved for
+every live FTQ entry: a write of n entries is allowed only while the
+queued updates plus the live entries plus n are at most 40. So a commit
+record always finds a slot, and commit never waits. Both rules are
+combined in ``ftq_alloc_ok`` and ``ftq_restart_ok``.
+
+Restart
+~~~~~~~
+
+A redirect for entry k sets k's end offset to the resolving instruction's
+offset, its taken, kind and target to the resolved values, and the tail to
+k+1. A flush for entry k sets the tail to k. In both cases the verified
+pointer is set to the new tail, and the fetch and prefetch pointers to the
+new tail plus one, because fetch control starts the first entry itself (see
+Latency plan). Fetch reads an entry only below the verified pointer. An
+override of entry j sets the tail and the verified pointer to j+1.
+
+Decode path
+-----------
+
+Fetch control issues one access per cycle. An access names one FTQ entry and
+one 32-byte block: the entry's own block, or the next block as a tail access
+for the entry's straddling instruction. The instruction cache reads the
+block, predecode splits it into instructions, decode turns them into
+micro-ops, and the queue trims them to the entry's current range and stores
+them.
+
+Straddling instructions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A 32-bit instruction that starts at offset 15 straddles into the next block.
+It belongs to the entry where it starts. Predecode keeps its low half as a
+carry and completes it from halfword 0 of the next access on the decode
+path, which must be either a tail access for the same entry or the first
+access of the next entry when that entry's block is the sequential next
+block. In the second case the next entry's instructions start at offset 1,
+whatever its start offset, and predecode first delivers the straddling
+instruction as a group of its own entry, because a group never mixes
+entries. Fetch control issues a tail access after every access whose range
+ends at offset 15, unless the next access that it issues is of the next
+entry and of the sequential next block. A tail access whose entry has no
+carry delivers nothing. A 32-bit instruction can straddle only from offset
+15, so an entry that ends below 15 never needs a tail.
+
+A fault (page or access) on the access that supplies the tail is reported on
+the straddling instruction, as one micro-op with the fault's tag, ``exc_hi``
+set, and the straddling instruction's ``pc_off``.
+
+Group selection
+~~~~~~~~~~~~~~~
+
+Predecode delivers the instructions of an access in groups, in order, one
+group per cycle. A group holds at most eight instructions and at most eight
+micro-ops, counting every store, SC and AMO as two. When the last instruction
+that fits is a LUI, C.LUI or AUIPC whose fusion partner would start the next
+group, it is held for the next group, unless it is the group's only
+instruction. A fault access delivers one group with one fault micro-op.
+Every access ends with a group marked ``done``, which may hold no
+instruction (an access that delivers nothing). A group with ``entry_done``
+also ends its entry: it is the last group of the last access of the entry.
+
+Alignment and stop
+~~~~~~~~~~~~~~~~~~
+
+The queue reads each arriving group's entry from the FTQ and keeps a
+micro-op only when its ``pc_off`` is at or below the entry's current end
+offset. A kept micro-op is the entry's last one when it has ``last`` set and
+``pc_off + hw_len`` exceeds the end offset; it then gets ``m_uop_last`` and
+the entry's taken bit. After the queue has written a micro-op with an
+exception tag, it drops every later micro-op until a redirect or flush. No
+unit before the queue stops on an exception, so a tagged micro-op that is
+trimmed away cannot stop the path.
+
+Queue order
+~~~~~~~~~~~
+
+The queue accepts a group only when its six-bit FTQ index equals the entry
+that it expects next: the entry after the last one ended by ``entry_done``.
+After a restart it expects the restart entry. A group of any other entry is
+an error (assertion), except after the stop above, where it is dropped.
+
+Micro-op queue
+--------------
+
+The queue holds 48 micro-ops. Decode writes a group of up to eight only when
+eight slots are free, so the queue never overflows. When the queue and the
+output registers are empty, an arriving group goes straight into the output
+registers. An output group holds up to eight micro-ops of at most four FTQ
+entries, in order. The per-entry fields of the output group (start PC,
+target) are read from the FTQ when the group is formed. A redirect or flush
+presented in cycle 0 empties the queue and its output registers at the end
+of cycle 0.
+
+Restart bus
+-----------
+
+The top level combines the redirect and flush inputs into one restart bus
+that every unit sees in cycle 0, the cycle in which the redirect or flush is
+presented. Every unit discards its in-flight work at the end of cycle 0.
+During reset the bus is idle.
+
+================ ===== ===========================================================
+Signal           Width Meaning
+================ ===== ===========================================================
+rs_valid         1     A redirect or flush is presented.
+rs_flush         1     It is a flush (else a redirect).
+rs_flush_kind    2     Flush kind.
+rs_ftq_idx       5     FTQ index from the port.
+rs_pc_off        4     Redirect: offset of the resolving instruction.
+rs_hw_len        3     Redirect: its length.
+rs_kind          3     Redirect: its kind.
+rs_taken         1     Redirect: its direction.
+rs_target        39    Restart address.
+rs_priv          2     Flush: new privilege level.
+================ ===== ===========================================================
+
+Latency plan
+------------
+
+Cycle 0 is the cycle in which the redirect or flush is presented. In cycle
+1 the BPU runs P1 on the target and fetch control issues the first access
+on the restart bus's target without reading the FTQ, using the FTQ's tail
+pointer (``ftq_tail``) as its index and offset 15 as its end. The queue trims
+it to the entry's real end. Instruction cache hit: ITLB response, tags and
+data in cycle 2, compare and way select in cycle 3, predecode in 4, decode in
+5, alignment in 6, valid at the lanes in 7. The limit is 8. A target at offset
+15 issues its tail access in cycle 2 and reaches the lanes in cycle 8. The
+first access waits only while the FTQ has fewer than two free entries.
+
+After a restart, demand reads win over refill writes until the first entry,
+tail included, has been read.
+
+Internal interfaces
+-------------------
+
+Every signal name below is the name of the wire in ``af_ifu``; a unit's
+port has the same name. Vectors of several entries or lanes pack entry 0 in
+the lowest bits. ``P`` is ``AF_PC_W`` (39), ``I`` is ``AF_FTQ_PTR_W`` (6),
+``U`` is ``AF_UOP_W`` (109).
+
+BPU to FTQ
+~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+bpu_wr_valid        2       bpu    P1 writes entries at the tail (bit 1 only with 0).
+bpu_wr_start_pc     2 x P   bpu    Entry fields.
+bpu_wr_end_off      2 x 4   bpu
+bpu_wr_taken        2       bpu
+bpu_wr_kind         2 x 3   bpu
+bpu_wr_target       2 x P   bpu
+bpu_wr_meta         2 x 32  bpu
+bpu_wr_hist         2 x 64  bpu
+bpu_wr_ras          2 x 18  bpu
+bpu_verify          2       bpu    P2 passes this many entries (0 to 2) at the
+                                   verified pointer.
+bpu_ovr_valid       1       bpu    P2 overrides entry bpu_ovr_idx: its fields are
+                                   rewritten and every younger entry is discarded.
+bpu_ovr_idx         I       bpu
+bpu_ovr_end_off     4       bpu
+bpu_ovr_taken       1       bpu
+bpu_ovr_kind        3       bpu
+bpu_ovr_target      P       bpu
+bpu_ovr_meta        32      bpu
+ftq_tail            I       ftq    Tail pointer (registered).
+ftq_alloc_ok        1       ftq    An ordinary pair may be written this cycle.
+ftq_restart_ok      1       ftq    The first pair after a restart may be written.
+ftq_rs_start_pc     P       ftq    Fields of the entry named by rs_ftq_idx, read
+ftq_rs_hist         64      ftq    in cycle 0 for the restart.
+ftq_rs_ras          18      ftq
+ftq_upd_valid       2       ftq    Update records at the update queue head (bit 1
+                                   only with 0), oldest first.
+ftq_upd_rec         2 x 250 ftq    Update records (fields in af_defines.vh).
+bpu_upd_take        2       bpu    Records taken this cycle (0 to 2).
+=================== ======= ====== =================================================
+
+The override is also seen by fetch, the instruction cache, predecode, decode
+and the queue, which drop work for entries younger than ``bpu_ovr_idx``.
+
+FTQ to fetch control and prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+ftq_fetch_valid     2       ftq    Verified, unfetched entries at the fetch pointer.
+ftq_fetch_idx       I       ftq    Index of entry 0 (entry 1 is the next).
+ftq_fetch_start_pc  2 x P   ftq
+ftq_fetch_end_off   2 x 4   ftq
+fetch_ftq_take      2       fetch  Entries consumed this cycle (0 to 2).
+ftq_pf_valid        1       ftq    Written entry at the prefetch pointer, which
+                                   runs at or ahead of the fetch pointer.
+ftq_pf_idx          I       ftq
+ftq_pf_pc           P       ftq    Its start PC.
+ic_pf_take          1       ic     The prefetcher has taken it.
+=================== ======= ====== =================================================
+
+Fetch control to the instruction cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+fetch_ic_valid      1       fetch  Demand access.
+ic_fetch_ready      1       ic     Accepted. High in cycle 1 of every restart.
+fetch_ic_pc         P       fetch  Start PC of the access (block of a tail access,
+                                   offset 0).
+fetch_ic_start_off  4       fetch
+fetch_ic_end_off    4       fetch
+fetch_ic_ftq_idx    I       fetch
+fetch_ic_tail       1       fetch  Tail access for the entry's straddler.
+fetch_ic_first      1       fetch  First entry after a restart (with its tail).
+cur_priv            2       fetch  Current privilege level.
+=================== ======= ====== =================================================
+
+Instruction cache to predecode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+ic_pd_valid         1       ic     A block, in access order.
+pd_ic_ready         1       pd     Accepted.
+ic_pd_data          256     ic     The 32 bytes, byte 0 in bits 7:0.
+ic_pd_pc            P       ic     As the access.
+ic_pd_start_off     4       ic
+ic_pd_end_off       4       ic
+ic_pd_ftq_idx       I       ic
+ic_pd_tail          1       ic
+ic_pd_first         1       ic
+ic_pd_fault         2       ic     0 none, 2 page fault, 3 access fault (ITLB access
+                                   fault or AXI error). Data is zero with a fault.
+ic_pd_way           3       ic     Way that held the line, for micro-op cache fills.
+ic_uc_inv_valid     1       ic     A valid line was evicted or cleared (set, way).
+ic_uc_inv_set       6       ic
+ic_uc_inv_way       3       ic
+=================== ======= ====== =================================================
+
+Predecode to decode
+~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+pd_dec_valid        1       pd     A group.
+dec_pd_ready        1       dec    Accepted.
+pd_dec_inst_valid   8       pd     Instructions valid, contiguous from lane 0.
+pd_dec_inst         8 x 32  pd     Raw encoding; a 16-bit one in bits 15:0.
+pd_dec_pc_off       8 x 4   pd     Start offset.
+pd_dec_cross        8       pd     The instruction crosses the block end.
+pd_dec_fault        8 x 2   pd     Fault tag of the lane (fault micro-op).
+pd_dec_fault_hi     8       pd     Fault on the second half.
+pd_dec_ftq_idx      I       pd
+pd_dec_pc           P       pd     Start PC of the access.
+pd_dec_done         1       pd     Last group of the access.
+pd_dec_entry_done   1       pd     Last group of the entry.
+pd_dec_way          3       pd
+pd_dec_first        1       pd
+=================== ======= ====== =================================================
+
+Decode to the queue
+~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+dec_uq_valid        1       dec    A group of micro-ops.
+uq_dec_ready        1       uq     Eight slots are free.
+dec_uq_uop_valid    8       dec    Micro-ops valid, contiguous from lane 0.
+dec_uq_uop          8 x U   dec
+dec_uq_ftq_idx      I       dec
+dec_uq_pc           P       dec
+dec_uq_done         1       dec
+dec_uq_entry_done   1       dec
+dec_uq_way          3       dec
+dec_uq_first        1       dec
+=================== ======= ====== =================================================
+
+Queue and FTQ
+~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+uq_align_idx        I       uq     Entry of the arriving group.
+ftq_align_end_off   4       ftq    Its current end offset (combinational read).
+ftq_align_taken     1       ftq    Its current taken bit.
+uq_grp_idx          4 x I   uq     Entries of the group being formed.
+ftq_grp_start_pc    4 x P   ftq    Their start PCs (combinational read).
+ftq_grp_target      4 x P   ftq    Their targets.
+=================== ======= ====== =================================================
+
+Instruction cache and miss unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These signals are internal to ``af_icache``.
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+mq_req_valid        1       ic     Allocate or join an MSHR for a line.
+mq_req_ready        1       miss   Accepted (an MSHR holds the line or a free one
+                                   was allocated this cycle).
+mq_req_line         34      ic     Physical line address, PA[39:6].
+mq_req_prefetch     1       ic     Prefetch (else demand).
+mq_req_priv         2       ic     Privilege level, for ARPROT.
+mq_req_id           3       miss   MSHR that holds the line (same cycle).
+mq_done_valid       1       miss   MSHR mq_done_id has finished: its line is written,
+                                   or it ended with an error, or it was barred.
+mq_done_id          3       miss
+mq_done_err         1       miss   The burst ended with SLVERR or DECERR.
+mq_fill_valid       1       miss   A half line is ready to be written.
+mq_fill_ready       1       ic     It is written this cycle.
+mq_fill_id          3       miss
+mq_fill_line        34      miss
+mq_fill_half        1       miss   Which 32-byte half (its parity).
+mq_fill_data        256     miss
+mq_fill_wait4       1       miss   The half has waited four cycles.
+=================== ======= ====== =================================================
+
+The miss unit sees the restart bus for FENCE.I, after which every MSHR that
+has not finished writing is barred: its burst completes, no half of it is
+offered, and its done pulse is sent with ``mq_done_err`` clear. The cache
+picks the victim way when the first half of a line is written and writes
+the second half into the same way. The line becomes valid when both halves
+are written. A clear in the same cycle as a write wins.
+
+Build options and registers
+---------------------------
+
+``UOP_CACHE_EN``, ``DUAL_TAKEN_EN`` and ``COARSE_REPLACE_EN`` remove the
+micro-op cache, the L0 second port and the escape-point controller. The
+units they concern are not built yet, so today the options change only the
+CONFIG register. The CTRL bits are decoded by ``af_regs`` and go to the
+units as ``ctrl_uc_dis``, ``ctrl_dual_dis``, ``ctrl_coarse_dis`` and
+``ctrl_pf_dis``.
