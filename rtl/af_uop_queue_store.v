@@ -1,0 +1,74 @@
+// Micro-op queue storage
+
+`include "af_defines.vh"
+
+module af_uop_queue_store #(
+    parameter SLOT_W = `AF_UOP_W
+) (
+    input  wire                            clk,
+    input  wire [       `AF_DEC_LANES-1:0] wr_lane_valid,
+    input  wire [                     2:0] wr_bank,
+    input  wire [                     2:0] wr_row,
+    input  wire [`AF_DEC_LANES*SLOT_W-1:0] wr_data,
+    input  wire [                     2:0] rd_bank,
+    input  wire [                     2:0] rd_row,
+    output reg  [`AF_DEC_LANES*SLOT_W-1:0] rd_data
+);
+
+  localparam L = `AF_DEC_LANES;
+  localparam ROWS = `AF_UQ_DEPTH / `AF_DEC_LANES;
+  localparam [2:0] LAST_ROW = ROWS[2:0] - 3'd1;
+
+  wire [2:0] wr_row_next = (wr_row == LAST_ROW) ? 3'd0 : wr_row + 3'd1;
+  wire [2:0] rd_row_next = (rd_row == LAST_ROW) ? 3'd0 : rd_row + 3'd1;
+
+  wire [L*SLOT_W-1:0] bank_rd_data;
+
+  // Slot s sits in bank s mod 8, row s / 8. Eight consecutive slots touch
+  // every bank once, so each lane needs a six-way read and an eight-way
+  // rotate instead of a 48-way mux.
+  genvar bank;
+  generate
+    for (bank = 0; bank < L; bank = bank + 1) begin : g_bank
+      localparam [2:0] BANK_ID = bank;
+
+      reg  [SLOT_W-1:0] mem                                                 [0:ROWS-1];
+
+      // Banks below the start bank hold the lanes that wrapped to the next row
+      wire [       2:0] wr_lane = BANK_ID - wr_bank;
+      wire [       2:0] rd_lane = BANK_ID - rd_bank;
+      wire [       2:0] row_w = (wr_lane > ~wr_bank) ? wr_row_next : wr_row;
+      wire [       2:0] row_r = (rd_lane > ~rd_bank) ? rd_row_next : rd_row;
+
+      // Write the lane that lands in this bank
+      always @(posedge clk) begin
+        if (wr_lane_valid[wr_lane]) begin
+          mem[row_w] <= wr_data[wr_lane*SLOT_W+:SLOT_W];
+        end
+      end
+
+      // Read with an AND-OR mux, so rows past the last one read as zero
+      reg     [SLOT_W-1:0] row_data;
+      integer              row;
+      always @* begin
+        row_data = {SLOT_W{1'b0}};
+        for (row = 0; row < ROWS; row = row + 1) begin
+          row_data = row_data | ({SLOT_W{row_r == row[2:0]}} & mem[row]);
+        end
+      end
+
+      assign bank_rd_data[bank*SLOT_W+:SLOT_W] = row_data;
+    end
+  endgenerate
+
+  // Rotate banks into lane order
+  integer lane;
+  reg [2:0] lane_bank;
+  always @* begin
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      lane_bank = rd_bank + lane[2:0];
+      rd_data[lane*SLOT_W+:SLOT_W] = bank_rd_data[lane_bank*SLOT_W+:SLOT_W];
+    end
+  end
+
+endmodule

@@ -1,0 +1,238 @@
+// Micro-op queue checker
+
+`include "af_defines.vh"
+
+module af_uop_queue_chk (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     rs_valid,
+    input logic [                `AF_FTQ_PTR_W-1:0] ftq_tail,
+    input logic                                     bpu_ovr_valid,
+    input logic [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic                                     dec_uq_valid,
+    input logic                                     uq_dec_ready,
+    input logic [                `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input logic                                     dec_uq_entry_done,
+    input logic [                `AF_DEC_LANES-1:0] m_uop_valid,
+    input logic                                     m_uop_ready,
+    input logic [      `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
+    input logic [  `AF_DEC_LANES*`AF_FTQ_IDX_W-1:0] m_uop_ftq_idx,
+    input logic [                `AF_DEC_LANES-1:0] m_uop_last,
+    input logic [                `AF_DEC_LANES-1:0] m_uop_taken,
+    input logic [              `AF_GRP_ENTRIES-1:0] m_grp_valid,
+    input logic [`AF_GRP_ENTRIES*`AF_FTQ_IDX_W-1:0] m_grp_ftq_idx,
+    input logic [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_start_pc,
+    input logic [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_target,
+    input logic [                 `AF_UQ_CNT_W-1:0] count,
+    input logic                                     stop,
+    input logic                                     grp_write,
+    input logic                                     keep_any
+);
+
+  localparam int L = `AF_DEC_LANES;
+  localparam int G = `AF_GRP_ENTRIES;
+  localparam int X = `AF_FTQ_IDX_W;
+  localparam int I = `AF_FTQ_PTR_W;
+
+  function automatic logic younger(input logic [I-1:0] p, input logic [I-1:0] ref_idx);
+    logic [I-1:0] diff;
+    diff = p - ref_idx;
+    return (diff != '0) && (diff <= (1 << (I - 1)));
+  endfunction
+
+  // Every valid lane names a valid slot, and every valid slot has a lane
+  function automatic logic lanes_match_slots(
+      input logic [L-1:0] valid, input logic [L*X-1:0] lane_idx, input logic [G-1:0] grp_valid,
+      input logic [G*X-1:0] grp_idx);
+    logic ok;
+    logic found;
+    ok = 1'b1;
+    for (int lane = 0; lane < L; lane++) begin
+      found = 1'b0;
+      for (int slot = 0; slot < G; slot++) begin
+        if (grp_valid[slot] && grp_idx[slot*X+:X] == lane_idx[lane*X+:X]) found = 1'b1;
+      end
+      if (valid[lane] && !found) ok = 1'b0;
+    end
+    for (int slot = 0; slot < G; slot++) begin
+      found = 1'b0;
+      for (int lane = 0; lane < L; lane++) begin
+        if (valid[lane] && grp_idx[slot*X+:X] == lane_idx[lane*X+:X]) found = 1'b1;
+      end
+      if (grp_valid[slot] && !found) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // Slots strictly in FTQ order, and lanes never step back to an older slot
+  function automatic logic in_ftq_order(input logic [L-1:0] valid, input logic [L*X-1:0] lane_idx,
+                                        input logic [G-1:0] grp_valid,
+                                        input logic [G*X-1:0] grp_idx);
+    logic         ok;
+    logic [X-1:0] base;
+    logic [X-1:0] distance;
+    logic [X-1:0] prev;
+    ok   = 1'b1;
+    base = grp_idx[0+:X];
+    prev = '0;
+    for (int slot = 1; slot < G; slot++) begin
+      distance = grp_idx[slot*X+:X] - base;
+      if (grp_valid[slot] && distance <= grp_idx[(slot-1)*X+:X] - base) ok = 1'b0;
+    end
+    for (int lane = 0; lane < L; lane++) begin
+      distance = lane_idx[lane*X+:X] - base;
+      if (valid[lane] && distance < prev) ok = 1'b0;
+      if (valid[lane]) prev = distance;
+    end
+    return ok;
+  endfunction
+
+  // Reference order of accepted groups
+  logic         sync_q;
+  logic [I-1:0] expect_q;
+  logic [I-1:0] expect_now;
+  logic         youngest_valid_q;
+  logic [I-1:0] youngest_q;
+  logic         busy;
+  logic         dec_take;
+
+  assign expect_now = sync_q ? ftq_tail : expect_q;
+  assign dec_take = dec_uq_valid && uq_dec_ready && !rs_valid && !stop &&
+      !(bpu_ovr_valid && younger(
+      dec_uq_ftq_idx, bpu_ovr_idx
+  ));
+  assign busy = (count != '0) || m_uop_valid[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      sync_q           <= 1'b1;
+      expect_q         <= '0;
+      youngest_valid_q <= 1'b0;
+    end else begin
+      sync_q   <= 1'b0;
+      expect_q <= expect_now;
+      if (dec_take && dec_uq_entry_done) begin
+        expect_q <= dec_uq_ftq_idx + 1'b1;
+      end else if (bpu_ovr_valid && younger(expect_now, bpu_ovr_idx)) begin
+        expect_q <= bpu_ovr_idx + 1'b1;
+      end
+      if (grp_write && keep_any) begin
+        youngest_valid_q <= 1'b1;
+        youngest_q       <= dec_uq_ftq_idx;
+      end
+    end
+  end
+
+  // Lanes and slots
+  a_lanes_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_uop_valid & (m_uop_valid + 1'b1)) == '0);
+
+  a_slots_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_grp_valid & (m_grp_valid + 1'b1)) == '0);
+
+  a_slots_with_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_uop_valid[0] == m_grp_valid[0]);
+
+  a_lane_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_match_slots(
+      m_uop_valid, m_uop_ftq_idx, m_grp_valid, m_grp_ftq_idx
+  ));
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ftq_order(
+      m_uop_valid, m_uop_ftq_idx, m_grp_valid, m_grp_ftq_idx
+  ));
+
+  a_taken_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_uop_taken & ~m_uop_last) == '0);
+
+  // Stable under backpressure
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_uop_valid[0] && !m_uop_ready && !rs_valid |=>
+      $stable(
+      m_uop_valid
+  ) && $stable(
+      m_uop_data
+  ) && $stable(
+      m_uop_ftq_idx
+  ) && $stable(
+      m_uop_last
+  ) && $stable(
+      m_uop_taken
+  ) && $stable(
+      m_grp_valid
+  ) && $stable(
+      m_grp_ftq_idx
+  ) && $stable(
+      m_grp_start_pc
+  ) && $stable(
+      m_grp_target
+  ));
+
+  // Occupancy
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= `AF_UQ_DEPTH);
+
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uq_dec_ready |-> count <= `AF_UQ_DEPTH - `AF_DEC_LANES);
+
+  // Nothing moves in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> m_uop_valid == '0 && !uq_dec_ready);
+
+  // A restart empties the lanes at the end of its cycle
+  a_restart_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> m_uop_valid == '0);
+
+  // Accepted groups in order
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> dec_uq_ftq_idx == expect_now);
+
+  // Nothing queued beyond an override
+  a_override_younger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_ovr_valid && !rs_valid && busy && youngest_valid_q |->
+      !younger(
+      youngest_q, bpu_ovr_idx
+  ));
+
+  // Exercise
+  c_full_group :
+  cover property (@(posedge clk) disable iff (!rst_n) m_uop_valid[L-1] && m_uop_ready);
+
+  c_four_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid[G-1] && m_uop_ready);
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count > `AF_UQ_DEPTH - `AF_DEC_LANES);
+
+endmodule
+
+bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rs_valid         (rs_valid),
+    .ftq_tail         (ftq_tail),
+    .bpu_ovr_valid    (bpu_ovr_valid),
+    .bpu_ovr_idx      (bpu_ovr_idx),
+    .dec_uq_valid     (dec_uq_valid),
+    .uq_dec_ready     (uq_dec_ready),
+    .dec_uq_ftq_idx   (dec_uq_ftq_idx),
+    .dec_uq_entry_done(dec_uq_entry_done),
+    .m_uop_valid      (m_uop_valid),
+    .m_uop_ready      (m_uop_ready),
+    .m_uop_data       (m_uop_data),
+    .m_uop_ftq_idx    (m_uop_ftq_idx),
+    .m_uop_last       (m_uop_last),
+    .m_uop_taken      (m_uop_taken),
+    .m_grp_valid      (m_grp_valid),
+    .m_grp_ftq_idx    (m_grp_ftq_idx),
+    .m_grp_start_pc   (m_grp_start_pc),
+    .m_grp_target     (m_grp_target),
+    .count            (count_reg),
+    .stop             (stop_reg),
+    .grp_write        (grp_write),
+    .keep_any         (keep[0])
+);
