@@ -1,0 +1,236 @@
+// Top-level testbench models
+
+#ifndef AF_TB_H
+#define AF_TB_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "ref_decode.h"
+
+class Vaf_ifu;
+
+static const uint64_t PC_MASK = (1ull << 39) - 1;
+
+// Sparse physical memory behind the L2
+struct Memory {
+  uint64_t ram_base = 0x80000000ull;
+  uint64_t ram_size = 16ull << 20;
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages;
+
+  bool in_ram(uint64_t pa) const { return pa >= ram_base && pa < ram_base + ram_size; }
+  uint8_t read8(uint64_t pa) const;
+  void write8(uint64_t pa, uint8_t value);
+  uint64_t read(uint64_t pa, unsigned bytes) const;
+  void write(uint64_t pa, uint64_t value, unsigned bytes);
+  void clear() { pages.clear(); }
+};
+
+struct Program {
+  std::string name;
+  uint64_t entry = 0;
+  struct Segment {
+    uint64_t addr;
+    std::vector<uint8_t> bytes;
+  };
+  std::vector<Segment> segments;
+  std::map<std::string, uint64_t> symbols;
+
+  bool load_elf(const std::string &path, std::string &error);
+  void load_into(Memory &memory) const;
+};
+
+enum FlushKind { FLUSH_NONE = -1, FLUSH_TRAP = 0, FLUSH_FENCEI = 1, FLUSH_XLATE = 2 };
+
+struct Store {
+  uint64_t addr;
+  uint64_t data;
+  unsigned bytes;
+};
+
+// One committed instruction or one trapping instruction of the oracle stream
+struct OracleInst {
+  uint64_t pc = 0;
+  uint32_t raw = 0;
+  unsigned len = 0;
+  unsigned priv = 3;
+  bool exception = false;
+  std::string cause;
+  uint64_t tval = 0;
+  unsigned fetch_exc = 0;
+  bool exc_hi = false;
+  int flush = FLUSH_NONE;
+  bool satp_write = false;
+  uint64_t satp = 0;
+  uint64_t next_pc = 0;
+  unsigned next_priv = 3;
+  std::vector<Store> stores;
+};
+
+bool parse_oracle(const std::string &path, const Program &program, std::vector<OracleInst> &stream,
+                  std::string &error);
+
+struct Rng {
+  std::mt19937_64 engine;
+  explicit Rng(uint64_t seed) : engine(seed) {}
+  unsigned below(unsigned n) { return n ? unsigned(engine() % n) : 0; }
+  unsigned range(unsigned lo, unsigned hi) { return lo + below(hi - lo + 1); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(engine) < p; }
+};
+
+struct RunConfig {
+  std::string program;
+  uint64_t seed = 1;
+  bool rand_init = false;
+  bool mid_reset = false;
+  bool boot_flush = false;
+  bool fast = false;
+  std::string mode_name() const;
+};
+
+// AXI4 read slave
+class L2Model {
+ public:
+  L2Model(Memory &memory, Rng &rng, const RunConfig &config) : memory_(memory), rng_(rng), config_(config) {}
+  std::set<uint64_t> slverr_lines, decerr_lines;
+  std::vector<uint64_t> accepted_lines;
+  std::string error;
+  void reset();
+  void drive(Vaf_ifu *top, uint64_t cycle);
+  void observe(Vaf_ifu *top, uint64_t cycle);
+
+ private:
+  struct Burst {
+    unsigned id;
+    uint64_t addr;
+    unsigned beat;
+    uint64_t ready;
+    uint8_t data[64];
+    unsigned resp[4];
+  };
+  Memory &memory_;
+  Rng &rng_;
+  const RunConfig &config_;
+  std::vector<Burst> bursts_;
+  int presented_ = -1;
+  bool arready_ = false;
+};
+
+// ITLB with Sv39 walks through the program's own page tables
+class ItlbModel {
+ public:
+  ItlbModel(Memory &memory, Rng &rng, const RunConfig &config, int latency)
+      : memory_(memory), rng_(rng), config_(config), latency_(latency) {}
+  uint64_t satp = 0;
+  unsigned nonhit_count = 0;
+  void reset();
+  void drive(Vaf_ifu *top, uint64_t cycle);
+  void observe(Vaf_ifu *top, uint64_t cycle);
+  unsigned walk(uint64_t vpn, unsigned priv, uint64_t &ppn) const;
+
+ private:
+  struct Response {
+    uint64_t due;
+    unsigned status;
+    uint64_t ppn;
+  };
+  Memory &memory_;
+  Rng &rng_;
+  const RunConfig &config_;
+  int latency_;
+  std::deque<Response> pipe_;
+  std::unordered_map<uint64_t, uint64_t> miss_until_;
+};
+
+struct LatencyStats {
+  unsigned hit_worst = 0, hit_count = 0, all_worst = 0, all_count = 0;
+  std::string hit_where, all_where;
+};
+
+// Back end: rename, resolution, commit and the register port
+class BackEnd {
+ public:
+  BackEnd(const std::vector<OracleInst> &stream, Memory &memory, ItlbModel &itlb, L2Model &l2, Rng &rng,
+          const RunConfig &config, LatencyStats &latency)
+      : stream_(stream), memory_(memory), itlb_(itlb), l2_(l2), rng_(rng), config_(config), latency_(latency) {}
+  std::string error;
+  uint64_t last_progress = 0;
+  unsigned uops = 0, discarded = 0, redirects = 0, flushes = 0, commits = 0, reg_checks = 0;
+  size_t pos = 0;
+  bool done() const { return pos >= stream_.size(); }
+  void reset(uint64_t cycle);
+  void boot_flush(uint64_t target) { boot_target_ = target; }
+  void drive(Vaf_ifu *top, uint64_t cycle);
+  void observe(Vaf_ifu *top, uint64_t cycle);
+
+ private:
+  enum Mode { ON_PATH, WAIT_REDIRECT, WAIT_FLUSH };
+  struct Entry {
+    unsigned idx;
+    bool closed = false;
+    bool complete = false;
+    uint64_t ready = 0;
+    unsigned off = 0, hw_len = 0, kind = 0;
+    bool taken = false;
+    uint64_t target = 0;
+  };
+  struct Restart {
+    bool valid = false;
+    bool flush = false;
+    uint64_t ready = 0;
+    unsigned kind = 0, idx = 0, off = 0, hw_len = 0, priv = 3;
+    bool taken = false;
+    uint64_t target = 0;
+    bool satp_write = false;
+    uint64_t satp = 0;
+  };
+  struct RegOp {
+    bool write;
+    unsigned addr;
+    uint32_t wdata;
+  };
+
+  const std::vector<OracleInst> &stream_;
+  Memory &memory_;
+  ItlbModel &itlb_;
+  L2Model &l2_;
+  Rng &rng_;
+  const RunConfig &config_;
+  LatencyStats &latency_;
+
+  Mode mode_ = ON_PATH;
+  unsigned sub_ = 0;
+  std::deque<Entry> entries_;
+  int expect_idx_ = -1;
+  Restart pending_;
+  bool presented_ = false;
+  bool presented_flush_ = false;
+  uint64_t boot_target_ = 0;
+  uint64_t reset_cycle_ = 0;
+  bool ready_ = false;
+
+  bool lat_active_ = false;
+  bool lat_boot_ = false;
+  uint64_t lat_start_ = 0;
+  size_t lat_ar_mark_ = 0;
+  unsigned lat_itlb_mark_ = 0;
+
+  std::deque<RegOp> reg_queue_;
+  bool reg_wait_ = false;
+  RegOp reg_current_{};
+  uint32_t ctrl_ = 0;
+  uint64_t next_reg_ = 0;
+
+  void check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle);
+  void fail(uint64_t cycle, const std::string &what);
+  static unsigned branch_kind(uint32_t inst);
+  uint32_t reg_expect(const RegOp &op, bool &err) const;
+};
+
+#endif

@@ -1,0 +1,411 @@
+// Back-end model and the correct-path checker
+
+#include <sstream>
+
+#include "Vaf_ifu.h"
+#include "tb.h"
+
+#ifndef TB_UOP_CACHE_EN
+#define TB_UOP_CACHE_EN 1
+#endif
+#ifndef TB_DUAL_TAKEN_EN
+#define TB_DUAL_TAKEN_EN 1
+#endif
+#ifndef TB_COARSE_REPLACE_EN
+#define TB_COARSE_REPLACE_EN 1
+#endif
+#ifndef TB_LOG2_EPOCH_FILLS
+#define TB_LOG2_EPOCH_FILLS 8
+#endif
+#ifndef TB_LOG2_HOLD_EPOCHS
+#define TB_LOG2_HOLD_EPOCHS 3
+#endif
+#ifndef TB_ITLB_LATENCY
+#define TB_ITLB_LATENCY 1
+#endif
+
+static const unsigned UOP_W = 109;
+static const unsigned PC_W = 39;
+
+static uint64_t bits(const uint32_t *words, unsigned lo, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) value |= uint64_t((words[(lo + i) / 32] >> ((lo + i) % 32)) & 1) << i;
+  return value;
+}
+
+static std::string hex(uint64_t value) {
+  std::ostringstream out;
+  out << "0x" << std::hex << value;
+  return out.str();
+}
+
+void BackEnd::fail(uint64_t cycle, const std::string &what) {
+  if (!error.empty()) return;
+  std::ostringstream out;
+  out << "cycle " << cycle << ": " << what;
+  if (pos < stream_.size())
+    out << " (oracle item " << pos << ", pc " << hex(stream_[pos].pc) << ", raw " << hex(stream_[pos].raw) << ")";
+  error = out.str();
+}
+
+unsigned BackEnd::branch_kind(uint32_t inst) {
+  const unsigned opcode = inst & 0x7f, rd = (inst >> 7) & 31, rs1 = (inst >> 15) & 31;
+  const bool rd_link = rd == 1 || rd == 5, rs1_link = rs1 == 1 || rs1 == 5;
+  if (opcode == 0x63) return 1;
+  if (opcode == 0x6f) return rd_link ? 3 : 2;
+  if (opcode == 0x67) {
+    if (rd_link) return 3;
+    if (rs1_link) return 4;
+    return 5;
+  }
+  return 0;
+}
+
+uint32_t BackEnd::reg_expect(const RegOp &op, bool &err) const {
+  err = !(op.addr == 0x0 || op.addr == 0x4 || op.addr == 0x8 || op.addr == 0xc);
+  if (op.write || err) return 0;
+  switch (op.addr) {
+    case 0x0:
+      return ctrl_;
+    case 0x8:
+      return TB_UOP_CACHE_EN | (TB_DUAL_TAKEN_EN << 1) | (TB_COARSE_REPLACE_EN << 2) | (TB_LOG2_EPOCH_FILLS << 4) |
+             (TB_LOG2_HOLD_EPOCHS << 8) | (TB_ITLB_LATENCY << 12);
+    case 0xc:
+      return 0x41460001;
+    default:
+      return 0;
+  }
+}
+
+void BackEnd::reset(uint64_t cycle) {
+  mode_ = ON_PATH;
+  pos = 0;
+  sub_ = 0;
+  entries_.clear();
+  expect_idx_ = -1;
+  pending_ = Restart();
+  presented_ = false;
+  reset_cycle_ = cycle;
+  lat_active_ = false;
+  reg_queue_.clear();
+  reg_wait_ = false;
+  ctrl_ = 0;
+  last_progress = cycle;
+
+  // Access the register port in the first cycle after reset
+  reg_queue_.push_back({false, 0xc, 0});
+  reg_queue_.push_back({false, 0x8, 0});
+  next_reg_ = cycle + 200;
+}
+
+void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
+  top->m_uop_ready = config_.fast ? 1 : rng_.chance(0.75);
+  top->redir_valid = 0;
+  top->flush_valid = 0;
+  top->cmt_valid = 0;
+  presented_ = false;
+
+  // Boot flush in the first cycle after reset
+  if (cycle == reset_cycle_ && boot_target_) {
+    top->flush_valid = 1;
+    top->flush_kind = FLUSH_TRAP;
+    top->flush_ftq_idx = 0;
+    top->flush_target = boot_target_ & PC_MASK;
+    top->flush_priv = 3;
+    lat_active_ = true;
+    lat_boot_ = true;
+    lat_start_ = cycle;
+  }
+
+  // Redirect or flush
+  if (pending_.valid && pending_.ready <= cycle) {
+    presented_ = true;
+    if (pending_.flush) {
+      top->flush_valid = 1;
+      top->flush_kind = pending_.kind;
+      top->flush_ftq_idx = pending_.idx;
+      top->flush_target = pending_.target & PC_MASK;
+      top->flush_priv = pending_.priv;
+    } else {
+      top->redir_valid = 1;
+      top->redir_ftq_idx = pending_.idx;
+      top->redir_pc_off = pending_.off;
+      top->redir_hw_len = pending_.hw_len;
+      top->redir_kind = pending_.kind;
+      top->redir_taken = pending_.taken;
+      top->redir_target = pending_.target & PC_MASK;
+    }
+  }
+
+  // Commit records, two at most, in FTQ order
+  unsigned count = 0;
+  uint32_t idx = 0, off = 0, len = 0, kind = 0, taken = 0;
+  uint32_t target_words[3] = {0, 0, 0};
+  for (auto it = entries_.begin(); it != entries_.end() && count < 2; ++it, ++count) {
+    if (!it->complete || it->ready > cycle) break;
+    idx |= it->idx << (5 * count);
+    off |= it->off << (4 * count);
+    len |= it->hw_len << (3 * count);
+    kind |= it->kind << (3 * count);
+    taken |= uint32_t(it->taken) << count;
+    for (unsigned b = 0; b < PC_W; b++)
+      if ((it->target >> b) & 1) target_words[(count * PC_W + b) / 32] |= 1u << ((count * PC_W + b) % 32);
+  }
+  top->cmt_valid = (1u << count) - 1;
+  top->cmt_ftq_idx = idx;
+  top->cmt_pc_off = off;
+  top->cmt_hw_len = len;
+  top->cmt_kind = kind;
+  top->cmt_taken = taken;
+  for (unsigned w = 0; w < 3; w++) top->cmt_target[w] = target_words[w];
+  for (unsigned i = 0; i < count; i++) entries_.pop_front();
+  commits += count;
+
+  // Register port
+  if (cycle >= next_reg_ && reg_queue_.empty() && !reg_wait_) {
+    static const uint32_t ctrl_values[] = {0, 8, 1, 2, 4, 0xf};
+    switch (rng_.below(6)) {
+      case 0:
+        reg_queue_.push_back({true, 0x0, ctrl_values[rng_.below(6)]});
+        reg_queue_.push_back({false, 0x0, 0});
+        break;
+      case 1:
+        reg_queue_.push_back({false, 0x4, 0});
+        break;
+      case 2:
+        reg_queue_.push_back({false, unsigned(rng_.range(1, 3)) * 2 + 1, 0});
+        break;
+      case 3:
+        reg_queue_.push_back({true, 0xc, 0x12345678});
+        reg_queue_.push_back({false, 0xc, 0});
+        break;
+      default:
+        reg_queue_.push_back({false, 0x8, 0});
+        break;
+    }
+    next_reg_ = cycle + rng_.range(100, 1500);
+  }
+  top->s_reg_valid = !reg_wait_ && !reg_queue_.empty();
+  if (top->s_reg_valid) {
+    top->s_reg_write = reg_queue_.front().write;
+    top->s_reg_addr = reg_queue_.front().addr;
+    top->s_reg_wdata = reg_queue_.front().wdata;
+  }
+}
+
+void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
+  uint32_t words[4] = {0, 0, 0, 0};
+  for (unsigned b = 0; b < UOP_W; b++)
+    words[b / 32] |= uint32_t(bits(top->m_uop_data.data(), lane * UOP_W + b, 1)) << (b % 32);
+  const afref::Uop got = afref::Uop::unpack(words);
+  const unsigned idx = unsigned((top->m_uop_ftq_idx >> (5 * lane)) & 31);
+  const bool last = (top->m_uop_last >> lane) & 1;
+  const bool taken = (top->m_uop_taken >> lane) & 1;
+
+  // Entry fields from the group slots
+  int slot = -1;
+  for (unsigned s = 0; s < 4; s++)
+    if (((top->m_grp_valid >> s) & 1) && ((top->m_grp_ftq_idx >> (5 * s)) & 31) == idx) slot = int(s);
+  if (slot < 0) return fail(cycle, "lane " + std::to_string(lane) + " FTQ index " + std::to_string(idx) +
+                                       " is in no group slot");
+  const uint64_t start_pc = bits(top->m_grp_start_pc.data(), unsigned(slot) * PC_W, PC_W);
+  const uint64_t grp_target = bits(top->m_grp_target.data(), unsigned(slot) * PC_W, PC_W);
+  const uint64_t pc = ((start_pc & ~31ull) + 2 * got.pc_off) & PC_MASK;
+
+  // Entry order
+  if (entries_.empty() || entries_.back().closed || entries_.back().idx != idx) {
+    if (!entries_.empty() && !entries_.back().closed)
+      return fail(cycle, "entry " + std::to_string(entries_.back().idx) + " ended without m_uop_last");
+    if (expect_idx_ >= 0 && int(idx) != expect_idx_)
+      return fail(cycle, "correct-path entry " + std::to_string(idx) + ", expected " + std::to_string(expect_idx_));
+    Entry entry;
+    entry.idx = idx;
+    entries_.push_back(entry);
+    expect_idx_ = int((idx + 1) % 32);
+  }
+  Entry &entry = entries_.back();
+
+  // Expected micro-op from the reference decoder
+  const OracleInst &inst = stream_[pos];
+  if (pc != (inst.pc & PC_MASK))
+    return fail(cycle, "micro-op at " + hex(pc) + ", expected " + hex(inst.pc) + " [" + got.str() + "]");
+  const unsigned off = unsigned((inst.pc >> 1) & 15);
+  afref::Uop expected;
+  unsigned consumed = 1;
+  if (inst.fetch_exc) {
+    expected = afref::fault_uop(inst.fetch_exc, inst.exc_hi, inst.exc_hi ? 15 : off);
+  } else {
+    afref::Uop out[2];
+    const int count = afref::decode_inst(inst.raw, off, out);
+    expected = out[sub_ < unsigned(count) ? sub_ : 0];
+    if (sub_ == 0 && count == 1 && !inst.exception && inst.flush == FLUSH_NONE && pos + 1 < stream_.size()) {
+      const OracleInst &next = stream_[pos + 1];
+      const bool same_block = (inst.pc >> 5) == (next.pc >> 5) && off + (inst.len + next.len) / 2 <= 16;
+      afref::Uop fused;
+      if (!next.fetch_exc && next.pc == inst.pc + inst.len && same_block &&
+          afref::try_fuse(inst.raw, next.raw, off, &fused) && (got.fused || !last)) {
+        expected = fused;
+        consumed = 2;
+      }
+    }
+  }
+  if (!(got == expected))
+    return fail(cycle, "micro-op mismatch at " + hex(pc) + "\n      expected " + expected.str() + "\n      seen     " +
+                           got.str());
+  if (last && !got.last) return fail(cycle, "m_uop_last on a micro-op that does not end its instruction");
+  if (taken && !last) return fail(cycle, "m_uop_taken without m_uop_last");
+  uops++;
+  last_progress = cycle;
+  if (!expected.last) {
+    sub_++;
+    return;
+  }
+
+  // Instruction done: retire its stores and resolve it
+  const OracleInst &final = stream_[pos + consumed - 1];
+  for (unsigned k = 0; k < consumed; k++)
+    for (const Store &store : stream_[pos + k].stores) memory_.write(store.addr, store.data, store.bytes);
+  const uint64_t sequential = (pc + 2 * got.hw_len) & PC_MASK;
+  const uint64_t predicted = (last && taken) ? grp_target : sequential;
+  const uint64_t actual = final.next_pc & PC_MASK;
+  entry.off = got.pc_off;
+  entry.hw_len = got.hw_len;
+  entry.kind = got.exc ? 0 : branch_kind(got.inst);
+  entry.taken = actual != sequential;
+  entry.target = actual;
+  pos += consumed;
+  sub_ = 0;
+  if (done()) return;
+
+  const unsigned delay = config_.fast ? 1 : rng_.range(1, 12);
+  if (final.flush != FLUSH_NONE || got.exc) {
+    pending_ = Restart();
+    pending_.valid = true;
+    pending_.flush = true;
+    pending_.ready = cycle + delay;
+    pending_.kind = final.flush == FLUSH_NONE ? unsigned(FLUSH_TRAP) : unsigned(final.flush);
+    pending_.idx = idx;
+    pending_.target = actual;
+    pending_.priv = final.next_priv;
+    pending_.satp_write = final.satp_write;
+    pending_.satp = final.satp;
+    mode_ = WAIT_FLUSH;
+    entry.closed = true;
+  } else if (predicted != actual) {
+    pending_ = Restart();
+    pending_.valid = true;
+    pending_.ready = cycle + delay;
+    pending_.idx = idx;
+    pending_.off = got.pc_off;
+    pending_.hw_len = got.hw_len;
+    pending_.kind = entry.kind;
+    pending_.taken = entry.taken;
+    pending_.target = actual;
+    mode_ = WAIT_REDIRECT;
+    entry.closed = true;
+  } else if (last) {
+    entry.closed = true;
+    entry.complete = true;
+    entry.ready = cycle + (config_.fast ? 2 : rng_.range(1, 30));
+  }
+}
+
+void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
+  // Register response, one cycle after acceptance
+  if (reg_wait_) {
+    bool err;
+    const uint32_t expected = reg_expect(reg_current_, err);
+    if (!top->s_reg_rvalid) {
+      fail(cycle, "no register response one cycle after acceptance");
+    } else {
+      if (top->s_reg_err != err)
+        fail(cycle, "register " + hex(reg_current_.addr) + " error flag " + std::to_string(top->s_reg_err));
+      if (reg_current_.addr != 0x4 && top->s_reg_rdata != expected)
+        fail(cycle, "register " + hex(reg_current_.addr) + " read " + hex(top->s_reg_rdata) + ", expected " +
+                        hex(expected));
+      reg_checks++;
+    }
+    if (reg_current_.write && reg_current_.addr == 0x0) ctrl_ = reg_current_.wdata;
+    reg_wait_ = false;
+  } else if (top->s_reg_rvalid) {
+    fail(cycle, "register response without a request");
+  }
+  if (top->s_reg_valid) {
+    if (top->s_reg_ready) {
+      reg_current_ = reg_queue_.front();
+      reg_queue_.pop_front();
+      reg_wait_ = true;
+    } else if (cycle == reset_cycle_) {
+      fail(cycle, "register access in the first cycle after reset not accepted");
+    }
+  }
+
+  // Restart latency
+  if (lat_active_ && cycle > lat_start_ && (top->m_uop_valid & 1)) {
+    const unsigned latency = unsigned(cycle - lat_start_);
+    lat_active_ = false;
+    if (!lat_boot_ && pos < stream_.size()) {
+      const OracleInst &inst = stream_[pos];
+      bool hit = itlb_.nonhit_count == lat_itlb_mark_ && !inst.fetch_exc;
+      uint64_t ppn;
+      const unsigned priv = inst.priv;
+      if (hit && itlb_.walk((inst.pc & PC_MASK) >> 12, priv, ppn) == 0) {
+        const uint64_t line = ((ppn << 12) | (inst.pc & 0xfff)) >> 6;
+        const bool straddle = ((inst.pc >> 1) & 31) == 31;
+        for (size_t i = lat_ar_mark_; i < l2_.accepted_lines.size(); i++)
+          if (l2_.accepted_lines[i] == line || (straddle && l2_.accepted_lines[i] == line + 1)) hit = false;
+      } else {
+        hit = false;
+      }
+      const std::string where = config_.program + " cycle " + std::to_string(lat_start_) + " target " + hex(inst.pc);
+      latency_.all_count++;
+      if (latency > latency_.all_worst) {
+        latency_.all_worst = latency;
+        latency_.all_where = where;
+      }
+      if (hit) {
+        latency_.hit_count++;
+        if (latency > latency_.hit_worst) {
+          latency_.hit_worst = latency;
+          latency_.hit_where = where;
+        }
+      }
+    }
+  }
+
+  // Micro-op group
+  if ((top->m_uop_valid & 1) && top->m_uop_ready) {
+    for (unsigned lane = 0; lane < 8 && ((top->m_uop_valid >> lane) & 1); lane++) {
+      if (mode_ != ON_PATH || done()) {
+        discarded++;
+        continue;
+      }
+      check_uop(top, lane, cycle);
+      if (!error.empty()) return;
+    }
+  }
+
+  // Apply the redirect or flush presented this cycle
+  if (presented_) {
+    if (entries_.empty() || entries_.back().idx != pending_.idx) return fail(cycle, "restart entry lost");
+    if (pending_.flush) {
+      entries_.pop_back();
+      expect_idx_ = int(pending_.idx);
+      if (pending_.satp_write) itlb_.satp = pending_.satp;
+      flushes++;
+    } else {
+      Entry &entry = entries_.back();
+      entry.complete = true;
+      entry.ready = cycle + (config_.fast ? 2 : rng_.range(1, 30));
+      expect_idx_ = int((pending_.idx + 1) % 32);
+      redirects++;
+    }
+    pending_.valid = false;
+    mode_ = ON_PATH;
+    lat_active_ = true;
+    lat_boot_ = false;
+    lat_start_ = cycle;
+    lat_ar_mark_ = l2_.accepted_lines.size();
+    lat_itlb_mark_ = itlb_.nonhit_count;
+  }
+}

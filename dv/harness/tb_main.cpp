@@ -1,0 +1,239 @@
+// Top-level testbench
+
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+
+#include "Vaf_ifu.h"
+#include "tb.h"
+#include "verilated.h"
+
+#ifndef TB_ITLB_LATENCY
+#define TB_ITLB_LATENCY 1
+#endif
+
+static const uint64_t WATCHDOG_CYCLES = 20000;
+static const uint64_t RUN_LIMIT_CYCLES = 2000000;
+
+static int g_argc;
+static char **g_argv;
+
+struct RunResult {
+  bool pass = false;
+  std::string message;
+};
+
+static void set_reset_inputs(Vaf_ifu *top) {
+  top->redir_valid = 0;
+  top->flush_valid = 0;
+  top->cmt_valid = 0;
+  top->m_axi_arready = 0;
+  top->m_axi_rvalid = 0;
+  top->itlb_resp_valid = 0;
+  top->s_reg_valid = 0;
+  top->m_uop_ready = 0;
+}
+
+static RunResult run_one(const RunConfig &config, const std::string &dir, LatencyStats &latency) {
+  RunResult result;
+  Program program;
+  std::string error;
+  if (!program.load_elf(dir + "/" + config.program + ".elf", error)) {
+    result.message = error;
+    return result;
+  }
+  std::vector<OracleInst> stream;
+  if (!parse_oracle(dir + "/" + config.program + ".log", program, stream, error)) {
+    result.message = error;
+    return result;
+  }
+
+  Memory memory;
+  program.load_into(memory);
+  Rng rng(config.seed);
+  L2Model l2(memory, rng, config);
+  ItlbModel itlb(memory, rng, config, TB_ITLB_LATENCY);
+  BackEnd backend(stream, memory, itlb, l2, rng, config, latency);
+  for (const auto &symbol : program.symbols) {
+    if (symbol.first.compare(0, 13, "af_l2_slverr_") == 0) l2.slverr_lines.insert(symbol.second >> 6);
+    if (symbol.first.compare(0, 13, "af_l2_decerr_") == 0) l2.decerr_lines.insert(symbol.second >> 6);
+  }
+
+  // Random initial state for this run, or as the command line asks
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(g_argc, g_argv);
+  context->fatalOnError(false);
+  if (config.rand_init) {
+    context->randReset(2);
+    context->randSeed(int(config.seed & 0x7fffffff));
+  }
+  auto top = std::make_unique<Vaf_ifu>(context.get(), "top");
+
+  top->reset_pc = config.boot_flush ? 0 : (program.entry & PC_MASK);
+  if (config.boot_flush) backend.boot_flush(program.entry);
+
+  uint64_t cycle = 0;
+  uint64_t reset_until = rng.range(3, 8);
+  bool mid_reset_done = !config.mid_reset;
+  const size_t mid_reset_pos = stream.size() / 2;
+  uint64_t next_report = 50000;
+
+  while (true) {
+    const bool in_reset = cycle < reset_until;
+    top->clk = 0;
+    top->rst_n = !in_reset;
+    if (in_reset) {
+      if (cycle + 1 == reset_until) {
+        memory.clear();
+        program.load_into(memory);
+        l2.reset();
+        itlb.reset();
+        backend.reset(cycle + 1);
+      }
+      set_reset_inputs(top.get());
+      top->eval();
+    } else {
+      l2.drive(top.get(), cycle);
+      itlb.drive(top.get(), cycle);
+      backend.drive(top.get(), cycle);
+      top->eval();
+      l2.observe(top.get(), cycle);
+      itlb.observe(top.get(), cycle);
+      backend.observe(top.get(), cycle);
+    }
+    top->clk = 1;
+    top->eval();
+    context->timeInc(1);
+    cycle++;
+
+    // Stop on the first failed check
+    if (context->gotError()) {
+      result.message = "assertion failed at cycle " + std::to_string(cycle - 1);
+      return result;
+    }
+    if (!l2.error.empty()) {
+      result.message = l2.error;
+      return result;
+    }
+    if (!backend.error.empty()) {
+      result.message = backend.error;
+      return result;
+    }
+    if (backend.done()) break;
+    if (!in_reset && cycle - backend.last_progress > WATCHDOG_CYCLES) {
+      result.message = "watchdog: no correct-path micro-op for " + std::to_string(WATCHDOG_CYCLES) +
+                       " cycles at cycle " + std::to_string(cycle) + ", oracle item " + std::to_string(backend.pos) +
+                       " of " + std::to_string(stream.size());
+      return result;
+    }
+    if (cycle > RUN_LIMIT_CYCLES) {
+      result.message = "run limit of " + std::to_string(RUN_LIMIT_CYCLES) + " cycles reached";
+      return result;
+    }
+    if (cycle >= next_report) {
+      printf("  ... cycle %lu, %zu of %zu instructions\n", (unsigned long)cycle, backend.pos, stream.size());
+      fflush(stdout);
+      next_report += 50000;
+    }
+
+    // Reset in mid-traffic once
+    if (!mid_reset_done && backend.pos >= mid_reset_pos) {
+      mid_reset_done = true;
+      reset_until = cycle + rng.range(1, 6);
+    }
+  }
+
+  char text[256];
+  snprintf(text, sizeof text,
+           "%lu cycles, %zu instructions, %u micro-ops, %u discarded, %u redirects, %u flushes, %u commits, %u "
+           "register checks",
+           (unsigned long)cycle, stream.size(), backend.uops, backend.discarded, backend.redirects, backend.flushes,
+           backend.commits, backend.reg_checks);
+  result.message = text;
+  result.pass = true;
+  return result;
+}
+
+int main(int argc, char **argv) {
+  g_argc = argc;
+  g_argv = argv;
+  std::string dir;
+  std::vector<std::string> programs;
+  std::vector<std::string> fast_programs;
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--dir") && i + 1 < argc) {
+      dir = argv[++i];
+    } else if (!strcmp(argv[i], "--fast") && i + 1 < argc) {
+      fast_programs.push_back(argv[++i]);
+    } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
+      only = argv[++i];
+    } else if (argv[i][0] != '+') {
+      programs.push_back(argv[i]);
+    }
+  }
+  if (dir.empty() || programs.empty()) {
+    fprintf(stderr, "usage: %s --dir DIR [--fast PROGRAM]... [--only PROGRAM] PROGRAM...\n", argv[0]);
+    return 2;
+  }
+
+  // Two random runs per program, one of them from a random state with resets, and fast runs
+  std::vector<RunConfig> runs;
+  uint64_t seed = 1000;
+  for (const std::string &name : programs) {
+    if (!only.empty() && name != only) continue;
+    RunConfig plain;
+    plain.program = name;
+    plain.seed = seed++;
+    runs.push_back(plain);
+    RunConfig harsh = plain;
+    harsh.seed = seed++;
+    harsh.rand_init = true;
+    harsh.mid_reset = true;
+    harsh.boot_flush = true;
+    runs.push_back(harsh);
+  }
+  for (const std::string &name : fast_programs) {
+    if (!only.empty() && name != only) continue;
+    RunConfig fast;
+    fast.program = name;
+    fast.seed = seed++;
+    fast.fast = true;
+    runs.push_back(fast);
+  }
+
+  LatencyStats latency;
+  unsigned passed = 0, failed = 0;
+  const auto start = std::chrono::steady_clock::now();
+  for (const RunConfig &config : runs) {
+    printf("run %s seed %lu %s\n", config.program.c_str(), (unsigned long)config.seed, config.mode_name().c_str());
+    fflush(stdout);
+    const RunResult result = run_one(config, dir, latency);
+    printf("%s %s seed %lu: %s\n", result.pass ? "PASS" : "FAIL", config.program.c_str(),
+           (unsigned long)config.seed, result.message.c_str());
+    fflush(stdout);
+    (result.pass ? passed : failed)++;
+  }
+
+  // Restart latency against the instruction-cache hit limit
+  const unsigned limit = 8;
+  printf("restart latency, instruction-cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n",
+         latency.hit_worst, latency.hit_count, limit, latency.hit_count ? ", at " : "", latency.hit_where.c_str());
+  printf("restart latency, all restarts: worst %u cycles over %u restarts%s%s\n", latency.all_worst,
+         latency.all_count, latency.all_count ? ", at " : "", latency.all_where.c_str());
+  if (latency.hit_count == 0) {
+    printf("FAIL latency: no instruction-cache hit restart was measured\n");
+    failed++;
+  } else if (latency.hit_worst > limit) {
+    printf("FAIL latency: instruction-cache hit restart took %u cycles\n", latency.hit_worst);
+    failed++;
+  } else {
+    passed++;
+  }
+
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  printf("%u passed, %u failed (%.1f s)\n", passed, failed, seconds);
+  return failed ? 1 : 0;
+}
