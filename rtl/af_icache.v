@@ -1,0 +1,1012 @@
+// Instruction cache
+
+`include "af_defines.vh"
+
+module af_icache #(
+    parameter ITLB_LATENCY = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Restart bus and override
+    input wire                     rs_valid,
+    input wire                     rs_flush,
+    input wire [  `AF_FLUSH_W-1:0] rs_flush_kind,
+    input wire                     bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire                     ctrl_pf_dis,
+    input wire [   `AF_PRIV_W-1:0] cur_priv,
+
+    // Demand accesses from fetch control
+    input  wire                     fetch_ic_valid,
+    output wire                     ic_fetch_ready,
+    input  wire [     `AF_PC_W-1:0] fetch_ic_pc,
+    input  wire [    `AF_OFF_W-1:0] fetch_ic_start_off,
+    input  wire [    `AF_OFF_W-1:0] fetch_ic_end_off,
+    input  wire [`AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
+    input  wire                     fetch_ic_tail,
+    input  wire                     fetch_ic_first,
+
+    // Prefetch entries from the FTQ
+    input  wire                     ftq_pf_valid,
+    input  wire [`AF_FTQ_PTR_W-1:0] ftq_pf_idx,
+    input  wire [     `AF_PC_W-1:0] ftq_pf_pc,
+    output wire                     ic_pf_take,
+
+    // Blocks to predecode
+    output wire                      ic_pd_valid,
+    input  wire                      pd_ic_ready,
+    output wire [`AF_BLOCK_BITS-1:0] ic_pd_data,
+    output wire [      `AF_PC_W-1:0] ic_pd_pc,
+    output wire [     `AF_OFF_W-1:0] ic_pd_start_off,
+    output wire [     `AF_OFF_W-1:0] ic_pd_end_off,
+    output wire [ `AF_FTQ_PTR_W-1:0] ic_pd_ftq_idx,
+    output wire                      ic_pd_tail,
+    output wire                      ic_pd_first,
+    output wire [   `AF_FAULT_W-1:0] ic_pd_fault,
+    output wire [  `AF_IC_WAY_W-1:0] ic_pd_way,
+
+    // Line invalidation to the micro-op cache
+    output wire                    ic_uc_inv_valid,
+    output wire [`AF_IC_SET_W-1:0] ic_uc_inv_set,
+    output wire [`AF_IC_WAY_W-1:0] ic_uc_inv_way,
+
+    // ITLB
+    output wire                  itlb_req_valid,
+    output wire [ `AF_VPN_W-1:0] itlb_req_vpn,
+    output wire [`AF_PRIV_W-1:0] itlb_req_priv,
+    input  wire                  itlb_resp_valid,
+    input  wire [`AF_ITLB_W-1:0] itlb_resp_status,
+    input  wire [ `AF_PPN_W-1:0] itlb_resp_ppn,
+
+    // AXI4 read master
+    output wire                      m_axi_arvalid,
+    input  wire                      m_axi_arready,
+    output wire [  `AF_AXI_ID_W-1:0] m_axi_arid,
+    output wire [      `AF_PA_W-1:0] m_axi_araddr,
+    output wire [               7:0] m_axi_arlen,
+    output wire [               2:0] m_axi_arsize,
+    output wire [               1:0] m_axi_arburst,
+    output wire                      m_axi_arlock,
+    output wire [               3:0] m_axi_arcache,
+    output wire [               2:0] m_axi_arprot,
+    input  wire                      m_axi_rvalid,
+    output wire                      m_axi_rready,
+    input  wire [  `AF_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`AF_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [               1:0] m_axi_rresp,
+    input  wire                      m_axi_rlast
+);
+
+  localparam P = `AF_PC_W;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam OFF_W = `AF_OFF_W;
+  localparam WAYS = `AF_IC_WAYS;
+  localparam WAY_W = `AF_IC_WAY_W;
+  localparam SETS = `AF_IC_SETS;
+  localparam SET_W = `AF_IC_SET_W;
+  localparam TAG_W = `AF_IC_TAG_W;
+  localparam BLK = `AF_BLOCK_BITS;
+  localparam LINE_W = `AF_LINE_W;
+  localparam MSHRS = `AF_MSHRS;
+  localparam ID_W = `AF_MSHR_W;
+  localparam PRIV_W = `AF_PRIV_W;
+  localparam LAT = ITLB_LATENCY;
+  localparam PLRU_W = WAYS - 1;
+  localparam RF_W = 64;
+
+  // Address fields of a virtual or physical address
+  localparam SET_LO = 6;
+  localparam PAR_BIT = 5;
+  localparam PAGE_LO = 12;
+
+  // Access queue. It holds every accepted access until it leaves for
+  // predecode, so a miss can replay it and everything behind it.
+  localparam AQ_PTR_W = (ITLB_LATENCY > 2) ? 3 : 2;
+  localparam AQ_DEPTH = 1 << AQ_PTR_W;
+  localparam AQ_CNT_W = AQ_PTR_W + 1;
+  localparam [AQ_CNT_W-1:0] AQ_FULL = AQ_DEPTH;
+
+  // Stage 3 modes
+  localparam S3_W = 2;
+  localparam [S3_W-1:0] S3_LOOKUP = 2'd0;
+  localparam [S3_W-1:0] S3_REQ = 2'd1;
+  localparam [S3_W-1:0] S3_WAIT = 2'd2;
+  localparam [S3_W-1:0] S3_ERR = 2'd3;
+
+  // An entry is younger than the override when (idx - ovr) mod 64 is 1 to 32
+  localparam [I-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
+
+  integer i;
+  integer k;
+
+  function younger;
+    input [I-1:0] idx;
+    input [I-1:0] ovr;
+    reg [I-1:0] distance;
+    begin
+      distance = idx - ovr;
+      younger  = (distance != {I{1'b0}}) && (distance <= YOUNGER_MAX);
+    end
+  endfunction
+
+  function [WAY_W-1:0] plru_victim;
+    input [PLRU_W-1:0] state;
+    reg [1:0] pair;
+    begin
+      // Node 0 is the root, nodes 1 and 2 the halves, nodes 3 to 6 the way
+      // pairs. Each node bit points at the side of the victim.
+      pair        = {state[0], state[0] ? state[2] : state[1]};
+      plru_victim = {pair, state[3+pair]};
+    end
+  endfunction
+
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] state;
+    input [WAY_W-1:0] way;
+    begin
+      plru_touch    = state;
+      plru_touch[0] = ~way[2];
+      if (way[2]) begin
+        plru_touch[2] = ~way[1];
+      end else begin
+        plru_touch[1] = ~way[1];
+      end
+      plru_touch[3+way[2:1]] = ~way[0];
+    end
+  endfunction
+
+  function [WAY_W-1:0] lowest_way;
+    input [WAYS-1:0] mask;
+    begin
+      lowest_way = {WAY_W{1'b0}};
+      for (k = WAYS - 1; k >= 0; k = k - 1) begin
+        if (mask[k]) begin
+          lowest_way = k[WAY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Decode the restart bus
+  wire fence = rs_valid & rs_flush & (rs_flush_kind == `AF_FLUSH_FENCEI);
+
+  // ---------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------
+
+  // Access queue payload
+  reg [P-1:0] aq_pc_reg[0:AQ_DEPTH-1];
+  reg [OFF_W-1:0] aq_start_reg[0:AQ_DEPTH-1];
+  reg [OFF_W-1:0] aq_end_reg[0:AQ_DEPTH-1];
+  reg [I-1:0] aq_ftq_reg[0:AQ_DEPTH-1];
+  reg aq_tail_reg[0:AQ_DEPTH-1];
+  reg aq_first_reg[0:AQ_DEPTH-1];
+  reg [PRIV_W-1:0] aq_priv_reg[0:AQ_DEPTH-1];
+  reg [`AF_ITLB_W-1:0] aq_tlb_status_reg[0:AQ_DEPTH-1];
+  reg [TAG_W-1:0] aq_tlb_ppn_reg[0:AQ_DEPTH-1];
+
+  // Access queue pointers: head slot, entries, entries already issued
+  reg [AQ_PTR_W-1:0] aq_head_reg;
+  reg [AQ_PTR_W-1:0] aq_head_next;
+  reg [AQ_CNT_W-1:0] aq_count_reg;
+  reg [AQ_CNT_W-1:0] aq_count_next;
+  reg [AQ_CNT_W-1:0] aq_issued_reg;
+  reg [AQ_CNT_W-1:0] aq_issued_next;
+
+  // Demand ITLB requests in flight
+  reg [LAT-1:0] tlb_pend_reg;
+  reg [LAT-1:0] tlb_pend_next;
+  reg [LAT*AQ_PTR_W-1:0] tlb_slot_reg;
+  reg [LAT*AQ_PTR_W-1:0] tlb_slot_next;
+
+  // Stage R: RAM outputs and ITLB response
+  reg r_valid_reg;
+  reg r_valid_next;
+  reg [AQ_PTR_W-1:0] r_slot_reg;
+  reg [AQ_PTR_W-1:0] r_slot_next;
+  reg r_par_reg;
+  reg r_par_next;
+  reg [WAYS-1:0] r_vsnap_reg;
+  reg [WAYS-1:0] r_vsnap_next;
+
+  // Stage 3: hit or miss, MSHR wait
+  reg s3_valid_reg;
+  reg s3_valid_next;
+  reg [S3_W-1:0] s3_mode_reg;
+  reg [S3_W-1:0] s3_mode_next;
+  reg [AQ_PTR_W-1:0] s3_slot_reg;
+  reg [AQ_PTR_W-1:0] s3_slot_next;
+  reg s3_hit_reg;
+  reg s3_hit_next;
+  reg [WAY_W-1:0] s3_way_reg;
+  reg [WAY_W-1:0] s3_way_next;
+  reg [`AF_ITLB_W-1:0] s3_status_reg;
+  reg [`AF_ITLB_W-1:0] s3_status_next;
+  reg [TAG_W-1:0] s3_ppn_reg;
+  reg [TAG_W-1:0] s3_ppn_next;
+  reg [ID_W-1:0] s3_id_reg;
+  reg [ID_W-1:0] s3_id_next;
+  reg [BLK-1:0] s3_data_reg;
+  reg [BLK-1:0] s3_data_next;
+
+  // Output register
+  reg out_valid_reg;
+  reg out_valid_next;
+  reg [BLK-1:0] out_data_reg;
+  reg [BLK-1:0] out_data_next;
+  reg [P-1:0] out_pc_reg;
+  reg [P-1:0] out_pc_next;
+  reg [OFF_W-1:0] out_start_reg;
+  reg [OFF_W-1:0] out_start_next;
+  reg [OFF_W-1:0] out_end_reg;
+  reg [OFF_W-1:0] out_end_next;
+  reg [I-1:0] out_ftq_reg;
+  reg [I-1:0] out_ftq_next;
+  reg out_tail_reg;
+  reg out_tail_next;
+  reg out_first_reg;
+  reg out_first_next;
+  reg [`AF_FAULT_W-1:0] out_fault_reg;
+  reg [`AF_FAULT_W-1:0] out_fault_next;
+  reg [WAY_W-1:0] out_way_reg;
+  reg [WAY_W-1:0] out_way_next;
+
+  // Refill priority is withheld until the first entry after a restart is read
+  reg first_window_reg;
+  reg first_window_next;
+
+  // Line state
+  reg [SETS*WAYS-1:0] valid_reg;
+  reg [SETS*WAYS-1:0] valid_next;
+  reg [SETS*PLRU_W-1:0] plru_reg;
+  reg [SETS*PLRU_W-1:0] plru_next;
+
+  // Lines with one half written, per MSHR
+  reg [MSHRS-1:0] fill_act_reg;
+  reg [MSHRS-1:0] fill_act_next;
+  reg [MSHRS*WAY_W-1:0] fill_way_reg;
+  reg [MSHRS*WAY_W-1:0] fill_way_next;
+  reg [MSHRS*SET_W-1:0] fill_set_reg;
+  reg [MSHRS*SET_W-1:0] fill_set_next;
+  reg [MSHRS-1:0] fill_half_reg;
+  reg [MSHRS-1:0] fill_half_next;
+
+  // Invalidation notice
+  reg inv_valid_reg;
+  reg inv_valid_next;
+  reg [SET_W-1:0] inv_set_reg;
+  reg [SET_W-1:0] inv_set_next;
+  reg [WAY_W-1:0] inv_way_reg;
+  reg [WAY_W-1:0] inv_way_next;
+
+  // ---------------------------------------------------------------------
+  // Miss unit
+  // ---------------------------------------------------------------------
+
+  wire mq_req_valid;
+  wire mq_req_ready;
+  wire [LINE_W-1:0] mq_req_line;
+  wire mq_req_prefetch;
+  wire [PRIV_W-1:0] mq_req_priv;
+  wire [ID_W-1:0] mq_req_id;
+  wire mq_done_valid;
+  wire [ID_W-1:0] mq_done_id;
+  wire mq_done_err;
+  wire mq_fill_valid;
+  wire mq_fill_ready;
+  wire [ID_W-1:0] mq_fill_id;
+  wire [LINE_W-1:0] mq_fill_line;
+  wire mq_fill_half;
+  wire [BLK-1:0] mq_fill_data;
+  wire mq_fill_wait4;
+
+  af_icache_miss u_miss (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rs_valid       (rs_valid),
+      .rs_flush       (rs_flush),
+      .rs_flush_kind  (rs_flush_kind),
+      .mq_req_valid   (mq_req_valid),
+      .mq_req_ready   (mq_req_ready),
+      .mq_req_line    (mq_req_line),
+      .mq_req_prefetch(mq_req_prefetch),
+      .mq_req_priv    (mq_req_priv),
+      .mq_req_id      (mq_req_id),
+      .mq_done_valid  (mq_done_valid),
+      .mq_done_id     (mq_done_id),
+      .mq_done_err    (mq_done_err),
+      .mq_fill_valid  (mq_fill_valid),
+      .mq_fill_ready  (mq_fill_ready),
+      .mq_fill_id     (mq_fill_id),
+      .mq_fill_line   (mq_fill_line),
+      .mq_fill_half   (mq_fill_half),
+      .mq_fill_data   (mq_fill_data),
+      .mq_fill_wait4  (mq_fill_wait4),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
+  );
+
+  // ---------------------------------------------------------------------
+  // Override and access queue
+  // ---------------------------------------------------------------------
+
+  // Mark queue slots of entries younger than the override
+  reg [AQ_DEPTH-1:0] aq_kill;
+  always @* begin
+    for (i = 0; i < AQ_DEPTH; i = i + 1) begin
+      aq_kill[i] = bpu_ovr_valid & younger(aq_ftq_reg[i], bpu_ovr_idx);
+    end
+  end
+
+  // Keep the queue up to its first killed entry
+  reg [AQ_CNT_W-1:0] aq_keep;
+  reg [AQ_PTR_W-1:0] aq_pos_slot;
+  always @* begin
+    aq_keep = aq_count_reg;
+    for (i = AQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      aq_pos_slot = aq_head_reg + i[AQ_PTR_W-1:0];
+      if ((i < aq_count_reg) && aq_kill[aq_pos_slot]) begin
+        aq_keep = i[AQ_CNT_W-1:0];
+      end
+    end
+  end
+
+  // Accept an access into the queue
+  assign ic_fetch_ready = rst_n & (aq_count_reg != AQ_FULL);
+
+  wire acc_fire = fetch_ic_valid & ic_fetch_ready;
+  wire acc_kill = bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx);
+  wire acc_keep = acc_fire & ~rs_valid & ~acc_kill;
+  wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
+
+  // Pick the next access to issue: the oldest unissued queue entry, else
+  // the access accepted this cycle
+  wire aq_unissued = aq_issued_reg != aq_count_reg;
+  wire [AQ_PTR_W-1:0] iss_slot_q = aq_head_reg + aq_issued_reg[AQ_PTR_W-1:0];
+
+  wire cand_valid = aq_unissued ? ~aq_kill[iss_slot_q] : acc_keep;
+  wire [AQ_PTR_W-1:0] cand_slot = aq_unissued ? iss_slot_q : acc_slot;
+  wire [`AF_VPN_W-1:0] cand_vpn = aq_unissued ? aq_pc_reg[iss_slot_q][PAGE_LO+:`AF_VPN_W] :
+                                   fetch_ic_pc[PAGE_LO+:`AF_VPN_W];
+  wire [PRIV_W-1:0] cand_priv = aq_unissued ? aq_priv_reg[iss_slot_q] : cur_priv;
+
+  // ---------------------------------------------------------------------
+  // Stage 3 decisions (registered state only)
+  // ---------------------------------------------------------------------
+
+  wire [SET_W-1:0] s3_set = aq_pc_reg[s3_slot_reg][SET_LO+:SET_W];
+  wire s3_kill = s3_valid_reg & aq_kill[s3_slot_reg];
+
+  wire s3_lookup = s3_valid_reg & (s3_mode_reg == S3_LOOKUP);
+  wire s3_tlb_miss = s3_lookup & (s3_status_reg == `AF_ITLB_MISS);
+  wire s3_tlb_hit = s3_lookup & (s3_status_reg == `AF_ITLB_HIT);
+  wire s3_tlb_flt  = s3_lookup & ((s3_status_reg == `AF_ITLB_PAGE) |
+                                  (s3_status_reg == `AF_ITLB_ACCESS));
+  wire s3_hit = s3_tlb_hit & s3_hit_reg;
+  wire s3_miss = s3_tlb_hit & ~s3_hit_reg;
+  wire s3_err = s3_valid_reg & (s3_mode_reg == S3_ERR);
+
+  // A stuck access blocks issue and squashes every younger one in flight
+  wire s3_deliver = s3_hit | s3_tlb_flt | s3_err;
+  wire s3_stuck = s3_valid_reg & ~s3_deliver;
+
+  // Request an MSHR for a demand miss
+  wire s3_req = (s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ))) & ~s3_kill & ~rs_valid;
+  wire s3_req_fire = s3_req & mq_req_ready;
+
+  wire s3_done_wait = s3_valid_reg & (s3_mode_reg == S3_WAIT) & mq_done_valid &
+                      (mq_done_id == s3_id_reg);
+  wire s3_done_now = s3_req_fire & mq_done_valid & (mq_done_id == mq_req_id);
+  wire s3_done = s3_done_wait | s3_done_now;
+  wire s3_replay = s3_tlb_miss | (s3_done & ~mq_done_err);
+
+  // Hand the block to the output register
+  wire out_free = ~out_valid_reg | pd_ic_ready;
+  wire s3_deq = s3_deliver & out_free & ~s3_kill & ~rs_valid;
+  wire s3_free = ~s3_valid_reg | s3_deq | s3_replay | s3_kill | rs_valid;
+
+  // ---------------------------------------------------------------------
+  // Issue, delay stages and RAM read stage A
+  // ---------------------------------------------------------------------
+
+  wire issue_block = ~rst_n | rs_valid | s3_stuck;
+
+  // A refill half that has waited four cycles takes its parity from demand
+  wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
+
+  wire r_free = ~r_valid_reg | s3_free;
+  wire a_valid;
+  wire [AQ_PTR_W-1:0] a_slot;
+  wire [P-1:0] a_pc;
+  wire a_first;
+  wire a_grant = ~(fill_prio & (a_pc[PAR_BIT] == mq_fill_half));
+  wire front_adv = r_free & (~a_valid | a_grant);
+  wire issue = cand_valid & ~issue_block & front_adv;
+  wire a_read = a_valid & front_adv;
+
+  generate
+    if (LAT == 1) begin : g_direct
+      // Read the RAMs in the issue cycle
+      assign a_valid = cand_valid & ~issue_block;
+      assign a_slot  = cand_slot;
+      assign a_pc    = aq_unissued ? aq_pc_reg[iss_slot_q] : fetch_ic_pc;
+      assign a_first = aq_unissued ? aq_first_reg[iss_slot_q] : fetch_ic_first;
+    end else begin : g_delay
+      // Delay the RAM read until the cycle before the ITLB response
+      localparam D = LAT - 1;
+
+      reg     [         D-1:0] d_valid_reg;
+      reg     [         D-1:0] d_valid_next;
+      reg     [D*AQ_PTR_W-1:0] d_slot_reg;
+      reg     [D*AQ_PTR_W-1:0] d_slot_next;
+
+      integer                  j;
+
+      always @* begin
+        d_valid_next = d_valid_reg;
+        d_slot_next  = d_slot_reg;
+        for (j = 0; j < D; j = j + 1) begin
+          if (aq_kill[d_slot_reg[j*AQ_PTR_W+:AQ_PTR_W]]) begin
+            d_valid_next[j] = 1'b0;
+          end
+        end
+        if (front_adv) begin
+          d_valid_next[0]          = issue;
+          d_slot_next[0+:AQ_PTR_W] = cand_slot;
+          for (j = 1; j < D; j = j + 1) begin
+            d_valid_next[j] = d_valid_reg[j-1] & ~aq_kill[d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W]];
+            d_slot_next[j*AQ_PTR_W+:AQ_PTR_W] = d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W];
+          end
+        end
+        if (rs_valid || s3_stuck) begin
+          d_valid_next = {D{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          d_valid_reg <= {D{1'b0}};
+          d_slot_reg  <= {D * AQ_PTR_W{1'b0}};
+        end else begin
+          d_valid_reg <= d_valid_next;
+          d_slot_reg  <= d_slot_next;
+        end
+      end
+
+      assign a_slot  = d_slot_reg[(D-1)*AQ_PTR_W+:AQ_PTR_W];
+      assign a_valid = d_valid_reg[D-1] & ~aq_kill[a_slot] & ~rs_valid & ~s3_stuck;
+      assign a_pc    = aq_pc_reg[a_slot];
+      assign a_first = aq_first_reg[a_slot];
+    end
+  endgenerate
+
+  wire [SET_W-1:0] a_set = a_pc[SET_LO+:SET_W];
+  wire             a_par = a_pc[PAR_BIT];
+
+  // ---------------------------------------------------------------------
+  // Refill writes
+  // ---------------------------------------------------------------------
+
+  wire             r_hold = r_valid_reg & ~s3_free;
+
+  // Write a half when demand neither reads nor holds its parity
+  assign mq_fill_ready = rst_n & ~fence & ~(a_read & (a_par == mq_fill_half)) &
+                         ~(r_hold & (r_par_reg == mq_fill_half));
+
+  wire fill_go = mq_fill_valid & mq_fill_ready;
+  wire [SET_W-1:0] fill_set = mq_fill_line[0+:SET_W];
+  wire [TAG_W-1:0] fill_tag = mq_fill_line[SET_W+:TAG_W];
+  wire fill_second = fill_act_reg[mq_fill_id];
+  wire [WAY_W-1:0] fill_prev_way = fill_way_reg[mq_fill_id*WAY_W+:WAY_W];
+  wire fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
+
+  // Choose the victim: an invalid way, else PLRU, never a way being filled
+  wire [WAYS-1:0] fill_row_valid = valid_reg[fill_set*WAYS+:WAYS];
+  wire [PLRU_W-1:0] fill_row_plru = plru_reg[fill_set*PLRU_W+:PLRU_W];
+  wire [WAY_W-1:0] fill_plru_way = plru_victim(fill_row_plru);
+
+  reg [WAYS-1:0] fill_reserved;
+  always @* begin
+    fill_reserved = {WAYS{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (fill_act_reg[i] && fill_set_reg[i*SET_W+:SET_W] == fill_set) begin
+        fill_reserved[fill_way_reg[i*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  wire [WAYS-1:0] fill_open = ~fill_row_valid & ~fill_reserved;
+  wire [WAY_W-1:0] fill_victim = (fill_open != {WAYS{1'b0}}) ? lowest_way(
+      fill_open
+  ) : fill_reserved[fill_plru_way] ? lowest_way(
+      ~fill_reserved
+  ) : fill_plru_way;
+  wire [WAY_W-1:0] fill_way = fill_second ? fill_prev_way : fill_victim;
+  wire fill_first_go = fill_go & ~fill_second;
+
+  // Ways whose valid bit the first-half write clears this cycle
+  wire [WAYS-1:0]  fill_clear_mask = fill_first_go ? ({{WAYS - 1{1'b0}}, 1'b1} << fill_victim) :
+                                     {WAYS{1'b0}};
+
+  // Snapshot of a set's valid bits as a read of this cycle sees them
+  wire [WAYS-1:0]  a_vsnap = valid_reg[a_set*WAYS+:WAYS] &
+                             ~((fill_set == a_set) ? fill_clear_mask : {WAYS{1'b0}});
+
+  // ---------------------------------------------------------------------
+  // Prefetcher
+  // ---------------------------------------------------------------------
+
+  wire pf_tlb_valid;
+  wire [`AF_VPN_W-1:0] pf_tlb_vpn;
+  wire [PRIV_W-1:0] pf_tlb_priv;
+  wire pf_probe_valid;
+  wire [SET_W-1:0] pf_probe_set;
+  wire [WAYS-1:0] pf_probe_vsnap;
+  wire [WAYS*TAG_W-1:0] tag_out;
+  wire pf_req_valid;
+  wire [LINE_W-1:0] pf_req_line;
+  wire [PRIV_W-1:0] pf_req_priv;
+
+  // The tag read port is free when demand neither reads nor holds it
+  wire tag_free = ~a_read & ~r_hold;
+
+  assign pf_probe_vsnap = valid_reg[pf_probe_set*WAYS+:WAYS] &
+                          ~((fill_set == pf_probe_set) ? fill_clear_mask : {WAYS{1'b0}});
+
+  af_icache_pf #(
+      .ITLB_LATENCY(ITLB_LATENCY)
+  ) u_pf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rs_valid        (rs_valid),
+      .bpu_ovr_valid   (bpu_ovr_valid),
+      .bpu_ovr_idx     (bpu_ovr_idx),
+      .ctrl_pf_dis     (ctrl_pf_dis),
+      .cur_priv        (cur_priv),
+      .ftq_pf_valid    (ftq_pf_valid),
+      .ftq_pf_idx      (ftq_pf_idx),
+      .ftq_pf_pc       (ftq_pf_pc),
+      .ic_pf_take      (ic_pf_take),
+      .tlb_busy        (issue),
+      .pf_tlb_valid    (pf_tlb_valid),
+      .pf_tlb_vpn      (pf_tlb_vpn),
+      .pf_tlb_priv     (pf_tlb_priv),
+      .itlb_resp_valid (itlb_resp_valid),
+      .itlb_resp_status(itlb_resp_status),
+      .itlb_resp_ppn   (itlb_resp_ppn),
+      .tag_free        (tag_free),
+      .pf_probe_valid  (pf_probe_valid),
+      .pf_probe_set    (pf_probe_set),
+      .pf_probe_vsnap  (pf_probe_vsnap),
+      .tag_out         (tag_out),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (mq_req_ready & ~s3_req),
+      .pf_req_line     (pf_req_line),
+      .pf_req_priv     (pf_req_priv)
+  );
+
+  // ---------------------------------------------------------------------
+  // ITLB port and MSHR requests
+  // ---------------------------------------------------------------------
+
+  assign itlb_req_valid  = issue | pf_tlb_valid;
+  assign itlb_req_vpn    = issue ? cand_vpn : pf_tlb_vpn;
+  assign itlb_req_priv   = issue ? cand_priv : pf_tlb_priv;
+
+  // A prefetch request may be withdrawn when a demand miss takes the port
+  assign mq_req_valid    = s3_req | (pf_req_valid & ~rs_valid);
+  assign mq_req_line     = s3_req ? {s3_ppn_reg, s3_set} : pf_req_line;
+  assign mq_req_prefetch = ~s3_req;
+  assign mq_req_priv     = s3_req ? aq_priv_reg[s3_slot_reg] : pf_req_priv;
+
+  // Match ITLB responses to the access that asked
+  wire [AQ_PTR_W-1:0] tlb_resp_slot = tlb_slot_reg[(LAT-1)*AQ_PTR_W+:AQ_PTR_W];
+  wire tlb_resp_demand = tlb_pend_reg[LAT-1] & itlb_resp_valid & ~aq_kill[tlb_resp_slot];
+
+  always @* begin
+    tlb_pend_next              = {LAT{1'b0}};
+    tlb_slot_next              = tlb_slot_reg;
+    tlb_pend_next[0]           = issue;
+    tlb_slot_next[0+:AQ_PTR_W] = cand_slot;
+    for (i = 1; i < LAT; i = i + 1) begin
+      tlb_pend_next[i] = tlb_pend_reg[i-1] & ~aq_kill[tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W]];
+      tlb_slot_next[i*AQ_PTR_W+:AQ_PTR_W] = tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W];
+    end
+    if (rs_valid || s3_stuck) begin
+      tlb_pend_next = {LAT{1'b0}};
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Tag and data RAMs
+  // ---------------------------------------------------------------------
+
+  wire [RF_W-1:0] tag_rd_data[0:WAYS-1];
+  wire [BLK-1:0] data_rd_data[0:2*WAYS-1];
+  wire tag_rd_en = a_read | pf_probe_valid;
+  wire [SET_W-1:0] tag_rd_addr = a_read ? a_set : pf_probe_set;
+  wire [RF_W-TAG_W-1:0] tag_pad = {RF_W - TAG_W{1'b0}};
+
+  // Demand reads and refill writes per data parity
+  wire [1:0] data_rd_par = {a_read & a_par, a_read & ~a_par};
+  wire [1:0] data_wr_par = {fill_go & mq_fill_half, fill_go & ~mq_fill_half};
+
+  genvar gw;
+  genvar gp;
+  generate
+    for (gw = 0; gw < WAYS; gw = gw + 1) begin : g_way
+      localparam [WAY_W-1:0] WAY_ID = gw;
+
+      af_ram_rf_64x64 u_tag (
+          .clk    (clk),
+          .rd_en  (tag_rd_en),
+          .rd_addr(tag_rd_addr),
+          .rd_data(tag_rd_data[gw]),
+          .wr_en  (fill_first_go & (fill_victim == WAY_ID)),
+          .wr_addr(fill_set),
+          .wr_data({tag_pad, fill_tag})
+      );
+
+      assign tag_out[gw*TAG_W+:TAG_W] = tag_rd_data[gw][TAG_W-1:0];
+
+      for (gp = 0; gp < 2; gp = gp + 1) begin : g_par
+        wire data_wr = data_wr_par[gp] & (fill_way == WAY_ID);
+
+        af_ram_sp_64x256 u_data (
+            .clk    (clk),
+            .en     (data_rd_par[gp] | data_wr),
+            .wr_en  (data_wr),
+            .addr   (data_wr_par[gp] ? fill_set : a_set),
+            .wr_data(mq_fill_data),
+            .rd_data(data_rd_data[2*gw+gp])
+        );
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Stage R: tag compare and way select
+  // ---------------------------------------------------------------------
+
+  wire                  r_tlb_live = tlb_resp_demand & (tlb_resp_slot == r_slot_reg);
+  wire [`AF_ITLB_W-1:0] r_status = r_tlb_live ? itlb_resp_status : aq_tlb_status_reg[r_slot_reg];
+  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : aq_tlb_ppn_reg[r_slot_reg];
+  wire                  r_kill = aq_kill[r_slot_reg];
+
+  reg  [      WAYS-1:0] r_hit_vec;
+  reg  [       BLK-1:0] r_data;
+  reg  [     WAY_W-1:0] r_way;
+  always @* begin
+    r_data = {BLK{1'b0}};
+    r_way  = {WAY_W{1'b0}};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      r_hit_vec[i] = r_vsnap_reg[i] & (tag_rd_data[i][TAG_W-1:0] == r_ppn);
+    end
+    for (i = WAYS - 1; i >= 0; i = i - 1) begin
+      if (r_hit_vec[i]) begin
+        r_data = data_rd_data[2*i+r_par_reg];
+        r_way  = i[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire r_go = r_valid_reg & ~r_kill & s3_free & ~s3_stuck & ~rs_valid;
+
+  always @* begin
+    r_valid_next = r_valid_reg & ~r_kill;
+    r_slot_next  = r_slot_reg;
+    r_par_next   = r_par_reg;
+    r_vsnap_next = r_vsnap_reg;
+    if (r_free) begin
+      r_valid_next = a_read;
+      r_slot_next  = a_slot;
+      r_par_next   = a_par;
+      r_vsnap_next = a_vsnap;
+    end
+    if (rs_valid || s3_stuck) begin
+      r_valid_next = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 3 and output register
+  // ---------------------------------------------------------------------
+
+  always @* begin
+    s3_valid_next  = s3_valid_reg;
+    s3_mode_next   = s3_mode_reg;
+    s3_slot_next   = s3_slot_reg;
+    s3_hit_next    = s3_hit_reg;
+    s3_way_next    = s3_way_reg;
+    s3_status_next = s3_status_reg;
+    s3_ppn_next    = s3_ppn_reg;
+    s3_id_next     = s3_id_reg;
+    s3_data_next   = s3_data_reg;
+
+    // Track the MSHR of a demand miss
+    if (s3_req_fire) begin
+      s3_mode_next = S3_WAIT;
+      s3_id_next   = mq_req_id;
+    end else if (s3_miss) begin
+      s3_mode_next = S3_REQ;
+    end
+    if (s3_done && mq_done_err) begin
+      s3_mode_next = S3_ERR;
+    end
+
+    if (s3_free) begin
+      s3_valid_next = 1'b0;
+    end
+    if (r_go) begin
+      s3_valid_next  = 1'b1;
+      s3_mode_next   = S3_LOOKUP;
+      s3_slot_next   = r_slot_reg;
+      s3_hit_next    = r_hit_vec != {WAYS{1'b0}};
+      s3_way_next    = r_way;
+      s3_status_next = r_status;
+      s3_ppn_next    = r_ppn;
+      s3_data_next   = r_data;
+    end
+  end
+
+  wire [P-1:0] s3_out_pc = aq_pc_reg[s3_slot_reg];
+  wire         s3_faulty = s3_tlb_flt | s3_err;
+
+  always @* begin
+    out_valid_next = out_valid_reg;
+    out_data_next  = out_data_reg;
+    out_pc_next    = out_pc_reg;
+    out_start_next = out_start_reg;
+    out_end_next   = out_end_reg;
+    out_ftq_next   = out_ftq_reg;
+    out_tail_next  = out_tail_reg;
+    out_first_next = out_first_reg;
+    out_fault_next = out_fault_reg;
+    out_way_next   = out_way_reg;
+
+    if (pd_ic_ready) begin
+      out_valid_next = 1'b0;
+    end
+    if (bpu_ovr_valid && younger(out_ftq_reg, bpu_ovr_idx)) begin
+      out_valid_next = 1'b0;
+    end
+    if (s3_deq) begin
+      out_valid_next = 1'b1;
+      out_data_next  = s3_faulty ? {BLK{1'b0}} : s3_data_reg;
+      out_pc_next    = s3_out_pc;
+      out_start_next = aq_start_reg[s3_slot_reg];
+      out_end_next   = aq_end_reg[s3_slot_reg];
+      out_ftq_next   = aq_ftq_reg[s3_slot_reg];
+      out_tail_next  = aq_tail_reg[s3_slot_reg];
+      out_first_next = aq_first_reg[s3_slot_reg];
+      out_fault_next = s3_err ? `AF_FAULT_ACCESS :
+                       s3_tlb_flt ? s3_status_reg : `AF_FAULT_NONE;
+      out_way_next   = s3_faulty ? {WAY_W{1'b0}} : s3_way_reg;
+    end
+    if (rs_valid) begin
+      out_valid_next = 1'b0;
+    end
+  end
+
+  assign ic_pd_valid     = out_valid_reg;
+  assign ic_pd_data      = out_data_reg;
+  assign ic_pd_pc        = out_pc_reg;
+  assign ic_pd_start_off = out_start_reg;
+  assign ic_pd_end_off   = out_end_reg;
+  assign ic_pd_ftq_idx   = out_ftq_reg;
+  assign ic_pd_tail      = out_tail_reg;
+  assign ic_pd_first     = out_first_reg;
+  assign ic_pd_fault     = out_fault_reg;
+  assign ic_pd_way       = out_way_reg;
+
+  // ---------------------------------------------------------------------
+  // Access queue update
+  // ---------------------------------------------------------------------
+
+  reg [AQ_CNT_W-1:0] aq_issued_tmp;
+  always @* begin
+    aq_head_next  = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq};
+    aq_count_next = aq_keep + {{AQ_CNT_W - 1{1'b0}}, acc_keep} - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
+    aq_issued_tmp = aq_issued_reg + {{AQ_CNT_W - 1{1'b0}}, issue};
+
+    // Reissue from the head after a miss; an access that ended with a bus
+    // error stays issued because it is delivered from stage 3
+    if (s3_stuck) begin
+      aq_issued_tmp = {{AQ_CNT_W - 1{1'b0}}, s3_done & mq_done_err};
+    end
+
+    // An override never leaves the pointer past the kept entries; an access
+    // accepted this cycle counts only if it issued straight from the input
+    if (aq_issued_tmp > aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued}) begin
+      aq_issued_tmp = aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued};
+    end
+    aq_issued_next = aq_issued_tmp - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
+    if (rs_valid) begin
+      aq_count_next  = {AQ_CNT_W{1'b0}};
+      aq_issued_next = {AQ_CNT_W{1'b0}};
+    end
+  end
+
+  // Write an accepted access and captured ITLB responses
+  always @(posedge clk) begin
+    if (acc_keep) begin
+      aq_pc_reg[acc_slot]    <= fetch_ic_pc;
+      aq_start_reg[acc_slot] <= fetch_ic_start_off;
+      aq_end_reg[acc_slot]   <= fetch_ic_end_off;
+      aq_ftq_reg[acc_slot]   <= fetch_ic_ftq_idx;
+      aq_tail_reg[acc_slot]  <= fetch_ic_tail;
+      aq_first_reg[acc_slot] <= fetch_ic_first;
+      aq_priv_reg[acc_slot]  <= cur_priv;
+    end
+    if (tlb_resp_demand) begin
+      aq_tlb_status_reg[tlb_resp_slot] <= itlb_resp_status;
+      aq_tlb_ppn_reg[tlb_resp_slot]    <= itlb_resp_ppn;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Line state, PLRU, refill bookkeeping
+  // ---------------------------------------------------------------------
+
+  wire             hit_touch = s3_deq & s3_hit;
+  wire [SET_W-1:0] hit_set = s3_set;
+
+  always @* begin
+    valid_next     = valid_reg;
+    plru_next      = plru_reg;
+    fill_act_next  = fill_act_reg;
+    fill_way_next  = fill_way_reg;
+    fill_set_next  = fill_set_reg;
+    fill_half_next = fill_half_reg;
+    inv_valid_next = 1'b0;
+    inv_set_next   = inv_set_reg;
+    inv_way_next   = inv_way_reg;
+
+    // Touch the way of a delivered hit, then the way of a new fill
+    for (i = 0; i < SETS; i = i + 1) begin
+      if (hit_touch && hit_set == i[SET_W-1:0]) begin
+        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], s3_way_reg);
+      end
+      if (fill_first_go && fill_set == i[SET_W-1:0]) begin
+        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], fill_victim);
+      end
+    end
+
+    // Write the first half: claim the victim and drop its old line
+    if (fill_first_go) begin
+      valid_next[{fill_set, fill_victim}]    = 1'b0;
+      fill_act_next[mq_fill_id]              = 1'b1;
+      fill_way_next[mq_fill_id*WAY_W+:WAY_W] = fill_victim;
+      fill_set_next[mq_fill_id*SET_W+:SET_W] = fill_set;
+      fill_half_next[mq_fill_id]             = mq_fill_half;
+      inv_valid_next                         = fill_row_valid[fill_victim];
+      inv_set_next                           = fill_set;
+      inv_way_next                           = fill_victim;
+    end
+
+    // Write the second half: the line becomes valid
+    if (fill_line_done) begin
+      valid_next[{fill_set, fill_prev_way}] = 1'b1;
+      fill_act_next[mq_fill_id]             = 1'b0;
+    end
+
+    // Clear every line on FENCE.I, and forget half-written ones
+    if (fence) begin
+      valid_next    = {SETS * WAYS{1'b0}};
+      fill_act_next = {MSHRS{1'b0}};
+    end
+  end
+
+  assign ic_uc_inv_valid = inv_valid_reg;
+  assign ic_uc_inv_set   = inv_set_reg;
+  assign ic_uc_inv_way   = inv_way_reg;
+
+  // Open the first-entry window on a restart and close it at the first
+  // demand read of a later entry
+  always @* begin
+    first_window_next = first_window_reg;
+    if (a_read && !a_first) begin
+      first_window_next = 1'b0;
+    end
+    if (rs_valid) begin
+      first_window_next = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aq_head_reg      <= {AQ_PTR_W{1'b0}};
+      aq_count_reg     <= {AQ_CNT_W{1'b0}};
+      aq_issued_reg    <= {AQ_CNT_W{1'b0}};
+      tlb_pend_reg     <= {LAT{1'b0}};
+      tlb_slot_reg     <= {LAT * AQ_PTR_W{1'b0}};
+      r_valid_reg      <= 1'b0;
+      r_slot_reg       <= {AQ_PTR_W{1'b0}};
+      r_par_reg        <= 1'b0;
+      r_vsnap_reg      <= {WAYS{1'b0}};
+      s3_valid_reg     <= 1'b0;
+      s3_mode_reg      <= S3_LOOKUP;
+      s3_slot_reg      <= {AQ_PTR_W{1'b0}};
+      s3_hit_reg       <= 1'b0;
+      s3_way_reg       <= {WAY_W{1'b0}};
+      s3_status_reg    <= `AF_ITLB_HIT;
+      s3_id_reg        <= {ID_W{1'b0}};
+      out_valid_reg    <= 1'b0;
+      out_ftq_reg      <= {I{1'b0}};
+      out_fault_reg    <= `AF_FAULT_NONE;
+      first_window_reg <= 1'b1;
+      valid_reg        <= {SETS * WAYS{1'b0}};
+      plru_reg         <= {SETS * PLRU_W{1'b0}};
+      fill_act_reg     <= {MSHRS{1'b0}};
+      fill_way_reg     <= {MSHRS * WAY_W{1'b0}};
+      fill_set_reg     <= {MSHRS * SET_W{1'b0}};
+      fill_half_reg    <= {MSHRS{1'b0}};
+      inv_valid_reg    <= 1'b0;
+      inv_set_reg      <= {SET_W{1'b0}};
+      inv_way_reg      <= {WAY_W{1'b0}};
+    end else begin
+      aq_head_reg      <= aq_head_next;
+      aq_count_reg     <= aq_count_next;
+      aq_issued_reg    <= aq_issued_next;
+      tlb_pend_reg     <= tlb_pend_next;
+      tlb_slot_reg     <= tlb_slot_next;
+      r_valid_reg      <= r_valid_next;
+      r_slot_reg       <= r_slot_next;
+      r_par_reg        <= r_par_next;
+      r_vsnap_reg      <= r_vsnap_next;
+      s3_valid_reg     <= s3_valid_next;
+      s3_mode_reg      <= s3_mode_next;
+      s3_slot_reg      <= s3_slot_next;
+      s3_hit_reg       <= s3_hit_next;
+      s3_way_reg       <= s3_way_next;
+      s3_status_reg    <= s3_status_next;
+      s3_id_reg        <= s3_id_next;
+      out_valid_reg    <= out_valid_next;
+      out_ftq_reg      <= out_ftq_next;
+      out_fault_reg    <= out_fault_next;
+      first_window_reg <= first_window_next;
+      valid_reg        <= valid_next;
+      plru_reg         <= plru_next;
+      fill_act_reg     <= fill_act_next;
+      fill_way_reg     <= fill_way_next;
+      fill_set_reg     <= fill_set_next;
+      fill_half_reg    <= fill_half_next;
+      inv_valid_reg    <= inv_valid_next;
+      inv_set_reg      <= inv_set_next;
+      inv_way_reg      <= inv_way_next;
+    end
+  end
+
+  // Datapath registers without reset
+  always @(posedge clk) begin
+    s3_ppn_reg    <= s3_ppn_next;
+    s3_data_reg   <= s3_data_next;
+    out_data_reg  <= out_data_next;
+    out_pc_reg    <= out_pc_next;
+    out_start_reg <= out_start_next;
+    out_end_reg   <= out_end_next;
+    out_tail_reg  <= out_tail_next;
+    out_first_reg <= out_first_next;
+    out_way_reg   <= out_way_next;
+  end
+
+endmodule

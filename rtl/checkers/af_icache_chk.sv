@@ -1,0 +1,284 @@
+// Instruction cache checker
+
+`include "af_defines.vh"
+
+module af_icache_chk #(
+    parameter int ITLB_LATENCY = 1
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               rs_valid,
+    input logic                               rs_flush,
+    input logic [            `AF_FLUSH_W-1:0] rs_flush_kind,
+    input logic                               bpu_ovr_valid,
+    input logic [          `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic                               fetch_ic_valid,
+    input logic                               ic_fetch_ready,
+    input logic [               `AF_PC_W-1:0] fetch_ic_pc,
+    input logic [              `AF_OFF_W-1:0] fetch_ic_start_off,
+    input logic [              `AF_OFF_W-1:0] fetch_ic_end_off,
+    input logic [          `AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
+    input logic                               fetch_ic_tail,
+    input logic                               fetch_ic_first,
+    input logic                               ftq_pf_valid,
+    input logic                               ic_pf_take,
+    input logic                               ic_pd_valid,
+    input logic                               pd_ic_ready,
+    input logic [         `AF_BLOCK_BITS-1:0] ic_pd_data,
+    input logic [               `AF_PC_W-1:0] ic_pd_pc,
+    input logic [              `AF_OFF_W-1:0] ic_pd_start_off,
+    input logic [              `AF_OFF_W-1:0] ic_pd_end_off,
+    input logic [          `AF_FTQ_PTR_W-1:0] ic_pd_ftq_idx,
+    input logic                               ic_pd_tail,
+    input logic                               ic_pd_first,
+    input logic [            `AF_FAULT_W-1:0] ic_pd_fault,
+    input logic [           `AF_IC_WAY_W-1:0] ic_pd_way,
+    input logic                               ic_uc_inv_valid,
+    input logic                               itlb_req_valid,
+    input logic                               itlb_resp_valid,
+    input logic                               mq_req_valid,
+    input logic                               mq_req_ready,
+    input logic                               mq_req_prefetch,
+    input logic [             `AF_LINE_W-1:0] mq_req_line,
+    input logic [             `AF_PRIV_W-1:0] mq_req_priv,
+    input logic [             `AF_MSHR_W-1:0] mq_req_id,
+    input logic                               mq_done_valid,
+    input logic [             `AF_MSHR_W-1:0] mq_done_id,
+    input logic                               mq_fill_valid,
+    input logic                               mq_fill_ready,
+    input logic [             `AF_MSHR_W-1:0] mq_fill_id,
+    input logic [             `AF_LINE_W-1:0] mq_fill_line,
+    input logic                               mq_fill_half,
+    input logic [         `AF_BLOCK_BITS-1:0] mq_fill_data,
+    input logic [                        1:0] data_rd_par,
+    input logic [                        1:0] data_wr_par,
+    input logic                               fill_line_done,
+    input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits
+);
+
+  localparam int I = `AF_FTQ_PTR_W;
+  localparam int N = `AF_MSHRS;
+  localparam int ACC_W = `AF_PC_W + 2 * `AF_OFF_W + I + 2;
+
+  logic fence;
+  assign fence = rs_valid && rs_flush && rs_flush_kind == `AF_FLUSH_FENCEI;
+
+  function automatic logic younger(input logic [I-1:0] idx, input logic [I-1:0] ovr);
+    logic [I-1:0] distance;
+    distance = idx - ovr;
+    return distance != '0 && distance <= I'(`AF_FTQ_DEPTH);
+  endfunction
+
+  // ITLB timing
+  a_itlb_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itlb_req_valid |-> ##ITLB_LATENCY itlb_resp_valid);
+
+  a_itlb_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) itlb_resp_valid |-> $past(
+      itlb_req_valid, ITLB_LATENCY
+  ));
+
+  // Handshakes hold until taken, unless a restart or override drops them
+  a_pd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_pd_valid && !pd_ic_ready && !rs_valid && !(bpu_ovr_valid && younger(
+      ic_pd_ftq_idx, bpu_ovr_idx
+  )) |=> ic_pd_valid && $stable(
+      ic_pd_data
+  ) && $stable(
+      ic_pd_pc
+  ) && $stable(
+      ic_pd_start_off
+  ) && $stable(
+      ic_pd_end_off
+  ) && $stable(
+      ic_pd_ftq_idx
+  ) && $stable(
+      ic_pd_tail
+  ) && $stable(
+      ic_pd_first
+  ) && $stable(
+      ic_pd_fault
+  ) && $stable(
+      ic_pd_way
+  ));
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !rs_valid && !bpu_ovr_valid
+      |=> mq_req_valid && !mq_req_prefetch && $stable(
+      mq_req_line
+  ) && $stable(
+      mq_req_priv
+  ));
+
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fill_valid && !mq_fill_ready && !fence
+      |=> mq_fill_valid && $stable(
+      mq_fill_id
+  ) && $stable(
+      mq_fill_line
+  ) && $stable(
+      mq_fill_half
+  ) && $stable(
+      mq_fill_data
+  ));
+
+  a_pf_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_pf_take |-> ftq_pf_valid);
+
+  // Fault blocks carry no data
+  a_fault_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_pd_valid && ic_pd_fault != `AF_FAULT_NONE |-> ic_pd_data == '0 && ic_pd_way == '0);
+
+  a_ready_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> ic_fetch_ready);
+
+  // One data RAM never reads and writes in the same cycle
+  a_data_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (data_rd_par & data_wr_par) == 2'b00);
+
+  // FENCE.I leaves no valid line
+  a_fence_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) fence |=> valid_bits == '0);
+
+  // Track MSHRs that FENCE.I barred
+  logic [N-1:0] busy_reg;
+  logic [N-1:0] barred_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg   <= '0;
+      barred_reg <= '0;
+    end else begin
+      logic [N-1:0] busy;
+      logic [N-1:0] barred;
+      busy   = busy_reg;
+      barred = barred_reg;
+      if (mq_req_valid && mq_req_ready) busy[mq_req_id] = 1'b1;
+      if (fence) barred = barred | busy;
+      if (mq_done_valid) begin
+        busy[mq_done_id]   = 1'b0;
+        barred[mq_done_id] = 1'b0;
+      end
+      busy_reg   <= busy;
+      barred_reg <= barred;
+    end
+  end
+
+  a_no_barred_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fill_valid && mq_fill_ready |-> !barred_reg[mq_fill_id]);
+
+  a_no_barred_line :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_line_done |-> !barred_reg[mq_fill_id]);
+
+  // Blocks leave in the order accesses were accepted, less those dropped
+  logic [ACC_W-1:0] order_q[$];
+  logic [ACC_W-1:0] seen;
+
+  assign seen = {ic_pd_pc, ic_pd_start_off, ic_pd_end_off, ic_pd_ftq_idx, ic_pd_tail, ic_pd_first};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (ic_pd_valid && pd_ic_ready) begin
+        a_order :
+        assert (order_q.size() != 0 && order_q[0] == seen)
+        else $error("af_icache_chk: block %h delivered out of order", seen);
+        if (order_q.size() != 0) void'(order_q.pop_front());
+      end
+      if (bpu_ovr_valid) begin
+        for (int k = order_q.size() - 1; k >= 0; k--) begin
+          if (younger(order_q[k][I+1:2], bpu_ovr_idx)) order_q.delete(k);
+        end
+      end
+      if (rs_valid) order_q.delete();
+      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(bpu_ovr_valid && younger(
+              fetch_ic_ftq_idx, bpu_ovr_idx
+          ))) begin
+        order_q.push_back({
+                          fetch_ic_pc,
+                          fetch_ic_start_off,
+                          fetch_ic_end_off,
+                          fetch_ic_ftq_idx,
+                          fetch_ic_tail,
+                          fetch_ic_first
+                          });
+      end
+    end
+  end
+
+  // Nothing is offered or taken during reset. The first reset cycle is
+  // skipped because registers are still unknown before the first edge.
+  logic reset_seen;
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && reset_seen) begin
+      a_reset_quiet :
+      assert (!itlb_req_valid && !ic_pd_valid && !mq_req_valid && !mq_fill_ready
+              && !ic_fetch_ready && !ic_pf_take && !ic_uc_inv_valid)
+      else $error("af_icache_chk: transfer offered during reset");
+    end
+  end
+
+endmodule
+
+bind af_icache af_icache_chk #(
+    .ITLB_LATENCY(ITLB_LATENCY)
+) u_icache_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rs_valid          (rs_valid),
+    .rs_flush          (rs_flush),
+    .rs_flush_kind     (rs_flush_kind),
+    .bpu_ovr_valid     (bpu_ovr_valid),
+    .bpu_ovr_idx       (bpu_ovr_idx),
+    .fetch_ic_valid    (fetch_ic_valid),
+    .ic_fetch_ready    (ic_fetch_ready),
+    .fetch_ic_pc       (fetch_ic_pc),
+    .fetch_ic_start_off(fetch_ic_start_off),
+    .fetch_ic_end_off  (fetch_ic_end_off),
+    .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
+    .fetch_ic_tail     (fetch_ic_tail),
+    .fetch_ic_first    (fetch_ic_first),
+    .ftq_pf_valid      (ftq_pf_valid),
+    .ic_pf_take        (ic_pf_take),
+    .ic_pd_valid       (ic_pd_valid),
+    .pd_ic_ready       (pd_ic_ready),
+    .ic_pd_data        (ic_pd_data),
+    .ic_pd_pc          (ic_pd_pc),
+    .ic_pd_start_off   (ic_pd_start_off),
+    .ic_pd_end_off     (ic_pd_end_off),
+    .ic_pd_ftq_idx     (ic_pd_ftq_idx),
+    .ic_pd_tail        (ic_pd_tail),
+    .ic_pd_first       (ic_pd_first),
+    .ic_pd_fault       (ic_pd_fault),
+    .ic_pd_way         (ic_pd_way),
+    .ic_uc_inv_valid   (ic_uc_inv_valid),
+    .itlb_req_valid    (itlb_req_valid),
+    .itlb_resp_valid   (itlb_resp_valid),
+    .mq_req_valid      (mq_req_valid),
+    .mq_req_ready      (mq_req_ready),
+    .mq_req_prefetch   (mq_req_prefetch),
+    .mq_req_line       (mq_req_line),
+    .mq_req_priv       (mq_req_priv),
+    .mq_req_id         (mq_req_id),
+    .mq_done_valid     (mq_done_valid),
+    .mq_done_id        (mq_done_id),
+    .mq_fill_valid     (mq_fill_valid),
+    .mq_fill_ready     (mq_fill_ready),
+    .mq_fill_id        (mq_fill_id),
+    .mq_fill_line      (mq_fill_line),
+    .mq_fill_half      (mq_fill_half),
+    .mq_fill_data      (mq_fill_data),
+    .data_rd_par       (data_rd_par),
+    .data_wr_par       (data_wr_par),
+    .fill_line_done    (fill_line_done),
+    .valid_bits        (valid_reg)
+);
