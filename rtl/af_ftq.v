@@ -1,0 +1,344 @@
+// Fetch target queue
+
+`include "af_defines.vh"
+
+module af_ftq (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     rs_valid,
+    input  wire                                     rs_flush,
+    input  wire [                `AF_FTQ_IDX_W-1:0] rs_ftq_idx,
+    input  wire [                    `AF_OFF_W-1:0] rs_pc_off,
+    // Used by the bound checker only, the entry has no length field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                              2:0] rs_hw_len,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                   `AF_KIND_W-1:0] rs_kind,
+    input  wire                                     rs_taken,
+    input  wire [                     `AF_PC_W-1:0] rs_target,
+    input  wire [                              1:0] cmt_valid,
+    // Used by the bound checker only, records always name the head pair
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              2*`AF_FTQ_IDX_W-1:0] cmt_ftq_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                  2*`AF_OFF_W-1:0] cmt_pc_off,
+    input  wire [                          2*3-1:0] cmt_hw_len,
+    input  wire [                 2*`AF_KIND_W-1:0] cmt_kind,
+    input  wire [                              1:0] cmt_taken,
+    input  wire [                   2*`AF_PC_W-1:0] cmt_target,
+    input  wire [                              1:0] bpu_wr_valid,
+    input  wire [                   2*`AF_PC_W-1:0] bpu_wr_start_pc,
+    input  wire [                  2*`AF_OFF_W-1:0] bpu_wr_end_off,
+    input  wire [                              1:0] bpu_wr_taken,
+    input  wire [                 2*`AF_KIND_W-1:0] bpu_wr_kind,
+    input  wire [                   2*`AF_PC_W-1:0] bpu_wr_target,
+    input  wire [                 2*`AF_META_W-1:0] bpu_wr_meta,
+    input  wire [                 2*`AF_HIST_W-1:0] bpu_wr_hist,
+    input  wire [             2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras,
+    input  wire [                              1:0] bpu_verify,
+    input  wire                                     bpu_ovr_valid,
+    input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input  wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
+    input  wire                                     bpu_ovr_taken,
+    input  wire [                   `AF_KIND_W-1:0] bpu_ovr_kind,
+    input  wire [                     `AF_PC_W-1:0] bpu_ovr_target,
+    input  wire [                   `AF_META_W-1:0] bpu_ovr_meta,
+    output wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
+    output wire                                     ftq_alloc_ok,
+    output wire                                     ftq_restart_ok,
+    output wire [                     `AF_PC_W-1:0] ftq_rs_start_pc,
+    output wire [                   `AF_HIST_W-1:0] ftq_rs_hist,
+    output wire [               `AF_RAS_CKPT_W-1:0] ftq_rs_ras,
+    output wire [                              1:0] ftq_upd_valid,
+    output wire [                  2*`AF_UPD_W-1:0] ftq_upd_rec,
+    input  wire [                              1:0] bpu_upd_take,
+    output wire [                              1:0] ftq_fetch_valid,
+    output wire [                `AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
+    output wire [                   2*`AF_PC_W-1:0] ftq_fetch_start_pc,
+    output wire [                  2*`AF_OFF_W-1:0] ftq_fetch_end_off,
+    input  wire [                              1:0] fetch_ftq_take,
+    output wire                                     ftq_pf_valid,
+    output wire [                `AF_FTQ_PTR_W-1:0] ftq_pf_idx,
+    output wire [                     `AF_PC_W-1:0] ftq_pf_pc,
+    input  wire                                     ic_pf_take,
+    // Slot reads ignore the wrap bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                `AF_FTQ_PTR_W-1:0] uq_align_idx,
+    output wire [                    `AF_OFF_W-1:0] ftq_align_end_off,
+    output wire                                     ftq_align_taken,
+    input  wire [`AF_GRP_ENTRIES*`AF_FTQ_PTR_W-1:0] uq_grp_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
+    output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target
+);
+
+  localparam P = `AF_PC_W;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam X = `AF_FTQ_IDX_W;
+  localparam O = `AF_OFF_W;
+  localparam K = `AF_KIND_W;
+  localparam M = `AF_META_W;
+  localparam H = `AF_HIST_W;
+  localparam R = `AF_RAS_CKPT_W;
+  localparam W = `AF_UPD_W;
+  localparam C = `AF_UPDQ_CNT_W;
+  localparam DEPTH = `AF_FTQ_DEPTH;
+  localparam G = `AF_GRP_ENTRIES;
+
+  // Keep two entries back for a restart pair
+  localparam [I-1:0] ALLOC_MAX_LIVE = DEPTH - 4;
+  localparam [I-1:0] RESTART_MAX_LIVE = DEPTH - 2;
+  localparam [C:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
+
+  // Entry fields
+  reg  [  P-1:0] start_pc_reg                            [0:DEPTH-1];
+  reg  [  O-1:0] end_off_reg                             [0:DEPTH-1];
+  reg            taken_reg                               [0:DEPTH-1];
+  reg  [  K-1:0] kind_reg                                [0:DEPTH-1];
+  reg  [  P-1:0] target_reg                              [0:DEPTH-1];
+  reg  [  M-1:0] meta_reg                                [0:DEPTH-1];
+  reg  [  H-1:0] hist_reg                                [0:DEPTH-1];
+  reg  [  R-1:0] ras_reg                                 [0:DEPTH-1];
+
+  // Pointers
+  reg  [  I-1:0] head_reg;
+  reg  [  I-1:0] verified_reg;
+  reg  [  I-1:0] fetch_reg;
+  reg  [  I-1:0] prefetch_reg;
+  reg  [  I-1:0] tail_reg;
+  reg            alloc_ok_reg;
+  reg            restart_ok_reg;
+  reg  [  I-1:0] head_next;
+  reg  [  I-1:0] verified_next;
+  reg  [  I-1:0] fetch_next;
+  reg  [  I-1:0] prefetch_next;
+  reg  [  I-1:0] tail_next;
+  reg            alloc_ok_next;
+  reg            restart_ok_next;
+
+  // Update queue
+  wire [    1:0] updq_push;
+  wire [2*W-1:0] updq_push_rec;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  C-1:0] updq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  C-1:0] updq_count_next;
+
+  // Measure every pointer from the head
+  wire [  I-1:0] tail_off = tail_reg - head_reg;
+  wire [  I-1:0] verified_off = verified_reg - head_reg;
+  wire [  I-1:0] fetch_off = fetch_reg - head_reg;
+  wire [  I-1:0] prefetch_off = prefetch_reg - head_reg;
+
+  // Map the restart index onto the live range
+  wire [  X-1:0] rs_rel = rs_ftq_idx - head_reg[X-1:0];
+  wire [  I-1:0] rs_ptr = head_reg + {1'b0, rs_rel};
+  wire           rs_beyond = ({1'b0, rs_rel} > tail_off);
+  wire [  I-1:0] rs_tail;
+
+  // A flush beyond the tail is taken as a flush at the tail, because a flush
+  // during the table clear after reset may carry any index.
+  assign rs_tail = !rs_flush ? rs_ptr + 1'b1 : rs_beyond ? tail_reg : rs_ptr;
+
+  wire restart = rs_valid;
+  wire truncate = rs_valid & ~rs_flush;
+  wire override = bpu_ovr_valid & ~rs_valid;
+  wire [1:0] write = bpu_wr_valid & {2{~rs_valid & ~bpu_ovr_valid}};
+  wire [I-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
+
+  wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
+  wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
+
+  // Advance prefetch, never behind fetch
+  wire [I-1:0] prefetch_step = prefetch_reg + {{(I - 1) {1'b0}}, ic_pf_take};
+  wire [I-1:0] fetch_step = fetch_reg + {{(I - 2) {1'b0}}, fetch_ftq_take};
+  wire [I-1:0] prefetch_step_off = prefetch_step - head_reg;
+  wire [I-1:0] fetch_step_off = fetch_step - head_reg;
+  wire [I-1:0] prefetch_kept = (prefetch_step_off < fetch_step_off) ? fetch_step : prefetch_step;
+  wire [I-1:0] prefetch_kept_off = (prefetch_step_off < fetch_step_off) ? fetch_step_off : prefetch_step_off;
+  wire [I-1:0] ovr_tail_off = ovr_tail - head_reg;
+
+  // Restart beats override, override beats the P1 pair
+  always @* begin
+    head_next     = head_reg + {{(I - 2) {1'b0}}, cmt_count};
+    verified_next = verified_reg + {{(I - 2) {1'b0}}, bpu_verify};
+    fetch_next    = fetch_step;
+    prefetch_next = prefetch_kept;
+    tail_next     = tail_reg + {{(I - 2) {1'b0}}, wr_count};
+
+    if (restart) begin
+      tail_next     = rs_tail;
+      verified_next = rs_tail;
+      fetch_next    = rs_tail + 1'b1;
+      prefetch_next = rs_tail + 1'b1;
+    end else if (override) begin
+      tail_next     = ovr_tail;
+      verified_next = ovr_tail;
+      if (prefetch_kept_off > ovr_tail_off) begin
+        prefetch_next = ovr_tail;
+      end
+    end
+  end
+
+  // Register the allocation limits for the next cycle
+  wire [I-1:0] live_next = tail_next - head_next;
+  wire [  C:0] reserved_next = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, live_next};
+
+  always @* begin
+    alloc_ok_next   = (live_next <= ALLOC_MAX_LIVE) && (reserved_next <= UPDQ_MAX_RESERVED);
+    restart_ok_next = (live_next <= RESTART_MAX_LIVE) && (reserved_next <= UPDQ_MAX_RESERVED);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg       <= {I{1'b0}};
+      verified_reg   <= {I{1'b0}};
+      fetch_reg      <= {I{1'b0}};
+      prefetch_reg   <= {I{1'b0}};
+      tail_reg       <= {I{1'b0}};
+      alloc_ok_reg   <= 1'b1;
+      restart_ok_reg <= 1'b1;
+    end else begin
+      head_reg       <= head_next;
+      verified_reg   <= verified_next;
+      fetch_reg      <= fetch_next;
+      prefetch_reg   <= prefetch_next;
+      tail_reg       <= tail_next;
+      alloc_ok_reg   <= alloc_ok_next;
+      restart_ok_reg <= restart_ok_next;
+    end
+  end
+
+  // Pick the write slots
+  wire [X-1:0] wr_slot0 = tail_reg[X-1:0];
+  wire [X-1:0] wr_slot1 = tail_reg[X-1:0] + 1'b1;
+  wire [X-1:0] rs_slot = rs_ftq_idx;
+  wire [X-1:0] ovr_slot = bpu_ovr_idx[X-1:0];
+
+  // Write entries, from one source per cycle
+  integer s;
+  always @(posedge clk) begin
+    for (s = 0; s < DEPTH; s = s + 1) begin
+      if (write[0] && wr_slot0 == s[X-1:0]) begin
+        start_pc_reg[s] <= bpu_wr_start_pc[P-1:0];
+        end_off_reg[s]  <= bpu_wr_end_off[O-1:0];
+        taken_reg[s]    <= bpu_wr_taken[0];
+        kind_reg[s]     <= bpu_wr_kind[K-1:0];
+        target_reg[s]   <= bpu_wr_target[P-1:0];
+        meta_reg[s]     <= bpu_wr_meta[M-1:0];
+        hist_reg[s]     <= bpu_wr_hist[H-1:0];
+        ras_reg[s]      <= bpu_wr_ras[R-1:0];
+      end else if (write[1] && wr_slot1 == s[X-1:0]) begin
+        start_pc_reg[s] <= bpu_wr_start_pc[2*P-1:P];
+        end_off_reg[s]  <= bpu_wr_end_off[2*O-1:O];
+        taken_reg[s]    <= bpu_wr_taken[1];
+        kind_reg[s]     <= bpu_wr_kind[2*K-1:K];
+        target_reg[s]   <= bpu_wr_target[2*P-1:P];
+        meta_reg[s]     <= bpu_wr_meta[2*M-1:M];
+        hist_reg[s]     <= bpu_wr_hist[2*H-1:H];
+        ras_reg[s]      <= bpu_wr_ras[2*R-1:R];
+      end else if (override && ovr_slot == s[X-1:0]) begin
+        end_off_reg[s] <= bpu_ovr_end_off;
+        taken_reg[s]   <= bpu_ovr_taken;
+        kind_reg[s]    <= bpu_ovr_kind;
+        target_reg[s]  <= bpu_ovr_target;
+        meta_reg[s]    <= bpu_ovr_meta;
+      end else if (truncate && rs_slot == s[X-1:0]) begin
+        end_off_reg[s] <= rs_pc_off;
+        taken_reg[s]   <= rs_taken;
+        kind_reg[s]    <= rs_kind;
+        target_reg[s]  <= rs_target;
+      end
+    end
+  end
+
+  // Build update records from the head pair
+  wire [X-1:0] cmt_slot0 = head_reg[X-1:0];
+  wire [X-1:0] cmt_slot1 = head_reg[X-1:0] + 1'b1;
+
+  wire [W-1:0] upd_rec0;
+  wire [W-1:0] upd_rec1;
+
+  assign upd_rec0[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_END_OFF]     = end_off_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_TAKEN]  = taken_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_KIND]   = kind_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_TARGET] = target_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_META]        = meta_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_HIST]        = hist_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_RAS]         = ras_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_TAKEN]       = cmt_taken[0];
+  assign upd_rec0[`AF_UPD_OFF]         = cmt_pc_off[O-1:0];
+  assign upd_rec0[`AF_UPD_HWLEN]       = cmt_hw_len[2:0];
+  assign upd_rec0[`AF_UPD_KIND]        = cmt_kind[K-1:0];
+  assign upd_rec0[`AF_UPD_TARGET]      = cmt_target[P-1:0];
+
+  assign upd_rec1[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_END_OFF]     = end_off_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_TAKEN]  = taken_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_KIND]   = kind_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_TARGET] = target_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_META]        = meta_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_HIST]        = hist_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_RAS]         = ras_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_TAKEN]       = cmt_taken[1];
+  assign upd_rec1[`AF_UPD_OFF]         = cmt_pc_off[2*O-1:O];
+  assign upd_rec1[`AF_UPD_HWLEN]       = cmt_hw_len[5:3];
+  assign upd_rec1[`AF_UPD_KIND]        = cmt_kind[2*K-1:K];
+  assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*P-1:P];
+
+  assign updq_push                     = cmt_valid;
+  assign updq_push_rec                 = {upd_rec1, upd_rec0};
+
+  af_ftq_updq u_updq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(updq_push),
+      .push_rec  (updq_push_rec),
+      .pop_count (bpu_upd_take),
+      .head_valid(ftq_upd_valid),
+      .head_rec  (ftq_upd_rec),
+      .count     (updq_count),
+      .count_next(updq_count_next)
+  );
+
+  // Allocation state
+  assign ftq_tail        = tail_reg;
+  assign ftq_alloc_ok    = alloc_ok_reg;
+  assign ftq_restart_ok  = restart_ok_reg;
+
+  // Read the restart checkpoint
+  assign ftq_rs_start_pc = start_pc_reg[rs_slot];
+  assign ftq_rs_hist     = hist_reg[rs_slot];
+  assign ftq_rs_ras      = ras_reg[rs_slot];
+
+  // Offer the fetch pair, verified entries only
+  wire [X-1:0] fetch_slot1 = fetch_reg[X-1:0] + 1'b1;
+  wire [I-1:0] fetch_plus1_off = fetch_off + 1'b1;
+
+  assign ftq_fetch_valid[0] = (fetch_off < verified_off);
+  assign ftq_fetch_valid[1] = (fetch_plus1_off < verified_off);
+  assign ftq_fetch_idx      = fetch_reg;
+  assign ftq_fetch_start_pc = {start_pc_reg[fetch_slot1], start_pc_reg[fetch_reg[X-1:0]]};
+  assign ftq_fetch_end_off  = {end_off_reg[fetch_slot1], end_off_reg[fetch_reg[X-1:0]]};
+
+  // Offer prefetch, written entries only
+  assign ftq_pf_valid       = (prefetch_off < tail_off);
+  assign ftq_pf_idx         = prefetch_reg;
+  assign ftq_pf_pc          = start_pc_reg[prefetch_reg[X-1:0]];
+
+  // Serve the queue read ports
+  assign ftq_align_end_off  = end_off_reg[uq_align_idx[X-1:0]];
+  assign ftq_align_taken    = taken_reg[uq_align_idx[X-1:0]];
+
+  genvar g;
+  generate
+    for (g = 0; g < G; g = g + 1) begin : g_grp
+      wire [X-1:0] grp_slot = uq_grp_idx[g*I+X-1:g*I];
+      assign ftq_grp_start_pc[g*P+:P] = start_pc_reg[grp_slot];
+      assign ftq_grp_target[g*P+:P]   = target_reg[grp_slot];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,233 @@
+// FTQ protocol and invariant checker
+
+`include "af_defines.vh"
+
+module af_ftq_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rs_valid,
+    input logic                       rs_flush,
+    input logic [  `AF_FTQ_IDX_W-1:0] rs_ftq_idx,
+    input logic [                1:0] cmt_valid,
+    input logic [2*`AF_FTQ_IDX_W-1:0] cmt_ftq_idx,
+    input logic [                1:0] bpu_wr_valid,
+    input logic [                1:0] bpu_verify,
+    input logic                       bpu_ovr_valid,
+    input logic [  `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic                       ftq_alloc_ok,
+    input logic                       ftq_restart_ok,
+    input logic [                1:0] ftq_upd_valid,
+    input logic [                1:0] bpu_upd_take,
+    input logic [                1:0] ftq_fetch_valid,
+    input logic [                1:0] fetch_ftq_take,
+    input logic                       ftq_pf_valid,
+    input logic                       ic_pf_take,
+    input logic [  `AF_FTQ_PTR_W-1:0] head,
+    input logic [  `AF_FTQ_PTR_W-1:0] verified,
+    input logic [  `AF_FTQ_PTR_W-1:0] fetch,
+    input logic [  `AF_FTQ_PTR_W-1:0] prefetch,
+    input logic [  `AF_FTQ_PTR_W-1:0] tail,
+    input logic [ `AF_UPDQ_CNT_W-1:0] updq_count
+);
+
+  localparam int I = `AF_FTQ_PTR_W;
+  localparam int X = `AF_FTQ_IDX_W;
+  localparam int DEPTH = `AF_FTQ_DEPTH;
+  localparam int UPDQ_DEPTH = `AF_UPDQ_DEPTH;
+
+  // Offsets from the head
+  logic [I-1:0] tail_off;
+  logic [I-1:0] verified_off;
+  logic [I-1:0] fetch_off;
+  logic [I-1:0] prefetch_off;
+  logic [I-1:0] ovr_off;
+  logic [X-1:0] rs_off;
+  logic [  1:0] cmt_count;
+  logic [  1:0] wr_count;
+
+  assign tail_off     = tail - head;
+  assign verified_off = verified - head;
+  assign fetch_off    = fetch - head;
+  assign prefetch_off = prefetch - head;
+  assign ovr_off      = bpu_ovr_idx - head;
+  assign rs_off       = rs_ftq_idx - head[X-1:0];
+  assign cmt_count    = 2'(cmt_valid[0]) + 2'(cmt_valid[1]);
+  assign wr_count     = 2'(bpu_wr_valid[0]) + 2'(bpu_wr_valid[1]);
+
+  // Track the first write after a restart and the empty FTQ after reset
+  logic restart_pending;
+  logic written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_pending <= 1'b0;
+      written         <= 1'b0;
+    end else if (rs_valid) begin
+      restart_pending <= 1'b1;
+    end else if (bpu_wr_valid[0] && !bpu_ovr_valid) begin
+      restart_pending <= 1'b0;
+      written         <= 1'b1;
+    end
+  end
+
+  // Restart index inside the live entries
+  a_redirect_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_valid && !rs_flush |-> I'(rs_off) < tail_off)
+  else $error("af_ftq_chk: redirect index outside the live entries");
+
+  a_flush_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_valid && rs_flush && written |-> I'(rs_off) <= tail_off)
+  else $error("af_ftq_chk: flush index outside the live entries");
+
+  // Commit records name the head pair
+  a_cmt_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid[1] |-> cmt_valid[0])
+  else $error("af_ftq_chk: commit record 1 without record 0");
+
+  a_cmt_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmt_valid[0] |-> cmt_ftq_idx[X-1:0] == head[X-1:0] && tail_off != '0)
+  else $error("af_ftq_chk: commit record 0 does not name the oldest live entry");
+
+  a_cmt_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmt_valid[1] |-> cmt_ftq_idx[2*X-1:X] == X'(head[X-1:0] + 1'b1) && tail_off > I'(1))
+  else $error("af_ftq_chk: commit record 1 does not name the entry after record 0");
+
+  a_cmt_verified :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmt_valid[0] |-> I'(cmt_count) <= verified_off)
+  else $error("af_ftq_chk: commit record for an entry not yet verified");
+
+  a_cmt_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_valid && rs_flush && written |-> X'(cmt_count) <= rs_off)
+  else $error("af_ftq_chk: commit record for the flushed entry or a younger one");
+
+  a_cmt_before_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_valid && !rs_flush |-> X'(cmt_count) <= rs_off + 1'b1)
+  else $error("af_ftq_chk: commit record younger than the redirected entry");
+
+  // Allocation
+  a_wr_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_wr_valid[1] |-> bpu_wr_valid[0])
+  else $error("af_ftq_chk: write 1 without write 0");
+
+  a_wr_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |->
+      (restart_pending ? ftq_restart_ok : ftq_alloc_ok))
+  else $error("af_ftq_chk: FTQ write while allocation is not allowed");
+
+  a_wr_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |-> tail_off + I'(wr_count) <= I'(DEPTH))
+  else $error("af_ftq_chk: FTQ write over a live entry");
+
+  // Verify and override stay inside the written entries
+  a_verify_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rs_valid && !bpu_ovr_valid |-> bpu_verify != 2'd3 && verified_off + I'(bpu_verify) <= tail_off)
+  else $error("af_ftq_chk: verify past the tail");
+
+  a_ovr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_ovr_valid && !rs_valid |-> ovr_off >= verified_off && ovr_off < tail_off)
+  else $error("af_ftq_chk: override of an entry that is verified or not written");
+
+  // Consumers take only what is offered
+  a_fetch_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rs_valid |-> fetch_ftq_take != 2'd3 && (fetch_ftq_take != 2'd1 || ftq_fetch_valid[0])
+      && (fetch_ftq_take != 2'd2 || ftq_fetch_valid[1]))
+  else $error("af_ftq_chk: fetch takes an entry that is not offered");
+
+  a_pf_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ic_pf_take && !rs_valid |-> ftq_pf_valid)
+  else $error("af_ftq_chk: prefetch takes an entry that is not offered");
+
+  a_upd_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bpu_upd_take != 2'd3 && (bpu_upd_take != 2'd1 || ftq_upd_valid[0])
+      && (bpu_upd_take != 2'd2 || ftq_upd_valid[1]))
+  else $error("af_ftq_chk: update take beyond the queued records");
+
+  // Update queue space
+  a_updq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(updq_count) + int'(cmt_count) - int'(bpu_upd_take) <= UPDQ_DEPTH)
+  else $error("af_ftq_chk: update queue overflow");
+
+  a_updq_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(updq_count) + int'(tail_off) <= UPDQ_DEPTH)
+  else $error("af_ftq_chk: update queue reservation broken");
+
+  // Pointer order
+  a_ptr_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_off <= I'(DEPTH) && verified_off <= tail_off)
+  else $error("af_ftq_chk: head, verified and tail out of order");
+
+  a_ptr_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_off <= tail_off + 1'b1 && fetch_off <= verified_off + 1'b1)
+  else $error("af_ftq_chk: fetch pointer out of order");
+
+  a_ptr_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prefetch_off >= fetch_off && prefetch_off <= tail_off + 1'b1)
+  else $error("af_ftq_chk: prefetch pointer out of order");
+
+  a_alloc_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ftq_alloc_ok == (tail_off <= I'(DEPTH - 4) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+  else $error("af_ftq_chk: alloc_ok does not match the free entries");
+
+  a_restart_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ftq_restart_ok == (tail_off <= I'(DEPTH - 2) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+  else $error("af_ftq_chk: restart_ok does not match the free entries");
+
+  // Corner cases reached
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) tail_off == I'(DEPTH));
+  c_restart_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_pending && !ftq_restart_ok);
+  c_updq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(updq_count) == UPDQ_DEPTH);
+  c_flush_with_cmt :
+  cover property (@(posedge clk) disable iff (!rst_n) rs_valid && rs_flush && cmt_valid[0]);
+
+endmodule
+
+bind af_ftq af_ftq_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rs_valid       (rs_valid),
+    .rs_flush       (rs_flush),
+    .rs_ftq_idx     (rs_ftq_idx),
+    .cmt_valid      (cmt_valid),
+    .cmt_ftq_idx    (cmt_ftq_idx),
+    .bpu_wr_valid   (bpu_wr_valid),
+    .bpu_verify     (bpu_verify),
+    .bpu_ovr_valid  (bpu_ovr_valid),
+    .bpu_ovr_idx    (bpu_ovr_idx),
+    .ftq_alloc_ok   (ftq_alloc_ok),
+    .ftq_restart_ok (ftq_restart_ok),
+    .ftq_upd_valid  (ftq_upd_valid),
+    .bpu_upd_take   (bpu_upd_take),
+    .ftq_fetch_valid(ftq_fetch_valid),
+    .fetch_ftq_take (fetch_ftq_take),
+    .ftq_pf_valid   (ftq_pf_valid),
+    .ic_pf_take     (ic_pf_take),
+    .head           (head_reg),
+    .verified       (verified_reg),
+    .fetch          (fetch_reg),
+    .prefetch       (prefetch_reg),
+    .tail           (tail_reg),
+    .updq_count     (updq_count)
+);
