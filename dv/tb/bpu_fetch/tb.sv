@@ -1,0 +1,624 @@
+// Prediction pipeline and fetch control smoke test
+
+`include "af_defines.vh"
+
+module tb;
+
+  parameter int DUAL_TAKEN_EN = 1;
+  parameter int RANDOM_CYCLES = 20000;
+
+  localparam int P = `AF_PC_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
+  localparam int HIST_W = `AF_HIST_W;
+  localparam int RAS_W = `AF_RAS_CKPT_W;
+  localparam int DEPTH = `AF_FTQ_DEPTH;
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [P-1:0] reset_pc;
+
+  // Restart bus
+  logic rs_valid;
+  logic rs_flush;
+  logic [4:0] rs_ftq_idx;
+  logic [3:0] rs_pc_off;
+  logic [2:0] rs_hw_len;
+  logic [2:0] rs_kind;
+  logic rs_taken;
+  logic [P-1:0] rs_target;
+  logic [1:0] rs_priv;
+  logic ctrl_dual_dis;
+  logic ctrl_uc_dis;
+
+  // BPU and FTQ
+  wire [1:0] bpu_wr_valid;
+  wire [2*P-1:0] bpu_wr_start_pc;
+  wire [2*4-1:0] bpu_wr_end_off;
+  wire [1:0] bpu_wr_taken;
+  wire [2*3-1:0] bpu_wr_kind;
+  wire [2*P-1:0] bpu_wr_target;
+  wire [2*`AF_META_W-1:0] bpu_wr_meta;
+  wire [2*HIST_W-1:0] bpu_wr_hist;
+  wire [2*RAS_W-1:0] bpu_wr_ras;
+  wire [1:0] bpu_verify;
+  wire bpu_ovr_valid;
+  wire [PTR_W-1:0] bpu_ovr_idx;
+  wire [3:0] bpu_ovr_end_off;
+  wire bpu_ovr_taken;
+  wire [2:0] bpu_ovr_kind;
+  wire [P-1:0] bpu_ovr_target;
+  wire [`AF_META_W-1:0] bpu_ovr_meta;
+  logic [PTR_W-1:0] ftq_tail;
+  logic ftq_alloc_ok;
+  logic ftq_restart_ok;
+  logic [P-1:0] ftq_rs_start_pc;
+  logic [HIST_W-1:0] ftq_rs_hist;
+  logic [RAS_W-1:0] ftq_rs_ras;
+  logic [1:0] ftq_upd_valid;
+  logic [2*`AF_UPD_W-1:0] ftq_upd_rec;
+  wire [1:0] bpu_upd_take;
+
+  // FTQ to fetch
+  logic [1:0] ftq_fetch_valid;
+  logic [PTR_W-1:0] ftq_fetch_idx;
+  logic [2*P-1:0] ftq_fetch_start_pc;
+  logic [2*4-1:0] ftq_fetch_end_off;
+  wire [1:0] fetch_ftq_take;
+
+  // Fetch to the instruction cache
+  wire fetch_ic_valid;
+  logic ic_fetch_ready;
+  wire [P-1:0] fetch_ic_pc;
+  wire [3:0] fetch_ic_start_off;
+  wire [3:0] fetch_ic_end_off;
+  wire [PTR_W-1:0] fetch_ic_ftq_idx;
+  wire fetch_ic_tail;
+  wire fetch_ic_first;
+  wire [1:0] cur_priv;
+
+  af_bpu #(
+      .DUAL_TAKEN_EN(DUAL_TAKEN_EN)
+  ) u_bpu (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reset_pc       (reset_pc),
+      .rs_valid       (rs_valid),
+      .rs_flush       (rs_flush),
+      .rs_pc_off      (rs_pc_off),
+      .rs_hw_len      (rs_hw_len),
+      .rs_kind        (rs_kind),
+      .rs_taken       (rs_taken),
+      .rs_target      (rs_target),
+      .ctrl_dual_dis  (ctrl_dual_dis),
+      .ftq_tail       (ftq_tail),
+      .ftq_alloc_ok   (ftq_alloc_ok),
+      .ftq_restart_ok (ftq_restart_ok),
+      .ftq_rs_start_pc(ftq_rs_start_pc),
+      .ftq_rs_hist    (ftq_rs_hist),
+      .ftq_rs_ras     (ftq_rs_ras),
+      .bpu_wr_valid   (bpu_wr_valid),
+      .bpu_wr_start_pc(bpu_wr_start_pc),
+      .bpu_wr_end_off (bpu_wr_end_off),
+      .bpu_wr_taken   (bpu_wr_taken),
+      .bpu_wr_kind    (bpu_wr_kind),
+      .bpu_wr_target  (bpu_wr_target),
+      .bpu_wr_meta    (bpu_wr_meta),
+      .bpu_wr_hist    (bpu_wr_hist),
+      .bpu_wr_ras     (bpu_wr_ras),
+      .bpu_verify     (bpu_verify),
+      .bpu_ovr_valid  (bpu_ovr_valid),
+      .bpu_ovr_idx    (bpu_ovr_idx),
+      .bpu_ovr_end_off(bpu_ovr_end_off),
+      .bpu_ovr_taken  (bpu_ovr_taken),
+      .bpu_ovr_kind   (bpu_ovr_kind),
+      .bpu_ovr_target (bpu_ovr_target),
+      .bpu_ovr_meta   (bpu_ovr_meta),
+      .ftq_upd_valid  (ftq_upd_valid),
+      .ftq_upd_rec    (ftq_upd_rec),
+      .bpu_upd_take   (bpu_upd_take)
+  );
+
+  af_fetch u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rs_valid          (rs_valid),
+      .rs_flush          (rs_flush),
+      .rs_target         (rs_target),
+      .rs_priv           (rs_priv),
+      .ctrl_uc_dis       (ctrl_uc_dis),
+      .ftq_tail          (ftq_tail),
+      .ftq_restart_ok    (ftq_restart_ok),
+      .ftq_fetch_valid   (ftq_fetch_valid),
+      .ftq_fetch_idx     (ftq_fetch_idx),
+      .ftq_fetch_start_pc(ftq_fetch_start_pc),
+      .ftq_fetch_end_off (ftq_fetch_end_off),
+      .fetch_ftq_take    (fetch_ftq_take),
+      .bpu_ovr_valid     (bpu_ovr_valid),
+      .bpu_ovr_idx       (bpu_ovr_idx),
+      .fetch_ic_valid    (fetch_ic_valid),
+      .ic_fetch_ready    (ic_fetch_ready),
+      .fetch_ic_pc       (fetch_ic_pc),
+      .fetch_ic_start_off(fetch_ic_start_off),
+      .fetch_ic_end_off  (fetch_ic_end_off),
+      .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
+      .fetch_ic_tail     (fetch_ic_tail),
+      .fetch_ic_first    (fetch_ic_first),
+      .cur_priv          (cur_priv)
+  );
+
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Path history hash and shift
+  function automatic logic [HIST_W-1:0] hist_taken(input logic [HIST_W-1:0] h,
+                                                   input logic [P-1:0] pc);
+    logic [1:0] x = 2'b00;
+    for (int k = 0; k <= 18; k++) x ^= pc[2*k+1+:2];
+    return {h[HIST_W-3:0], x};
+  endfunction
+
+  function automatic logic [P-1:0] next_block(input logic [P-1:0] pc);
+    return {pc[P-1:5] + 1'b1, 5'b00000};
+  endfunction
+
+  // FTQ model
+  logic [P-1:0] q_start[DEPTH];
+  logic [3:0] q_end[DEPTH];
+  logic [HIST_W-1:0] q_hist[DEPTH];
+  logic [RAS_W-1:0] q_ras[DEPTH];
+  logic [PTR_W-1:0] q_head;
+  logic [PTR_W-1:0] q_verified;
+  logic [PTR_W-1:0] q_fetch;
+  logic [PTR_W-1:0] q_fetched;
+  logic [PTR_W-1:0] rs_ptr;
+  logic room_stall;
+  int stall_pct;
+  int commit_pct;
+  int ready_pct;
+  int jumble_pct;
+
+  function automatic int live(input logic [PTR_W-1:0] a, input logic [PTR_W-1:0] b);
+    return int'(PTR_W'(a - b));
+  endfunction
+
+  always_comb begin
+    int free;
+    free = DEPTH - live(ftq_tail, q_head);
+    ftq_alloc_ok = free >= 4 && !room_stall;
+    ftq_restart_ok = free >= 2 && !room_stall;
+    // The fetch pointer runs one past the verified pointer after a restart
+    ftq_fetch_valid[0] = live(q_verified, q_fetch) inside {[1 : DEPTH]};
+    ftq_fetch_valid[1] = live(q_verified, q_fetch) inside {[2 : DEPTH]};
+    ftq_fetch_idx = q_fetch;
+    ftq_fetch_start_pc = {q_start[5'(q_fetch+1)], q_start[5'(q_fetch)]};
+    ftq_fetch_end_off = {q_end[5'(q_fetch+1)], q_end[5'(q_fetch)]};
+    ftq_rs_start_pc = q_start[rs_ftq_idx];
+    ftq_rs_hist = q_hist[rs_ftq_idx];
+    ftq_rs_ras = q_ras[rs_ftq_idx];
+  end
+
+  // Store entries with a random return-stack checkpoint, so that its restore is
+  // visible while the predictor has no return stack of its own.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ftq_tail <= '0;
+      q_head <= '0;
+      q_verified <= '0;
+      q_fetch <= '0;
+      q_fetched <= '0;
+    end else if (rs_valid) begin
+      if (rs_flush) begin
+        ftq_tail <= rs_ptr;
+        q_verified <= rs_ptr;
+        q_fetch <= rs_ptr + 1'b1;
+        q_fetched <= rs_ptr;
+      end else begin
+        ftq_tail <= rs_ptr + 1'b1;
+        q_verified <= rs_ptr + 1'b1;
+        q_fetch <= rs_ptr + PTR_W'(2);
+        q_fetched <= rs_ptr + 1'b1;
+        q_end[rs_ftq_idx] <= rs_pc_off;
+      end
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (bpu_wr_valid[e]) begin
+          // Some entries are replaced by a taken-branch target with a random end,
+          // so that fetch control also sees non-sequential entries.
+          if ($urandom_range(99) < jumble_pct) begin
+            logic [P-1:0] pc;
+            pc = rand_pc();
+            q_start[5'(ftq_tail+e)] <= pc;
+            q_end[5'(ftq_tail+e)]   <= $urandom_range(1) ? 4'd15 : 4'($urandom_range(pc[4:1], 15));
+          end else begin
+            q_start[5'(ftq_tail+e)] <= bpu_wr_start_pc[e*P+:P];
+            q_end[5'(ftq_tail+e)]   <= bpu_wr_end_off[e*4+:4];
+          end
+          q_hist[5'(ftq_tail+e)] <= bpu_wr_hist[e*HIST_W+:HIST_W];
+          q_ras[5'(ftq_tail+e)]  <= RAS_W'($urandom);
+        end
+      end
+      ftq_tail <= ftq_tail + PTR_W'(bpu_wr_valid[0]) + PTR_W'(bpu_wr_valid[1]);
+      q_verified <= q_verified + PTR_W'(bpu_verify);
+      q_fetch <= q_fetch + PTR_W'(fetch_ftq_take);
+      if (fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail) q_fetched <= fetch_ic_ftq_idx + 1'b1;
+      // Commit up to two fetched entries
+      if (live(q_fetched, q_head) >= 2 && $urandom_range(99) < commit_pct)
+        q_head <= q_head + PTR_W'(2);
+      else if (live(q_fetched, q_head) >= 1 && $urandom_range(99) < commit_pct)
+        q_head <= q_head + 1'b1;
+    end
+  end
+
+  // Instruction cache ready, forced high in cycle 1 of a restart
+  logic rs_last;
+  logic ready_draw;
+  always @(posedge clk) rs_last <= rst_n && rs_valid;
+  always_comb ic_fetch_ready = rs_last || ready_draw;
+  always @(posedge clk) ready_draw <= $urandom_range(99) < ready_pct;
+  always @(posedge clk) room_stall <= $urandom_range(99) < stall_pct;
+
+  // Update records
+  always @(posedge clk) begin
+    int pick;
+    pick = $urandom_range(2);
+    ftq_upd_valid <= pick == 0 ? 2'b00 : pick == 1 ? 2'b01 : 2'b11;
+    for (int w = 0; w < 2 * `AF_UPD_W; w += 32) ftq_upd_rec[w+:32] <= $urandom;
+  end
+
+  // Expected state
+  logic [P-1:0] exp_start;
+  logic [HIST_W-1:0] exp_hist;
+  logic [RAS_W-1:0] exp_ras;
+  logic exp_ckpt;
+  logic [1:0] exp_priv;
+  logic [PTR_W-1:0] exp_idx;
+  logic exp_first_due;
+  int first_due_cycle;
+  logic [P-1:0] first_target;
+  logic last_end15;
+  logic [PTR_W-1:0] last_idx;
+  logic [P-1:0] last_pc;
+  int writes;
+  int accesses;
+  int tails;
+  int restarts;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG);
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_start <= reset_pc;
+      exp_hist <= '0;
+      exp_ras <= '0;
+      exp_ckpt <= 1'b0;
+      exp_priv <= `AF_PRIV_M;
+      exp_idx <= '0;
+      exp_first_due <= 1'b0;
+      last_end15 <= 1'b0;
+    end else begin
+      // Update take
+      if (bpu_upd_take != 2'(ftq_upd_valid[0]) + 2'(ftq_upd_valid[1]))
+        fail($sformatf("bpu_upd_take %0d for records %b", bpu_upd_take, ftq_upd_valid));
+
+      // Privilege
+      if (cur_priv !== exp_priv) fail($sformatf("cur_priv %0d, expected %0d", cur_priv, exp_priv));
+
+      if (rs_valid) begin
+        restarts  <= restarts + 1;
+        exp_start <= rs_target;
+        if (rs_flush) exp_priv <= rs_priv;
+        if (exp_ckpt) begin
+          exp_hist <= (!rs_flush && rs_taken) ? hist_taken(
+              q_hist[rs_ftq_idx], {q_start[rs_ftq_idx][P-1:5], rs_pc_off, 1'b0}
+          ) : q_hist[rs_ftq_idx];
+          exp_ras <= q_ras[rs_ftq_idx];
+        end
+        exp_idx <= rs_flush ? rs_ptr : rs_ptr + 1'b1;
+        exp_first_due <= 1'b1;
+        first_due_cycle <= cycle + 1;
+        first_target <= rs_target;
+        last_end15 <= 1'b0;
+        if (bpu_wr_valid != 2'b00) fail("write in a restart cycle");
+      end else begin
+        // BPU writes
+        if (bpu_wr_valid == 2'b10) fail("entry 1 written without entry 0");
+        if ((DUAL_TAKEN_EN == 0 || ctrl_dual_dis) && bpu_wr_valid[1])
+          fail("second entry written with the second port off");
+        if (DUAL_TAKEN_EN != 0 && !ctrl_dual_dis && bpu_wr_valid == 2'b01)
+          fail("single entry written with the second port on");
+        if (bpu_wr_valid[0]) begin
+          logic [P-1:0] s;
+          s = exp_start;
+          exp_ckpt <= 1'b1;
+          for (int e = 0; e < 2; e++) begin
+            if (bpu_wr_valid[e]) begin
+              if (bpu_wr_start_pc[e*P+:P] !== s)
+                fail($sformatf("entry %0d start %h, expected %h", e, bpu_wr_start_pc[e*P+:P], s));
+              if (bpu_wr_end_off[e*4+:4] !== 4'd15 || bpu_wr_taken[e] !== 1'b0 ||
+                  bpu_wr_kind[e*3+:3] !== `AF_KIND_NONE || bpu_wr_target[e*P+:P] !== next_block(
+                      s
+                  ))
+                fail($sformatf("entry %0d is not a fall-through of %h", e, s));
+              if (bpu_wr_hist[e*HIST_W+:HIST_W] !== exp_hist)
+                fail($sformatf(
+                     "entry %0d hist %h, expected %h", e, bpu_wr_hist[e*HIST_W+:HIST_W], exp_hist));
+              if (bpu_wr_ras[e*RAS_W+:RAS_W] !== exp_ras)
+                fail($sformatf(
+                     "entry %0d ras %h, expected %h", e, bpu_wr_ras[e*RAS_W+:RAS_W], exp_ras));
+              if (bpu_wr_meta[e*`AF_META_W+:`AF_META_W] !== '0) fail("metadata not zero");
+              s = next_block(s);
+              writes <= writes + 1;
+            end
+          end
+          exp_start <= s;
+        end
+
+        // Fetch accesses
+        if (exp_first_due && ftq_restart_ok) begin
+          exp_first_due <= 1'b0;
+          if (!(fetch_ic_valid && fetch_ic_first && !fetch_ic_tail && fetch_ic_pc === first_target &&
+                fetch_ic_ftq_idx === ftq_tail && fetch_ic_start_off === first_target[4:1] &&
+                fetch_ic_end_off === 4'd15))
+            fail("first access after the restart missing or wrong");
+          if (cycle == first_due_cycle && !ic_fetch_ready)
+            fail("instruction cache model not ready in cycle 1");
+        end
+        if (exp_first_due && !ftq_restart_ok && fetch_ic_valid)
+          fail("access before the FTQ has room for the restart");
+
+        if (fetch_ic_valid && ic_fetch_ready) begin
+          accesses <= accesses + 1;
+          if (fetch_ic_tail) begin
+            tails <= tails + 1;
+            if (!last_end15 || fetch_ic_ftq_idx !== last_idx || fetch_ic_pc !== next_block(
+                    last_pc
+                ) || fetch_ic_start_off !== 4'd0)
+              fail("tail access not after a range ending at offset 15");
+            last_end15 <= 1'b0;
+          end else begin
+            if (fetch_ic_ftq_idx !== exp_idx)
+              fail($sformatf("access of entry %0d, expected %0d", fetch_ic_ftq_idx, exp_idx));
+            if (!fetch_ic_first &&
+                (fetch_ic_pc !== q_start[5'(fetch_ic_ftq_idx)] ||
+                 fetch_ic_end_off !== q_end[5'(fetch_ic_ftq_idx)]))
+              fail($sformatf(
+                   "access %h to %0d, expected %h to %0d",
+                   fetch_ic_pc,
+                   fetch_ic_end_off,
+                   q_start[5'(fetch_ic_ftq_idx)],
+                   q_end[5'(fetch_ic_ftq_idx)]
+                   ));
+            if (last_end15 && fetch_ic_pc[P-1:5] !== last_pc[P-1:5] + 1'b1)
+              fail("tail skipped before a non-sequential block");
+            exp_idx <= fetch_ic_ftq_idx + 1'b1;
+            last_end15 <= fetch_ic_end_off == 4'd15;
+            last_idx <= fetch_ic_ftq_idx;
+            last_pc <= fetch_ic_pc;
+          end
+        end
+      end
+    end
+  end
+
+  // First access of a restart to offset 15 must be followed by its tail in cycle 2
+  logic [1:0] rs_hold;
+  logic [1:0] rst_hold;
+  logic room_hold;
+  logic [3:0] off_hold[2];
+
+  always @(posedge clk) begin
+    rs_hold <= {rs_hold[0], rs_valid};
+    rst_hold <= {rst_hold[0], rst_n};
+    room_hold <= ftq_restart_ok;
+    off_hold[0] <= rs_target[4:1];
+    off_hold[1] <= off_hold[0];
+    if (rst_n && &rst_hold && rs_hold == 2'b10 && room_hold && off_hold[1] == 4'd15) begin
+      if (!(fetch_ic_valid && fetch_ic_tail && fetch_ic_first))
+        fail("tail of a restart to offset 15 not issued in cycle 2");
+    end
+  end
+
+  // Stimulus
+  task automatic idle_bus();
+    rs_valid <= 1'b0;
+    rs_flush <= 1'b0;
+    rs_ftq_idx <= '0;
+    rs_pc_off <= '0;
+    rs_hw_len <= '0;
+    rs_kind <= '0;
+    rs_taken <= 1'b0;
+    rs_target <= '0;
+    rs_priv <= '0;
+    rs_ptr <= '0;
+  endtask
+
+  function automatic logic [P-1:0] rand_pc();
+    return P'({$urandom, $urandom}) & {{(P - 1) {1'b1}}, 1'b0};
+  endfunction
+
+  function automatic logic [1:0] rand_priv();
+    case ($urandom_range(
+        2
+    ))
+      0: return `AF_PRIV_U;
+      1: return `AF_PRIV_S;
+      default: return `AF_PRIV_M;
+    endcase
+  endfunction
+
+  // Present a redirect or flush for a fetched entry
+  task automatic restart(input bit flush, input logic [P-1:0] target, input logic taken);
+    logic [PTR_W-1:0] k;
+    int span;
+    // Read the FTQ model after this edge's updates
+    #1;
+    span = live(q_fetched, q_head);
+    k = (span > 0) ? q_head + PTR_W'($urandom_range(span - 1)) : q_head;
+    rs_valid <= 1'b1;
+    rs_flush <= flush;
+    rs_ptr <= k;
+    rs_ftq_idx <= k[4:0];
+    rs_pc_off <= 4'($urandom);
+    rs_hw_len <= 3'($urandom_range(1, 2));
+    rs_kind <= 3'($urandom_range(5));
+    rs_taken <= taken;
+    rs_target <= target;
+    rs_priv <= flush ? rand_priv() : 2'b00;
+    @(posedge clk);
+    idle_bus();
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n <= 1'b0;
+    idle_bus();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  int steady_accesses;
+  logic [3:0] offsets[3] = '{4'd0, 4'd7, 4'd15};
+
+  initial begin
+    bit ok;
+    reset_pc = 39'h00_8000_0040;
+    ctrl_dual_dis <= 1'b0;
+    ctrl_uc_dis = 1'b0;
+    stall_pct = 0;
+    commit_pct = 100;
+    ready_pct = 100;
+    jumble_pct = 0;
+    writes = 0;
+    accesses = 0;
+    tails = 0;
+    restarts = 0;
+    idle_bus();
+
+    for (int i = 0; i < DEPTH; i++) begin
+      q_start[i] = '0;
+      q_end[i]   = '0;
+      q_hist[i]  = '0;
+      q_ras[i]   = '0;
+    end
+
+    $display("tb: DUAL_TAKEN_EN %0d, seed-driven random traffic", DUAL_TAKEN_EN);
+    $display("tb: reset, fetch from reset_pc %h", reset_pc);
+    do_reset(4);
+    // The first write comes in the second cycle after reset
+    #1;
+    if (bpu_wr_valid !== 2'b00) fail("write in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    if (bpu_wr_valid[0] !== 1'b1 || bpu_wr_start_pc[P-1:0] !== reset_pc)
+      fail("no write at reset_pc in the second cycle after reset");
+    wait_cycles(60);
+
+    $display("tb: steady sequential fetch, one access per cycle");
+    steady_accesses = accesses;
+    wait_cycles(200);
+    if (accesses - steady_accesses != 200)
+      fail($sformatf("%0d accesses in 200 cycles, expected 200", accesses - steady_accesses));
+    if (tails != 0) fail($sformatf("%0d tail accesses in sequential fetch", tails));
+
+    $display("tb: restarts to offsets 0, 7 and 15");
+    foreach (offsets[i]) begin
+      logic [P-1:0] t;
+      t = rand_pc();
+      t[4:1] = offsets[i];
+      restart(1'b0, t, 1'b1);
+      wait_cycles(30);
+    end
+
+    $display("tb: flush in the first cycle after reset");
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    rs_valid <= 1'b1;
+    rs_flush <= 1'b1;
+    rs_ptr <= '0;
+    rs_ftq_idx <= '0;
+    rs_target <= 39'h00_0000_101e;
+    rs_priv <= `AF_PRIV_S;
+    @(posedge clk);
+    idle_bus();
+    wait_cycles(40);
+
+    $display("tb: single entry per cycle with ctrl_dual_dis");
+    ctrl_dual_dis <= 1'b1;
+    wait_cycles(50);
+    restart(1'b1, rand_pc(), 1'b0);
+    wait_cycles(50);
+    ctrl_dual_dis <= 1'b0;
+
+    $display("tb: random traffic, %0d cycles", RANDOM_CYCLES);
+    for (int c = 0; c < RANDOM_CYCLES; c++) begin
+      if (c % 500 == 0) begin
+        ready_pct  = $urandom_range(30, 100);
+        commit_pct = $urandom_range(5, 100);
+        stall_pct  = $urandom_range(0, 3) == 0 ? $urandom_range(0, 60) : 0;
+        ctrl_dual_dis <= $urandom_range(3) == 0;
+        jumble_pct = $urandom_range(1) ? 30 : 0;
+      end
+      if (c % 5000 == 4999) begin
+        $display("tb: reset in mid traffic at cycle %0d", cycle);
+        do_reset($urandom_range(1, 4));
+        if ($urandom_range(1) == 1) begin
+          rs_valid <= 1'b1;
+          rs_flush <= 1'b1;
+          rs_ptr <= '0;
+          rs_ftq_idx <= '0;
+          rs_target <= rand_pc();
+          rs_priv <= rand_priv();
+          @(posedge clk);
+          idle_bus();
+        end
+      end else if ($urandom_range(99) < 4) begin
+        logic [P-1:0] t;
+        t = rand_pc();
+        if ($urandom_range(3) == 0) t[4:1] = 4'd15;
+        restart($urandom_range(3) == 0, t, 1'($urandom));
+      end else begin
+        @(posedge clk);
+      end
+      if (c % 5000 == 0)
+        $display(
+            "tb: cycle %0d, %0d writes, %0d accesses, %0d tails, %0d restarts",
+            cycle,
+            writes,
+            accesses,
+            tails,
+            restarts
+        );
+    end
+    stall_pct  = 0;
+    ready_pct  = 100;
+    commit_pct = 100;
+    wait_cycles(100);
+
+    ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100;
+    $display("tb: %0d writes, %0d accesses, %0d tails, %0d restarts, %0d errors", writes, accesses,
+             tails, restarts, errors);
+    // Checker assertions report through $error and the exit status
+    if (ok) $display("tb: testbench checks passed");
+    else $fatal(1, "tb: testbench checks failed");
+    $finish;
+  end
+
+endmodule
