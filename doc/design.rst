@@ -29,7 +29,23 @@ af_ram_*       RAM wrappers with behavioural models.
 
 The micro-op cache, the L0 BTB, the main BTB, TAGE, the return stack and the
 indirect table are not built yet. Their interfaces to the units above are
-given in this document where the units above already drive or receive them.
+given in this document where the units above already drive or receive them,
+and the rules below that concern them bind their design.
+
+Rules for the units not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The L0's second port compares the linked entry's block address with the
+  target of the first entry. On a mismatch the pair ends after the first
+  block. A link alone never names the block.
+* Predecode checks each entry's start against the instruction boundaries of
+  its path. An entry that starts inside an instruction (other than offset 1
+  after a straddle) is reported like an override of the entry before it:
+  that entry ends after its last whole instruction, every younger entry is
+  discarded, and prediction restarts at the address after that instruction.
+* A complete micro-op cache fill that has waited four cycles takes its bank
+  ahead of lookups, except for the first lookup after a restart. A loop that
+  keeps one bank busy every cycle therefore still gets its fill written.
 
 Micro-op format
 ---------------
@@ -232,6 +248,18 @@ new tail plus one, because fetch control starts the first entry itself (see
 Latency plan). Fetch reads an entry only below the verified pointer. An
 override of entry j sets the tail and the verified pointer to j+1.
 
+Global history
+~~~~~~~~~~~~~~
+
+The global history is a 64-bit path history. A taken exit shifts it left
+by two bits and puts into bits 1:0 the exclusive OR over k from 0 to 18 of
+PC bits 2k+2 and 2k+1, where PC is the address of the exiting instruction's
+first halfword. A not-taken exit shifts nothing. A redirect for entry k
+restores k's checkpoint and then shifts once if the resolved exit is taken,
+with the PC of the resolving instruction. A flush restores k's checkpoint
+alone. A flush before the first FTQ write after reset restores nothing, so
+history and the return-stack checkpoint stay zero.
+
 Decode path
 -----------
 
@@ -250,10 +278,11 @@ It belongs to the entry where it starts. Predecode keeps its low half as a
 carry and completes it from halfword 0 of the next access on the decode
 path, which must be either a tail access for the same entry or the first
 access of the next entry when that entry's block is the sequential next
-block. In the second case the next entry's instructions start at offset 1,
-whatever its start offset, and predecode first delivers the straddling
-instruction as a group of its own entry, because a group never mixes
-entries. Fetch control issues a tail access after every access whose range
+block. Either way the next entry's instructions start at offset 1 when it
+is on the sequential next block, whatever its start offset, because halfword 0
+holds the straddler's second half. In the second case predecode first
+delivers the straddling instruction as a group of its own entry, because a
+group never mixes entries. Fetch control issues a tail access after every access whose range
 ends at offset 15, unless the next access that it issues is of the next
 entry and of the sequential next block. A tail access whose entry has no
 carry delivers nothing. A 32-bit instruction can straddle only from offset
@@ -351,7 +380,9 @@ Internal interfaces
 -------------------
 
 Every signal name below is the name of the wire in ``af_ifu``; a unit's
-port has the same name. Vectors of several entries or lanes pack entry 0 in
+port has the same name. ``bpu_verify``, ``fetch_ftq_take`` and
+``bpu_upd_take`` are counts from 0 to 2. A tail access carries start and end
+offset 0. Vectors of several entries or lanes pack entry 0 in
 the lowest bits. ``P`` is ``AF_PC_W`` (39), ``I`` is ``AF_FTQ_PTR_W`` (6),
 ``U`` is ``AF_UOP_W`` (109).
 

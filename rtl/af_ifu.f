@@ -3,11 +3,18 @@ rtl/af_ram_rf_64x64.v
 rtl/af_ram_sp_64x256.v
 rtl/af_regs.v
 rtl/af_bpu.v
+rtl/af_ftq_updq.v
 rtl/af_ftq.v
 rtl/af_fetch.v
 rtl/af_icache_miss.v
+rtl/af_icache_pf.v
 rtl/af_icache.v
 rtl/af_predecode.v
+rtl/af_rvc_expand.v
+rtl/af_decode_lane.v
+rtl/af_fuse.v
 rtl/af_decode.v
+rtl/af_uop_queue_align.v
+rtl/af_uop_queue_store.v
 rtl/af_uop_queue.v
 rtl/af_ifu.v

@@ -106,6 +106,18 @@ module af_ifu #(
   wire [`AF_PRIV_W-1:0]   rs_priv = flush_priv;
   wire [1:0]              cmt_valid_in = rst_n ? cmt_valid : 2'b00;
 
+  // Hold every outgoing request low while in reset. The registers behind
+  // them clear only at the first edge of reset, so the outputs are gated.
+  wire                    ic_itlb_req_valid;
+  wire                    ic_axi_arvalid;
+  wire [L-1:0]            uq_uop_valid;
+  wire [`AF_GRP_ENTRIES-1:0] uq_grp_valid;
+
+  assign itlb_req_valid = ic_itlb_req_valid & rst_n;
+  assign m_axi_arvalid  = ic_axi_arvalid & rst_n;
+  assign m_uop_valid    = uq_uop_valid & {L{rst_n}};
+  assign m_grp_valid    = uq_grp_valid & {`AF_GRP_ENTRIES{rst_n}};
+
   // Control register bits
   wire ctrl_uc_dis;
   wire ctrl_dual_dis;
@@ -410,13 +422,13 @@ module af_ifu #(
       .ic_uc_inv_valid   (ic_uc_inv_valid),
       .ic_uc_inv_set     (ic_uc_inv_set),
       .ic_uc_inv_way     (ic_uc_inv_way),
-      .itlb_req_valid    (itlb_req_valid),
+      .itlb_req_valid    (ic_itlb_req_valid),
       .itlb_req_vpn      (itlb_req_vpn),
       .itlb_req_priv     (itlb_req_priv),
       .itlb_resp_valid   (itlb_resp_valid),
       .itlb_resp_status  (itlb_resp_status),
       .itlb_resp_ppn     (itlb_resp_ppn),
-      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arvalid     (ic_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
       .m_axi_arid        (m_axi_arid),
       .m_axi_araddr      (m_axi_araddr),
@@ -522,13 +534,13 @@ module af_ifu #(
       .uq_grp_idx       (uq_grp_idx),
       .ftq_grp_start_pc (ftq_grp_start_pc),
       .ftq_grp_target   (ftq_grp_target),
-      .m_uop_valid      (m_uop_valid),
+      .m_uop_valid      (uq_uop_valid),
       .m_uop_ready      (m_uop_ready),
       .m_uop_data       (m_uop_data),
       .m_uop_ftq_idx    (m_uop_ftq_idx),
       .m_uop_last       (m_uop_last),
       .m_uop_taken      (m_uop_taken),
-      .m_grp_valid      (m_grp_valid),
+      .m_grp_valid      (uq_grp_valid),
       .m_grp_ftq_idx    (m_grp_ftq_idx),
       .m_grp_start_pc   (m_grp_start_pc),
       .m_grp_target     (m_grp_target)
