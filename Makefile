@@ -1,0 +1,90 @@
+# Anoa-IFU build and test
+
+include tools/tools.mk
+.DEFAULT_GOAL := all
+
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+RTL_F     := rtl/af_ifu.f
+RTL_SRC   := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F))
+CHK_SRC   := $(wildcard rtl/checkers/*.sv)
+INC       := -Irtl/include
+
+# Shipped builds: default and the three reduced ones
+BUILDS    := full no_uc no_dual no_coarse
+PARAMS_full      :=
+PARAMS_no_uc     := -GUOP_CACHE_EN=0
+PARAMS_no_dual   := -GDUAL_TAKEN_EN=0
+PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
+
+.PHONY: all lint test elab clean help mutants mutant-build
+
+include dv/harness/top.mk
+
+all: lint test elab
+
+help:
+	@echo "make lint   Verilator -Wall and slang on every shipped build"
+	@echo "make test   unit and top-level tests, targets measured"
+	@echo "make elab   synthesis read of the whole design (latches, loops, drivers)"
+
+test: test-uq test-ftq test-top
+
+# Lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "== lint $* (verilator -Wall)"
+	verilator --lint-only -Wall $(INC) rtl/lint/waivers.vlt -f $(RTL_F) --top-module af_ifu $(PARAMS_$*)
+	@echo "== lint $* (slang)"
+	slang -q $(INC) --top af_ifu $(subst -G,-G ,$(PARAMS_$*)) $(RTL_SRC) $(CHK_SRC)
+
+# Elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "== elab $*"
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_LINT) --top af_ifu $(INC) $(PARAMS_$*) $(RTL_SRC) > $(BUILD)/elab/$*.txt 2>&1 || (cat $(BUILD)/elab/$*.txt; exit 1)
+	@cat $(BUILD)/elab/$*.txt
+
+# Unit testbenches, each over fixed seeds
+SEEDS ?= 1 2 3 4 5
+
+define sim_runs
+	@mkdir -p $(BUILD)/$(1)
+	@set -e; for seed in $(SEEDS); do \
+	  echo "== $(1) seed $$seed"; \
+	  $(SIM) -f $(2) --top $(3) --seed $$seed +seed=$$seed $(4) > $(BUILD)/$(1)/seed$$seed.log 2>&1 \
+	    || { cat $(BUILD)/$(1)/seed$$seed.log; echo "$(1) seed $$seed FAILED"; exit 1; }; \
+	  grep -E "passed, [0-9]+ failed" $(BUILD)/$(1)/seed$$seed.log | tail -1; \
+	  grep -qE "^[0-9]+ passed, 0 failed" $(BUILD)/$(1)/seed$$seed.log \
+	    || { echo "$(1) seed $$seed: no clean summary line"; exit 1; }; \
+	done
+endef
+
+.PHONY: test-uq test-top test-ftq
+
+test-ftq:
+	$(call sim_runs,ftq,dv/tb/ftq/tb_af_ftq.f,tb_af_ftq,)
+	@echo "== ftq out-of-range redirect index must fire the checker"
+	@if $(SIM) -f dv/tb/ftq/tb_af_ftq.f --top tb_af_ftq --seed 1 +NEG_RANGE > $(BUILD)/ftq/neg.log 2>&1; then \
+	  echo "negative run passed but must fail"; exit 1; fi
+	@grep -q "af_ftq_chk: redirect index outside the live entries" $(BUILD)/ftq/neg.log \
+	  || { echo "negative run failed without the checker message"; exit 1; }
+	@echo "1 passed, 0 failed (checker fired on the out-of-range index)"
+
+test-uq:
+	$(call sim_runs,uop_queue,dv/tb/uop_queue/files.f,tb,)
+
+test-top: top-test
+
+# Build check of a mutated copy
+mutant-build:
+	verilator --lint-only -Wno-fatal -Wno-lint -Wno-style $(INC) -f $(RTL_F) --top-module af_ifu
+
+mutants:
+	bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

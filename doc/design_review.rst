@@ -1,0 +1,167 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete cases
+through the plan and reported the faults that they could show. A second review
+of the plan added five cases (S1 to S5). The table keeps each failing case, its
+severity, the change made and the test or run that covers it. A row whose test
+does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - R1
+     - With one commit per cycle, and an entry freed only after its training
+       update, prediction falls to about one block per cycle once the FTQ is
+       full. A redirect on the youngest entry of a full FTQ then waits for the
+       oldest entry to retire and misses the restart latency.
+     - high
+     - Two commit records per cycle. Each moves its update into an update
+       queue and frees its entry at once. Predictor writes only on change and
+       in idle bank cycles. Two entries are kept free for a restart.
+     - FTQ unit test (full FTQ, redirect on the youngest entry). The 1.8
+       taken-per-cycle test needs the L0, which is not built yet.
+   * - R2
+     - A loop of one block makes pairs of equal parity, so a split rule gives
+       only one taken prediction and six micro-ops per cycle.
+     - high
+     - A pair of the same block twice is kept. Both blocks use the history at
+       the pair's start, so every banked table serves both with one read.
+     - Not built yet (L0 and throughput tests).
+   * - R3
+     - Output groups limited to two FTQ entries give 6.75 micro-ops per cycle
+       on a nine-instruction loop that starts at byte 24.
+     - high
+     - An output group spans up to four FTQ entries, each with its own entry
+       fields.
+     - Queue groups of four entries run in the top-level suite. The
+       7.0 micro-ops-per-cycle test needs the micro-op cache, not built yet.
+   * - R4
+     - A redirect to a 4-byte instruction at halfword 15 while a refill waits:
+       the tail read loses to the refill and reaches rename in cycle 9 or
+       later.
+     - high
+     - After a restart, demand reads win over refill writes until the first
+       entry and its tail are read. A refill writes each half when demand
+       leaves that parity idle. The tail access is issued in cycle 2.
+     - Top-level straddle programs with the latency printed by the suite.
+   * - R5
+     - P2 (about 3.2 ns) and the P1 loop (about 2.55 ns) miss the 2.5 ns
+       clock.
+     - high
+     - P2 compares every candidate target with the L0 in parallel and ends in
+       a register read by P1. Links are cleared when their target entry is
+       replaced, and in steady state port 1 follows the previous link.
+     - Not built yet (make synth timing report with P1 and P2 paths).
+   * - R6
+     - An override of entry k while block k+1 of the old pair is fetched: the
+       stale block is accepted under the reused index, so micro-ops are
+       wrong, lost or duplicated, or the front end hangs.
+     - high
+     - Fetch reads an entry only after P2 passed it, except the first block
+       after a restart, whose range the queue trims. Internal FTQ indexes
+       carry a wrap bit that the queue checks.
+     - Verified-pointer gating runs in the top-level suite. The override
+       tests need the main predictor, not built yet.
+   * - R7
+     - A straddling instruction whose successor is on the other path hangs the
+       decode path. A fault on the successor is reported on the wrong
+       instruction. A spilling micro-op cache block leaves its successor
+       starting at halfword 0.
+     - high
+     - Each path completes its own straddler with its own tail access. The
+       successor starts at halfword 1 on either path. A fault on the tail is
+       reported on the straddler with the second-half flag.
+     - Top-level straddle programs with a page fault and with SLVERR on the
+       tail. The micro-op cache half is not built yet.
+   * - R8
+     - FENCE.I as the last instruction of entry k: a commit record and the
+       flush for k corrupt the FTQ.
+     - high
+     - The entry named by a flush gets no commit record, asserted. Redirect
+       and flush indexes are asserted to lie in the live range.
+     - FTQ unit test (flush with a record for k-1 in the same cycle), FTQ
+       checker.
+   * - R9
+     - A complete fill or a full MSHR buffer writes after the one-cycle clear
+       of FENCE.I, so old code hits after FENCE.I.
+     - high
+     - Every restart drops unwritten fills. FENCE.I bars every MSHR that has
+       not written its line. A clear wins over a write in the same cycle.
+     - Instruction cache unit test (FENCE.I with a full line buffer) and the
+       top-level FENCE.I program.
+   * - R10
+     - A satp write without SFENCE.VMA between two processes at one virtual
+       address lets the micro-op cache serve the old process. xRET changes
+       privilege without a flush.
+     - high
+     - A translation-change flush for SFENCE.VMA and every satp or PMP
+       write clears the micro-op cache. Traps and xRET are flushes that carry
+       the new privilege, and entries are tagged with it.
+     - Top-level program with two address spaces at one virtual address. The
+       micro-op cache half is not built yet.
+   * - R11
+     - Reference-model sequences are not exact: an eviction while a fill of
+       that line waits, same-cycle read and write of a predictor row, override
+       and retire writes to the L0 in one cycle, two L0 entries of one block.
+     - medium
+     - Invalidation drops matching waiting fills. A lookup in the cycle of a
+       write sees the old row. An override write beats an update write. One L0
+       entry per block, asserted. The model follows a monitored trace.
+     - Not built yet (transaction-level predictor and micro-op cache model).
+   * - R12
+     - Instruction cache and micro-op cache tags in flops break the rule that
+       arrays over 4,096 bits are macros.
+     - medium
+     - Instruction cache tags in eight 64 x 64 register files. Micro-op cache
+       tags in sixteen 32 x 46 register files. Valid bits stay in flops.
+     - make synth macro list (instruction cache half). Micro-op cache not
+       built yet.
+   * - S1
+     - A linked L0 entry followed without a tag compare gives a block the
+       exit of another, ending an entry inside a 4-byte instruction. The
+       second half is decoded as an instruction and nothing corrects it.
+     - high
+     - Port 2 compares the linked entry's block with the target. Predecode
+       checks entry starts against instruction boundaries and restarts after
+       the last whole instruction on a mismatch (design specification, rules
+       for the units not built yet).
+     - Not built yet (L0). Case in the test plan.
+   * - S2
+     - An illegal instruction beyond an overridden block end stops the decode
+       path although the queue trims it away. The back end sees no exception
+       and the core hangs.
+     - high
+     - Only the queue stops on an exception, after trimming, so a trimmed
+       micro-op cannot stop the path.
+     - The stop rule runs in the top-level suite on trap programs. The override
+       case needs the main predictor, not built yet.
+   * - S3
+     - With 30 live entries P1 writes another pair. A redirect on the youngest
+       entry then writes its restart pair over the two oldest live entries.
+     - high
+     - Ordinary pairs need four free entries, so two stay free for a restart.
+       A restart waits while fewer than two are free.
+     - FTQ unit test (full FTQ, repeated redirects on the youngest entry).
+   * - S4
+     - With the update queue full, commits continue at two per cycle while
+       updates drain at one, and records are lost.
+     - high
+     - A slot of the update queue is reserved for every live FTQ entry, so a
+       pair is written only while the free slots cover the live entries and
+       the pair.
+     - FTQ unit test (update queue stalled under commits at two per cycle).
+   * - S5
+     - A loop of one block keeps its bank busy every cycle, so its own
+       micro-op cache fill is never written.
+     - medium
+     - A fill that has waited four cycles takes its bank ahead of lookups,
+       except the first lookup after a restart.
+     - Not built yet (micro-op cache). Case in the test plan.

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Run the mutant table against the tests that must catch each row
+#
+# Each mutant is applied to its own copy of the tree under build/mutants. A
+# mutant is killed when its test fails, including by the cycle watchdog; a
+# copy that does not build is reported and fails the run, because such a row
+# must leave the table.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+units=${MUTANT_UNITS:-ftq icache decode uop_queue top}
+jobs=${MUTANT_JOBS:-$(nproc)}
+work=$root/build/mutants
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - --exclude=./build --exclude=./.git .) | tar xf - -C "$copy"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE-GONE $file:$line"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if ! make -C "$copy" mutant-build > "$copy/build.log" 2>&1; then
+    echo "$id NO-BUILD $file:$line"
+    return
+  fi
+  if make -C "$copy" "$test" > "$copy/test.log" 2>&1; then
+    echo "$id SURVIVED $file:$line ($test)"
+  else
+    echo "$id KILLED $file:$line ($test)"
+    rm -rf "$copy"
+  fi
+}
+export -f run_one
+export root work
+
+echo "mutants: units $units, $jobs at a time"
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line test old new; do
+  case " $units " in *" $unit "*) ;; *) continue ;; esac
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
+
+killed=$(grep -c ' KILLED ' "$work/results.txt")
+survived=$(grep -c ' SURVIVED ' "$work/results.txt")
+broken=$(grep -c -E ' (NO-BUILD|LINE-GONE) ' "$work/results.txt")
+waived=$(grep -c . "$root/dv/mutants/waivers.txt" 2>/dev/null || true)
+echo "mutants: $killed killed, $survived survived, $broken not applicable, $waived waived"
+fails=$((survived + broken))
+for id in $(grep ' SURVIVED ' "$work/results.txt" | cut -d' ' -f1); do
+  if grep -q "^$id " "$root/dv/mutants/waivers.txt" 2>/dev/null; then
+    fails=$((fails - 1))
+  fi
+done
+echo "$killed passed, $fails failed"
+[ "$fails" -eq 0 ]
