@@ -1,0 +1,1123 @@
+// Instruction cache unit testbench
+
+module tb_af_icache;
+  import tb_icache_pkg::*;
+
+  parameter int ITLB_LATENCY = 1;
+
+  localparam int WATCHDOG = 4000;
+  localparam int NUM_PAGES = 48;
+  localparam int POOL_PAGES = 16;
+  localparam int PAGE_PF = 16;
+  localparam int PAGE_AF = 17;
+  localparam int PAGE_SLVERR = 18;
+  localparam int PAGE_DECERR = 19;
+  localparam int PAGE_DIRECTED = 20;
+  localparam int PAGE_UNMAPPED = 47;
+
+  typedef struct packed {
+    logic [38:0] pc;
+    logic [3:0]  start_off;
+    logic [3:0]  end_off;
+    logic [5:0]  idx;
+    logic        tail;
+    logic        first;
+  } access_t;
+
+  typedef struct packed {
+    access_t      acc;
+    logic [1:0]   fault;
+    logic [255:0] data;
+    logic [33:0]  line;
+    longint       accept_cycle;
+  } expect_t;
+
+  typedef struct packed {
+    logic [38:0] pc;
+    logic [5:0]  idx;
+  } prefetch_t;
+
+  // DUT ports
+  logic         clk = 0;
+  logic         rst_n = 0;
+  logic         rs_valid = 0;
+  logic         rs_flush = 0;
+  logic [  1:0] rs_flush_kind = 0;
+  logic         bpu_ovr_valid = 0;
+  logic [  5:0] bpu_ovr_idx = 0;
+  logic         ctrl_pf_dis = 0;
+  logic [  1:0] cur_priv = 2'd3;
+  logic         fetch_ic_valid = 0;
+  logic         ic_fetch_ready;
+  logic [ 38:0] fetch_ic_pc = 0;
+  logic [  3:0] fetch_ic_start_off = 0;
+  logic [  3:0] fetch_ic_end_off = 0;
+  logic [  5:0] fetch_ic_ftq_idx = 0;
+  logic         fetch_ic_tail = 0;
+  logic         fetch_ic_first = 0;
+  logic         ftq_pf_valid = 0;
+  logic [  5:0] ftq_pf_idx = 0;
+  logic [ 38:0] ftq_pf_pc = 0;
+  logic         ic_pf_take;
+  logic         ic_pd_valid;
+  logic         pd_ic_ready = 1;
+  logic [255:0] ic_pd_data;
+  logic [ 38:0] ic_pd_pc;
+  logic [  3:0] ic_pd_start_off;
+  logic [  3:0] ic_pd_end_off;
+  logic [  5:0] ic_pd_ftq_idx;
+  logic         ic_pd_tail;
+  logic         ic_pd_first;
+  logic [  1:0] ic_pd_fault;
+  logic [  2:0] ic_pd_way;
+  logic         ic_uc_inv_valid;
+  logic [  5:0] ic_uc_inv_set;
+  logic [  2:0] ic_uc_inv_way;
+  logic         itlb_req_valid;
+  logic [ 26:0] itlb_req_vpn;
+  logic [  1:0] itlb_req_priv;
+  logic         itlb_resp_valid;
+  logic [  1:0] itlb_resp_status;
+  logic [ 27:0] itlb_resp_ppn;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  2:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arlock;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+  logic [  2:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+
+  always #5 clk = ~clk;
+
+  af_icache #(
+      .ITLB_LATENCY(ITLB_LATENCY)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rs_valid          (rs_valid),
+      .rs_flush          (rs_flush),
+      .rs_flush_kind     (rs_flush_kind),
+      .bpu_ovr_valid     (bpu_ovr_valid),
+      .bpu_ovr_idx       (bpu_ovr_idx),
+      .ctrl_pf_dis       (ctrl_pf_dis),
+      .cur_priv          (cur_priv),
+      .fetch_ic_valid    (fetch_ic_valid),
+      .ic_fetch_ready    (ic_fetch_ready),
+      .fetch_ic_pc       (fetch_ic_pc),
+      .fetch_ic_start_off(fetch_ic_start_off),
+      .fetch_ic_end_off  (fetch_ic_end_off),
+      .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
+      .fetch_ic_tail     (fetch_ic_tail),
+      .fetch_ic_first    (fetch_ic_first),
+      .ftq_pf_valid      (ftq_pf_valid),
+      .ftq_pf_idx        (ftq_pf_idx),
+      .ftq_pf_pc         (ftq_pf_pc),
+      .ic_pf_take        (ic_pf_take),
+      .ic_pd_valid       (ic_pd_valid),
+      .pd_ic_ready       (pd_ic_ready),
+      .ic_pd_data        (ic_pd_data),
+      .ic_pd_pc          (ic_pd_pc),
+      .ic_pd_start_off   (ic_pd_start_off),
+      .ic_pd_end_off     (ic_pd_end_off),
+      .ic_pd_ftq_idx     (ic_pd_ftq_idx),
+      .ic_pd_tail        (ic_pd_tail),
+      .ic_pd_first       (ic_pd_first),
+      .ic_pd_fault       (ic_pd_fault),
+      .ic_pd_way         (ic_pd_way),
+      .ic_uc_inv_valid   (ic_uc_inv_valid),
+      .ic_uc_inv_set     (ic_uc_inv_set),
+      .ic_uc_inv_way     (ic_uc_inv_way),
+      .itlb_req_valid    (itlb_req_valid),
+      .itlb_req_vpn      (itlb_req_vpn),
+      .itlb_req_priv     (itlb_req_priv),
+      .itlb_resp_valid   (itlb_resp_valid),
+      .itlb_resp_status  (itlb_resp_status),
+      .itlb_resp_ppn     (itlb_resp_ppn),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast)
+  );
+
+  tb_itlb #(
+      .LATENCY(ITLB_LATENCY)
+  ) u_itlb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (itlb_req_valid),
+      .req_vpn    (itlb_req_vpn),
+      .req_priv   (itlb_req_priv),
+      .resp_valid (itlb_resp_valid),
+      .resp_status(itlb_resp_status),
+      .resp_ppn   (itlb_resp_ppn)
+  );
+
+  tb_axi_l2 u_l2 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
+  // Testbench state
+  int              errors = 0;
+  int              passed = 0;
+  int              failed = 0;
+  string           failed_names = "";
+  longint          cycle = 0;
+  longint          last_progress = 0;
+  bit              wd_fired = 0;
+  expect_t         exp_q               [ $];
+  access_t         src_q               [ $];
+  prefetch_t       pf_q                [ $];
+  bit              fetch_taken = 0;
+  bit              pf_taken = 0;
+  int              fetch_pct = 80;
+  int              pd_ready_pct = 80;
+  int              pf_pct = 70;
+  logic      [5:0] next_idx = 0;
+  logic      [5:0] next_pf_idx = 0;
+  bit              rs_check_ready = 0;
+  int              restarts = 0;
+  int              delivered = 0;
+  int              accepted = 0;
+  int              faults_seen = 0;
+  int              last_latency = 0;
+  int              first_latency = 0;
+  access_t         last_acc;
+  logic      [2:0] last_way = 0;
+  int              notices             [64];
+  int              notice_total = 0;
+  logic      [5:0] last_notice_set = 0;
+  logic      [2:0] last_notice_way = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR %0t cycle %0d: %s", $time, cycle, msg);
+  endfunction
+
+  function automatic int total_errors();
+    return errors + u_l2.errors + u_itlb.errors;
+  endfunction
+
+  // Address map of the test pages
+  function automatic longint vpn_of(input int page);
+    return 64'h2000 + longint'(page * 3);
+  endfunction
+
+  function automatic longint ppn_of(input int page);
+    return 64'h8000 + longint'((page * 17) % 101);
+  endfunction
+
+  function automatic logic [38:0] make_pc(input int page, input int set, input int half,
+                                          input int off);
+    return {27'(vpn_of(page)), 6'(set), 1'(half), 4'(off), 1'b0};
+  endfunction
+
+  function automatic longint pa_line_of(input int page, input int set);
+    return (ppn_of(page) << 6) | longint'(set);
+  endfunction
+
+  function automatic void build_tables();
+    for (int p = 0; p < NUM_PAGES; p++) begin
+      if (p != PAGE_UNMAPPED) page_ppn[vpn_of(p)] = ppn_of(p);
+    end
+    page_fault[vpn_of(PAGE_PF)]   = 1;
+    access_fault[vpn_of(PAGE_AF)] = 1;
+    for (int s = 0; s < 64; s++) begin
+      set_error(pa_line_of(PAGE_SLVERR, s), 2'b10, s[0] ? 4'b1111 : 4'(1 << (s % 4)), 0);
+      set_error(pa_line_of(PAGE_DECERR, s), 2'b11, s[0] ? 4'b1111 : 4'(1 << (s % 4)), 0);
+    end
+  endfunction
+
+  // Expected block from the memory model and the translation table
+  function automatic expect_t expect_of(input access_t acc);
+    expect_t e;
+    longint  ppn;
+    int      status;
+    e.acc = acc;
+    e.fault = 2'd0;
+    e.data = '0;
+    e.accept_cycle = cycle;
+    status = translate(longint'(acc.pc[38:12]), ppn);
+    e.line = {28'(ppn), acc.pc[11:6]};
+    if (status != 0) begin
+      e.fault = 2'(status);
+    end else if (line_fails(longint'(e.line))) begin
+      e.fault = 2'd3;
+    end else begin
+      e.data = block_data(longint'(e.line), int'(acc.pc[5]), version_of(longint'(e.line)));
+    end
+    return e;
+  endfunction
+
+  // Compare one delivered block with the oldest accepted access
+  function automatic void check_delivery();
+    expect_t e;
+    if (exp_q.size() == 0) begin
+      fail($sformatf("block delivered with no access outstanding (pc %h)", ic_pd_pc));
+      return;
+    end
+    e = exp_q.pop_front();
+    delivered++;
+    last_latency = int'(cycle - e.accept_cycle);
+    if (e.acc.first && !e.acc.tail) first_latency = last_latency;
+    last_way = ic_pd_way;
+    if (ic_pd_pc != e.acc.pc || ic_pd_start_off != e.acc.start_off
+        || ic_pd_end_off != e.acc.end_off || ic_pd_ftq_idx != e.acc.idx
+        || ic_pd_tail != e.acc.tail || ic_pd_first != e.acc.first)
+      fail($sformatf(
+           "fields: pc %h so %0d eo %0d idx %0d tail %b first %b, expected pc %h so %0d eo %0d idx %0d tail %b first %b",
+           ic_pd_pc,
+           ic_pd_start_off,
+           ic_pd_end_off,
+           ic_pd_ftq_idx,
+           ic_pd_tail,
+           ic_pd_first,
+           e.acc.pc,
+           e.acc.start_off,
+           e.acc.end_off,
+           e.acc.idx,
+           e.acc.tail,
+           e.acc.first
+           ));
+    if (ic_pd_fault != e.fault)
+      fail($sformatf(
+           "fault %0d, expected %0d (pc %h line %h)", ic_pd_fault, e.fault, e.acc.pc, e.line));
+    if (ic_pd_data != e.data)
+      fail($sformatf(
+           "data mismatch (pc %h line %h fault %0d)\n  seen     %h\n  expected %h",
+           e.acc.pc,
+           e.line,
+           e.fault,
+           ic_pd_data,
+           e.data
+           ));
+    if (e.fault != 0) faults_seen++;
+  endfunction
+
+  // Monitor every handshake at the clock edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (m_axi_arvalid) fail("ARVALID in reset");
+      if (itlb_req_valid) fail("ITLB request in reset");
+      if (ic_pd_valid) fail("ic_pd_valid in reset");
+      if (ic_uc_inv_valid) fail("eviction notice in reset");
+      exp_q.delete();
+      fetch_taken <= 1'b0;
+      pf_taken <= 1'b0;
+      rs_check_ready <= 1'b0;
+      last_progress <= cycle;
+      for (int s = 0; s < 64; s++) notices[s] = 0;
+      u_l2.clear_fills();
+    end else begin
+      if (rs_check_ready && !ic_fetch_ready) fail("ic_fetch_ready low in cycle 1 of a restart");
+      rs_check_ready <= rs_valid;
+
+      if (ic_pd_valid && pd_ic_ready) begin
+        check_delivery();
+        last_progress <= cycle;
+      end
+
+      if (fetch_ic_valid && ic_fetch_ready) begin
+        exp_q.push_back(expect_of(
+                        {
+                          fetch_ic_pc,
+                          fetch_ic_start_off,
+                          fetch_ic_end_off,
+                          fetch_ic_ftq_idx,
+                          fetch_ic_tail,
+                          fetch_ic_first
+                        }
+                        ));
+        fetch_taken <= 1'b1;
+        accepted++;
+        last_progress <= cycle;
+      end
+
+      if (ftq_pf_valid && ic_pf_take) pf_taken <= 1'b1;
+
+      if (ic_uc_inv_valid) begin
+        notices[ic_uc_inv_set]++;
+        notice_total++;
+        last_notice_set = ic_uc_inv_set;
+        last_notice_way = ic_uc_inv_way;
+        if (notices[ic_uc_inv_set] > u_l2.fills_ub[ic_uc_inv_set] - 1)
+          fail($sformatf(
+               "eviction notice for set %0d way %0d, but only %0d refills reached it",
+               ic_uc_inv_set,
+               ic_uc_inv_way,
+               u_l2.fills_ub[ic_uc_inv_set]
+               ));
+      end
+
+      if (bpu_ovr_valid) begin
+        expect_t kept[$];
+        kept.delete();
+        foreach (exp_q[k]) begin
+          logic [5:0] age;
+          age = exp_q[k].acc.idx - bpu_ovr_idx;
+          if (age == 0 || age > 6'd31) kept.push_back(exp_q[k]);
+        end
+        exp_q = kept;
+      end
+
+      if (rs_valid) begin
+        exp_q.delete();
+        restarts++;
+        if (rs_flush && rs_flush_kind == 2'd1) begin
+          for (int s = 0; s < 64; s++) notices[s] = 0;
+          u_l2.clear_fills();
+        end
+      end
+
+      if (!wd_fired && (exp_q.size() != 0 || src_q.size() != 0 || fetch_ic_valid)
+          && cycle - last_progress > longint'(WATCHDOG)) begin
+        wd_fired = 1;
+        fail(
+            $sformatf(
+            "watchdog: no progress for %0d cycles, %0d accesses outstanding", WATCHDOG, exp_q.size()
+            ));
+      end
+    end
+  end
+
+  // Drive the fetch, prefetch and predecode sides between clock edges
+  function automatic void drive_cycle();
+    if (!rst_n) begin
+      fetch_ic_valid = 0;
+      ftq_pf_valid   = 0;
+      return;
+    end
+    if (fetch_taken) begin
+      fetch_ic_valid = 0;
+      fetch_taken = 0;
+    end
+    if (!fetch_ic_valid && src_q.size() != 0 && (chance(fetch_pct) || src_q[0].first)) begin
+      present(src_q.pop_front());
+    end
+    if (pf_taken) begin
+      ftq_pf_valid = 0;
+      pf_taken = 0;
+    end
+    if (!ftq_pf_valid && pf_q.size() != 0 && chance(pf_pct)) begin
+      prefetch_t p;
+      p = pf_q.pop_front();
+      ftq_pf_valid = 1;
+      ftq_pf_pc = p.pc;
+      ftq_pf_idx = p.idx;
+    end
+    pd_ic_ready = chance(pd_ready_pct);
+  endfunction
+
+  function automatic void present(input access_t acc);
+    fetch_ic_valid = 1;
+    fetch_ic_pc = acc.pc;
+    fetch_ic_start_off = acc.start_off;
+    fetch_ic_end_off = acc.end_off;
+    fetch_ic_ftq_idx = acc.idx;
+    fetch_ic_tail = acc.tail;
+    fetch_ic_first = acc.first;
+  endfunction
+
+  task automatic step();
+    @(negedge clk);
+    drive_cycle();
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) step();
+  endtask
+
+  // Queue a demand access and, for a block that ends at offset 15, sometimes its tail
+  function automatic access_t new_access(input logic [38:0] pc, input int end_off, input bit first);
+    access_t a;
+    a.pc = pc;
+    a.start_off = pc[4:1];
+    a.end_off = 4'(end_off);
+    a.idx = next_idx;
+    a.tail = 0;
+    a.first = first;
+    next_idx++;
+    return a;
+  endfunction
+
+  function automatic void push_demand(input logic [38:0] pc, input bit first, input bit allow_tail);
+    access_t a;
+    a = new_access(pc, urange(int'(pc[4:1]), 15), first);
+    if (allow_tail && chance(30)) a.end_off = 4'd15;
+    src_q.push_back(a);
+    if (allow_tail && a.end_off == 15 && chance(40)) begin
+      access_t t;
+      t = a;
+      t.pc = {pc[38:5] + 34'd1, 5'd0};
+      t.start_off = 0;
+      t.end_off = 0;
+      t.tail = 1;
+      src_q.push_back(t);
+    end
+  endfunction
+
+  function automatic void push_prefetch(input logic [38:0] pc);
+    prefetch_t p;
+    p.pc  = pc;
+    p.idx = next_pf_idx;
+    next_pf_idx++;
+    pf_q.push_back(p);
+  endfunction
+
+  // Wait until every access is delivered and the L2 is idle
+  task automatic drain(input int limit = 20000);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < limit && quiet < 16 && !wd_fired; i++) begin
+      step();
+      if (src_q.size() == 0 && !fetch_ic_valid && exp_q.size() == 0 && pf_q.size() == 0
+          && !ftq_pf_valid && u_l2.out_count == 0 && !m_axi_arvalid)
+        quiet++;
+      else quiet = 0;
+    end
+    if (quiet < 16 && !wd_fired) fail("drain did not finish");
+  endtask
+
+  task automatic wait_delivered(input int limit = 5000);
+    for (int i = 0; i < limit && !wd_fired; i++) begin
+      if (src_q.size() == 0 && !fetch_ic_valid && exp_q.size() == 0) return;
+      step();
+    end
+    if (!wd_fired) fail("accesses not delivered in time");
+  endtask
+
+  task automatic wait_ar(input longint line, input int count, input int limit = 2000);
+    for (int i = 0; i < limit && !wd_fired; i++) begin
+      if (u_l2.ar_count_of(line) >= count) return;
+      step();
+    end
+    fail($sformatf("no AR for line %h", line));
+  endtask
+
+  task automatic wait_burst_done(input longint line, input int count, input int limit = 2000);
+    for (int i = 0; i < limit && !wd_fired; i++) begin
+      if (u_l2.done_count_of(line) >= count) return;
+      step();
+    end
+    fail($sformatf("burst for line %h did not finish", line));
+  endtask
+
+  // Reset the DUT and both models, with an access in the first cycle after reset
+  task automatic do_reset(input int cycles, input bit first_access, input logic [38:0] pc);
+    step();
+    rst_n = 0;
+    rs_valid = 0;
+    src_q.delete();
+    pf_q.delete();
+    fetch_ic_valid = 0;
+    ftq_pf_valid   = 0;
+    wait_cycles(cycles);
+    rst_n = 1;
+    wd_fired = 0;
+    if (first_access) begin
+      src_q.push_back(new_access(pc, 15, 1));
+      present(src_q.pop_front());
+    end
+  endtask
+
+  // Present a restart in cycle 0 and the first access of the new path in cycle 1
+  task automatic restart(input int kind, input bit with_access, input logic [38:0] pc);
+    step();
+    rs_valid = 1;
+    rs_flush = kind != 0;
+    rs_flush_kind = kind == 2 ? 2'd1 : (kind == 3 ? 2'd2 : 2'd0);
+    src_q.delete();
+    pf_q.delete();
+    ftq_pf_valid = 0;
+    step();
+    rs_valid = 0;
+    rs_flush = 0;
+    fetch_ic_valid = 0;
+    fetch_taken = 0;
+    if (with_access) begin
+      push_demand(pc, 1, 1);
+      present(src_q.pop_front());
+      if (src_q.size() != 0) src_q[0].first = 1;
+    end
+  endtask
+
+  function automatic void set_knobs(input int fetch, input int pd, input int pf, input int lat_min,
+                                    input int lat_max, input int ar_pct, input int r_pct,
+                                    input int itlb_miss);
+    fetch_pct = fetch;
+    pd_ready_pct = pd;
+    pf_pct = pf;
+    u_l2.lat_min = lat_min;
+    u_l2.lat_max = lat_max;
+    u_l2.ar_ready_pct = ar_pct;
+    u_l2.r_valid_pct = r_pct;
+    u_l2.freeze = 0;
+    u_itlb.miss_pct = itlb_miss;
+  endfunction
+
+  function automatic void expect_true(input bit cond, input string msg);
+    if (!cond) fail(msg);
+  endfunction
+
+  // Directed cases
+  task automatic case_hit_latency();
+    logic [38:0] pc;
+    pc = make_pc(PAGE_DIRECTED, 5, 0, 2);
+    set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+    do_reset(4, 1, pc);
+    wait_delivered();
+    wait_cycles(20);
+
+    for (int pending = 0; pending < 2; pending++) begin
+      if (pending == 1) begin
+        // Leave full line buffers waiting to be written across the restart
+        u_l2.freeze = 1;
+        for (int s = 0; s < 4; s++) push_prefetch(make_pc(PAGE_DIRECTED + 1, 8 + s, 0, 0));
+        for (int s = 0; s < 4; s++) wait_ar(pa_line_of(PAGE_DIRECTED + 1, 8 + s), 1);
+        u_l2.freeze = 0;
+        for (int s = 0; s < 4; s++) wait_burst_done(pa_line_of(PAGE_DIRECTED + 1, 8 + s), 1);
+      end
+      for (int half = 0; half < 2; half++) begin
+        restart(half, 1, make_pc(PAGE_DIRECTED, 5, 0, 2));
+        wait_delivered();
+        if (ITLB_LATENCY == 1)
+          expect_true(first_latency == 3, $sformatf(
+                      "hit after restart (refills pending %0d) delivered %0d cycles after acceptance, expected 3",
+                      pending,
+                      first_latency
+                      ));
+        else
+          $display(
+              "  hit after restart with ITLB latency %0d: %0d cycles (not checked)",
+              ITLB_LATENCY,
+              first_latency
+          );
+        wait_cycles(10);
+      end
+    end
+    drain();
+  endtask
+
+  task automatic case_eight_mshrs();
+    set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+    do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    u_l2.freeze = 1;
+    for (int s = 0; s < 11; s++) push_prefetch(make_pc(PAGE_DIRECTED + 2, s * 5, s % 2, 0));
+    for (int s = 0; s < 3; s++) push_demand(make_pc(PAGE_DIRECTED + 3, s * 7, 0, 0), 0, 0);
+    wait_cycles(300);
+    expect_true(
+        u_l2.out_count == 8, $sformatf(
+        "%0d bursts outstanding with the L2 stalled, expected all eight MSHRs busy", u_l2.out_count
+        ));
+    expect_true(u_l2.ar_total == 8, $sformatf("%0d ARs issued with eight MSHRs busy", u_l2.ar_total
+                ));
+    u_l2.freeze = 0;
+    wait_delivered();
+    for (int s = 0; s < 11; s++) push_demand(make_pc(PAGE_DIRECTED + 2, s * 5, s % 2, 3), 0, 0);
+    for (int s = 0; s < 3; s++) push_demand(make_pc(PAGE_DIRECTED + 3, s * 7, 1, 0), 0, 0);
+    drain();
+    $display("  max outstanding %0d, %0d ARs for 14 lines", u_l2.max_out, u_l2.ar_total);
+  endtask
+
+  task automatic case_merge_prefetch();
+    longint line;
+    set_knobs(100, 100, 100, 60, 60, 100, 100, 0);
+    do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    for (int k = 0; k < 4; k++) begin
+      line = pa_line_of(PAGE_DIRECTED + 4, 10 + k);
+      push_prefetch(make_pc(PAGE_DIRECTED + 4, 10 + k, 0, 0));
+      wait_ar(line, 1);
+      wait_cycles(k * 6);
+      push_demand(make_pc(PAGE_DIRECTED + 4, 10 + k, k % 2, 4), 0, 0);
+      wait_delivered();
+      wait_cycles(10);
+      expect_true(u_l2.ar_count_of(line) == 1, $sformatf(
+                  "demand %0d cycles after the prefetch AR: %0d ARs for line %h, expected one",
+                  k * 6,
+                  u_l2.ar_count_of(
+                      line
+                  ),
+                  line
+                  ));
+    end
+    drain();
+  endtask
+
+  task automatic case_demand_errors();
+    set_knobs(100, 90, 100, 2, 12, 80, 90, 0);
+    do_reset(4, 0, 0);
+    for (int s = 0; s < 16; s++) begin
+      push_demand(make_pc(PAGE_SLVERR, s, s % 2, 1), 0, 0);
+      push_demand(make_pc(PAGE_DECERR, s, s % 2, 0), 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED + 5, s, s % 2, 0), 0, 0);
+    end
+    drain();
+    expect_true(faults_seen >= 32, $sformatf("only %0d faulting blocks seen", faults_seen));
+    // Access faults and page faults from the ITLB, and an unmapped page
+    for (int s = 0; s < 6; s++) begin
+      push_demand(make_pc(PAGE_PF, s, 0, 0), 0, 0);
+      push_demand(make_pc(PAGE_AF, s, 1, 0), 0, 0);
+      push_demand(make_pc(PAGE_UNMAPPED, s, 0, 0), 0, 0);
+    end
+    drain();
+  endtask
+
+  task automatic case_prefetch_errors();
+    longint line;
+    set_knobs(100, 100, 100, 4, 10, 100, 100, 0);
+    do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    for (int k = 0; k < 4; k++) begin
+      line = pa_line_of(PAGE_DIRECTED + 6, 20 + k);
+      set_error(line, (k % 2 != 0) ? 2'b10 : 2'b11, 4'(1 << k), 1);
+      push_prefetch(make_pc(PAGE_DIRECTED + 6, 20 + k, 0, 0));
+      wait_burst_done(line, 1);
+      wait_cycles(10);
+      push_demand(make_pc(PAGE_DIRECTED + 6, 20 + k, k % 2, 0), 0, 0);
+      wait_delivered();
+      expect_true(u_l2.ar_count_of(line) == 2, $sformatf(
+                  "%0d ARs for line %h after a failed prefetch and a demand, expected two",
+                  u_l2.ar_count_of(
+                      line
+                  ),
+                  line
+                  ));
+    end
+    // A line that always fails: the prefetch is dropped and the demand sees the fault
+    push_prefetch(make_pc(PAGE_SLVERR, 40, 0, 0));
+    wait_burst_done(pa_line_of(PAGE_SLVERR, 40), 1);
+    push_demand(make_pc(PAGE_SLVERR, 40, 1, 0), 0, 0);
+    drain();
+  endtask
+
+  task automatic case_fencei_inflight();
+    set_knobs(100, 100, 100, 30, 50, 100, 100, 0);
+    do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    for (int s = 0; s < 6; s++) push_demand(make_pc(PAGE_DIRECTED + 7, s, 0, 0), 0, 0);
+    for (int s = 6; s < 9; s++) push_prefetch(make_pc(PAGE_DIRECTED + 7, s, 0, 0));
+    wait_ar(pa_line_of(PAGE_DIRECTED + 7, 2), 1);
+    for (int s = 0; s < 9; s++) bump_version(pa_line_of(PAGE_DIRECTED + 7, s));
+    restart(2, 1, make_pc(PAGE_DIRECTED + 7, 0, 0, 0));
+    for (int s = 1; s < 9; s++) push_demand(make_pc(PAGE_DIRECTED + 7, s, s % 2, 0), 0, 0);
+    drain();
+  endtask
+
+  task automatic case_fencei_full_buffer();
+    longint line;
+    logic [38:0] hit_pc[2];
+    set_knobs(100, 100, 100, 3, 6, 100, 100, 0);
+    do_reset(4, 0, 0);
+    hit_pc[0] = make_pc(PAGE_DIRECTED + 8, 1, 0, 0);
+    hit_pc[1] = make_pc(PAGE_DIRECTED + 8, 1, 1, 0);
+    for (int delay = 0; delay < 8; delay++) begin
+      line = pa_line_of(PAGE_DIRECTED + 9, 30 + 2 * delay);
+      // Warm one line and keep both parities busy with hits
+      push_demand(hit_pc[0], 0, 0);
+      push_demand(hit_pc[1], 0, 0);
+      wait_delivered();
+      u_l2.clear_stats();
+      if (delay % 2 == 0) push_demand(make_pc(PAGE_DIRECTED + 9, 30 + 2 * delay, 0, 0), 0, 0);
+      else push_prefetch(make_pc(PAGE_DIRECTED + 9, 30 + 2 * delay, 0, 0));
+      for (int k = 0; k < 40; k++) push_demand(hit_pc[k%2], 0, 0);
+      wait_burst_done(line, 1);
+      wait_cycles(delay);
+      // Change memory together with the FENCE.I
+      bump_version(line);
+      restart(2, 1, make_pc(PAGE_DIRECTED + 9, 30 + 2 * delay, 1, 0));
+      push_demand(make_pc(PAGE_DIRECTED + 9, 30 + 2 * delay, 0, 0), 0, 0);
+      wait_delivered();
+      expect_true(u_l2.ar_count_of(line) == 2, $sformatf(
+                  "FENCE.I %0d cycles after the last beat: %0d ARs for the line, expected two",
+                  delay,
+                  u_l2.ar_count_of(
+                      line
+                  )
+                  ));
+    end
+    drain();
+  endtask
+
+  task automatic case_fencei_clear();
+    int lines;
+    set_knobs(100, 100, 100, 3, 10, 90, 100, 0);
+    do_reset(4, 0, 0);
+    lines = 24;
+    for (int k = 0; k < lines; k++)
+      push_demand(make_pc(PAGE_DIRECTED + 10 + k % 3, k, k % 2, 0), 0, 0);
+    drain();
+    u_l2.clear_stats();
+    for (int k = 0; k < lines; k++)
+      push_demand(make_pc(PAGE_DIRECTED + 10 + k % 3, k, 1 - k % 2, 0), 0, 0);
+    drain();
+    expect_true(u_l2.ar_total == 0, $sformatf(
+                "%0d ARs for resident lines before FENCE.I", u_l2.ar_total));
+    restart(2, 0, 0);
+    u_l2.clear_stats();
+    for (int k = 0; k < lines; k++)
+      push_demand(make_pc(PAGE_DIRECTED + 10 + k % 3, k, k % 2, 0), 0, 0);
+    drain();
+    expect_true(u_l2.ar_total == lines, $sformatf(
+                "%0d ARs after FENCE.I for %0d lines that were resident", u_l2.ar_total, lines));
+  endtask
+
+  task automatic case_redirect_refill();
+    set_knobs(100, 80, 100, 10, 30, 90, 90, 0);
+    do_reset(4, 0, 0);
+    for (int r = 0; r < 8; r++) begin
+      for (int s = 0; s < 4; s++)
+      push_demand(make_pc(PAGE_DIRECTED + 13, 8 * r + s, s % 2, 0), 0, 1);
+      wait_cycles(6 + r * 3);
+      restart(r % 3 == 2 ? 1 : 0, 1, make_pc(PAGE_DIRECTED + 13, 8 * r + 1, 1, 3));
+      for (int s = 0; s < 4; s++) push_demand(make_pc(PAGE_DIRECTED + 13, 8 * r + s, 0, 0), 0, 1);
+      wait_delivered();
+    end
+    drain();
+  endtask
+
+  task automatic case_reset_mid_burst();
+    logic [38:0] pc;
+    set_knobs(100, 100, 100, 6, 20, 80, 90, 5);
+    do_reset(4, 0, 0);
+    for (int r = 0; r < 6; r++) begin
+      for (int s = 0; s < 8; s++) push_demand(make_pc(PAGE_DIRECTED + 14, 8 * r + s, 0, 0), 0, 1);
+      for (int s = 0; s < 4; s++) push_prefetch(make_pc(PAGE_DIRECTED + 15, 8 * r + s, 0, 0));
+      for (int i = 0; i < 200 && u_l2.out_count < 2 + r % 3; i++) step();
+      wait_cycles(r);
+      pc = make_pc(PAGE_DIRECTED + 14, 8 * r, 1, 0);
+      u_l2.clear_stats();
+      do_reset(1 + r, 1, pc);
+      wait_delivered();
+      expect_true(u_l2.ar_count_of(pa_line_of(PAGE_DIRECTED + 14, 8 * r)) == 1, $sformatf(
+                  "line fetched before reset: %0d ARs after reset, expected one",
+                  u_l2.ar_count_of(
+                      pa_line_of(PAGE_DIRECTED + 14, 8 * r)
+                  )
+                  ));
+    end
+    drain();
+  endtask
+
+  task automatic case_eviction_notice();
+    int lines_way[8];
+    int victim;
+    int set;
+    set = 17;
+    set_knobs(100, 100, 100, 3, 6, 100, 100, 0);
+    do_reset(4, 0, 0);
+    for (int t = 0; t < 8; t++) begin
+      push_demand(make_pc(PAGE_DIRECTED + t, set, 0, 0), 0, 0);
+      wait_delivered();
+      lines_way[t] = int'(last_way);
+    end
+    u_l2.clear_stats();
+    for (int t = 0; t < 8; t++) push_demand(make_pc(PAGE_DIRECTED + t, set, 1, 0), 0, 0);
+    drain();
+    expect_true(u_l2.ar_total == 0, $sformatf(
+                "%0d ARs for eight resident lines of one set", u_l2.ar_total));
+    expect_true(notice_total == 0, $sformatf(
+                "%0d eviction notices with no valid line evicted", notice_total));
+    for (int a = 0; a < 8; a++)
+      for (int b = a + 1; b < 8; b++)
+        expect_true(lines_way[a] != lines_way[b], $sformatf(
+                    "lines %0d and %0d of set %0d both report way %0d", a, b, set, lines_way[a]));
+    push_demand(make_pc(PAGE_DIRECTED + 8, set, 0, 0), 0, 0);
+    drain();
+    expect_true(notice_total == 1, $sformatf("%0d eviction notices for one eviction", notice_total
+                ));
+    expect_true(last_notice_set == 6'(set), $sformatf(
+                "notice names set %0d, expected %0d", last_notice_set, set));
+    expect_true(last_way == last_notice_way, $sformatf(
+                "new line delivered from way %0d, notice named way %0d", last_way, last_notice_way
+                ));
+    victim = -1;
+    for (int t = 0; t < 8; t++) if (lines_way[t] == int'(last_notice_way)) victim = t;
+    if (victim >= 0) begin
+      u_l2.clear_stats();
+      push_demand(make_pc(PAGE_DIRECTED + victim, set, 1, 0), 0, 0);
+      drain();
+      expect_true(u_l2.ar_total == 1, $sformatf("evicted line refetched with %0d ARs", u_l2.ar_total
+                  ));
+    end
+  endtask
+
+  task automatic case_override();
+    set_knobs(100, 70, 100, 4, 30, 90, 90, 3);
+    do_reset(4, 0, 0);
+    for (int r = 0; r < 24 && !wd_fired; r++) begin
+      int pick;
+      for (int s = 0; s < 6; s++)
+      push_demand(
+          make_pc(
+          urange(PAGE_DIRECTED, PAGE_DIRECTED + 3), urange(0, 15), urange(0, 1), urange(0, 15)), 0,
+          1);
+      wait_cycles(urange(1, 12));
+      // Override one accepted entry and drop every younger one
+      step();
+      pd_ic_ready = 0;
+      fetch_ic_valid = 0;
+      fetch_taken = 0;
+      src_q.delete();
+      bpu_ovr_valid = 1;
+      if (exp_q.size() != 0) begin
+        pick = urange(0, exp_q.size() - 1);
+        bpu_ovr_idx = exp_q[pick].acc.idx;
+      end else begin
+        bpu_ovr_idx = next_idx - 1;
+      end
+      step();
+      bpu_ovr_valid = 0;
+      next_idx = bpu_ovr_idx + 1;
+      if (r % 4 == 3) wait_delivered();
+    end
+    drain();
+  endtask
+
+  task automatic case_back_to_back_restarts();
+    set_knobs(100, 80, 100, 4, 20, 90, 90, 3);
+    do_reset(4, 0, 0);
+    for (int r = 0; r < 16 && !wd_fired; r++) begin
+      for (int s = 0; s < 4; s++)
+      push_demand(
+          make_pc(
+          urange(PAGE_DIRECTED, PAGE_DIRECTED + 3), urange(0, 15), urange(0, 1), urange(0, 15)), 0,
+          1);
+      wait_cycles(urange(0, 8));
+      // Second restart in cycle 1 of the first
+      restart(urange(0, 1), 1, make_pc(PAGE_DIRECTED, urange(0, 15), 0, 0));
+      rs_valid = 1;
+      rs_flush = r % 3 == 0;
+      rs_flush_kind = r % 6 == 0 ? 2'd1 : 2'd0;
+      src_q.delete();
+      step();
+      rs_valid = 0;
+      rs_flush = 0;
+      fetch_ic_valid = 0;
+      fetch_taken = 0;
+      push_demand(make_pc(PAGE_DIRECTED + 1, urange(0, 15), urange(0, 1), urange(0, 15)), 1, 1);
+      present(src_q.pop_front());
+      if (src_q.size() != 0) src_q[0].first = 1;
+      wait_delivered();
+    end
+    drain();
+  endtask
+
+  task automatic case_prefetch_disabled();
+    set_knobs(100, 100, 100, 4, 10, 100, 100, 0);
+    do_reset(4, 0, 0);
+    ctrl_pf_dis = 1;
+    u_l2.clear_stats();
+    for (int s = 0; s < 8; s++) push_prefetch(make_pc(PAGE_DIRECTED + 16, s, 0, 0));
+    wait_cycles(200);
+    expect_true(u_l2.ar_total == 0, $sformatf("%0d ARs with prefetch disabled", u_l2.ar_total));
+    pf_q.delete();
+    ftq_pf_valid = 0;
+    ctrl_pf_dis  = 0;
+    for (int s = 0; s < 8; s++) push_demand(make_pc(PAGE_DIRECTED + 16, s, 1, 0), 0, 0);
+    drain();
+  endtask
+
+  // Random traffic on the seed
+  task automatic case_random(input int count, input logic [1:0] priv);
+    int sets[16];
+    int set_count;
+    int next_report;
+    set_knobs(urange(50, 100), urange(40, 100), urange(40, 100), 1, urange(8, 40), urange(40, 100),
+              urange(60, 100), urange(0, 10));
+    cur_priv = priv;
+    u_itlb.exp_priv = priv;
+    u_l2.check_prot = 1;
+    u_l2.exp_prot0 = priv != 0;
+    do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    u_itlb.misses = 0;
+    set_count = urange(4, 16);
+    for (int k = 0; k < 16; k++) sets[k] = urange(0, 63);
+    next_report = 500;
+    while (accepted < count && !wd_fired) begin
+      int n;
+      n = urange(1, 8);
+      for (int k = 0; k < n; k++) begin
+        int page;
+        int r;
+        logic [38:0] pc;
+        r = urange(0, 99);
+        page = r < 84 ? urange(0, POOL_PAGES - 1) :
+            (r < 88 ? urange(PAGE_PF, PAGE_AF) :
+             (r < 98 ? urange(PAGE_SLVERR, PAGE_DECERR) : PAGE_UNMAPPED));
+        pc = make_pc(page, sets[urange(0, set_count-1)], urange(0, 1), urange(0, 15));
+        if (chance(50)) push_prefetch(pc);
+        push_demand(pc, 0, 1);
+      end
+      if (chance(10)) push_prefetch(make_pc(urange(0, POOL_PAGES - 1), urange(0, 63), 0, 0));
+      for (int i = 0; i < 400 && src_q.size() > 4 && !wd_fired; i++) step();
+      if (chance(4)) begin
+        int kind;
+        kind = urange(0, 99) < 55 ? 0 : (urange(0, 99) < 60 ? 1 : (urange(0, 1) != 0 ? 2 : 3));
+        if (kind == 2) begin
+          for (int k = 0; k < 12; k++)
+          bump_version(pa_line_of(urange(0, POOL_PAGES - 1), sets[urange(0, set_count-1)]));
+        end
+        restart(kind, 1, make_pc(
+                urange(0, POOL_PAGES - 1), sets[urange(0, set_count-1)], urange(0, 1), urange(0, 15)
+                ));
+      end
+      if (chance(2)) begin
+        int stall;
+        stall = urange(10, 60);
+        for (int i = 0; i < stall; i++) begin
+          step();
+          pd_ic_ready = 0;
+        end
+      end
+      if (accepted >= next_report) begin
+        $display("  %0d accesses accepted, %0d delivered, %0d restarts, %0d ARs", accepted,
+                 delivered, restarts, u_l2.ar_total);
+        next_report += 500;
+      end
+    end
+    drain();
+    $display(
+        "  %0d ARs, at most %0d outstanding, %0d faulting blocks, %0d eviction notices, %0d ITLB misses",
+        u_l2.ar_total, u_l2.max_out, faults_seen, notice_total, u_itlb.misses);
+    u_l2.check_prot = 0;
+    cur_priv = 2'd3;
+    u_itlb.exp_priv = 2'd3;
+  endtask
+
+  // Run one case and count it
+  task automatic run_case(input string name, input int id, input int count);
+    int err_start;
+    err_start = total_errors();
+    accepted = 0;
+    delivered = 0;
+    restarts = 0;
+    faults_seen = 0;
+    notice_total = 0;
+    wd_fired = 0;
+    $display("case %s", name);
+    case (id)
+      0: case_hit_latency();
+      1: case_eight_mshrs();
+      2: case_merge_prefetch();
+      3: case_demand_errors();
+      4: case_prefetch_errors();
+      5: case_fencei_inflight();
+      6: case_fencei_full_buffer();
+      7: case_fencei_clear();
+      8: case_redirect_refill();
+      9: case_reset_mid_burst();
+      10: case_eviction_notice();
+      11: case_random(count, 2'd3);
+      12: case_random(count / 2, 2'd0);
+      13: case_random(count / 2, 2'd1);
+      14: case_override();
+      15: case_back_to_back_restarts();
+      16: case_prefetch_disabled();
+      default: fail("unknown case");
+    endcase
+    if (total_errors() == err_start && !wd_fired) begin
+      passed++;
+      $display("case %s passed: %0d accesses, %0d blocks, %0d restarts", name, accepted, delivered,
+               restarts);
+    end else begin
+      failed++;
+      failed_names = {failed_names, " ", name};
+      $display("case %s FAILED with %0d errors", name, total_errors() - err_start);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int count;
+    string only;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("count=%d", count)) count = 3000;
+    if (!$value$plusargs("case=%s", only)) only = "";
+    rng_seed(seed);
+    build_tables();
+    $display("tb_af_icache: seed %0d, ITLB latency %0d, %0d random accesses", seed, ITLB_LATENCY,
+             count);
+    begin
+      string names[17];
+      names = '{
+          "hit_latency",
+          "eight_mshrs",
+          "merge_prefetch",
+          "demand_errors",
+          "prefetch_errors",
+          "fencei_inflight",
+          "fencei_full_buffer",
+          "fencei_clear",
+          "redirect_refill",
+          "reset_mid_burst",
+          "eviction_notice",
+          "random_m",
+          "random_u",
+          "random_s",
+          "override",
+          "back_to_back_restarts",
+          "prefetch_disabled"
+      };
+      for (int id = 0; id < 17; id++) begin
+        if (only == "" || only == names[id]) run_case(names[id], id, count);
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) begin
+      $display("failed cases:%s", failed_names);
+      $fatal(1, "tb_af_icache failed");
+    end
+    $finish;
+  end
+
+  // Bound a run that stops making progress altogether
+  initial begin
+    longint limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 3_000_000;
+    wait (cycle > limit);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "cycle limit reached");
+  end
+
+endmodule
