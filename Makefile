@@ -28,7 +28,7 @@ help:
 	@echo "make test   unit and top-level tests, targets measured"
 	@echo "make elab   synthesis read of the whole design (latches, loops, drivers)"
 
-test: test-uq test-ftq test-top
+test: test-uq test-ftq test-icache test-top
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -63,7 +63,19 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq
+.PHONY: test-uq test-top test-ftq test-icache
+
+test-icache:
+	$(call sim_runs,icache,dv/tb/icache/tb_af_icache.f,tb_af_icache,)
+	$(call sim_runs,icache_l2,dv/tb/icache/tb_af_icache.f,tb_af_icache,-G ITLB_LATENCY=2)
+	$(call sim_runs,icache_miss,dv/tb/icache/tb_af_icache_miss.f,tb_af_icache_miss,)
+	@set -e; for seed in 1 2 3; do \
+	  echo "== icache override seed $$seed"; \
+	  $(SIM) -f dv/tb/icache_smoke/tb_icache_smoke.f --top tb_icache_smoke --seed $$seed +seed=$$seed \
+	    > $(BUILD)/icache/override$$seed.log 2>&1 || { cat $(BUILD)/icache/override$$seed.log; exit 1; }; \
+	  grep -q "tb_icache_smoke passed" $(BUILD)/icache/override$$seed.log; \
+	  echo "1 passed, 0 failed"; \
+	done
 
 test-ftq:
 	$(call sim_runs,ftq,dv/tb/ftq/tb_af_ftq.f,tb_af_ftq,)

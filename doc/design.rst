@@ -480,7 +480,7 @@ ic_pd_first         1       ic
 ic_pd_fault         2       ic     0 none, 2 page fault, 3 access fault (ITLB access
                                    fault or AXI error). Data is zero with a fault.
 ic_pd_way           3       ic     Way that held the line, for micro-op cache fills.
-ic_uc_inv_valid     1       ic     A valid line was evicted or cleared (set, way).
+ic_uc_inv_valid     1       ic     A valid line was evicted (set, way).
 ic_uc_inv_set       6       ic
 ic_uc_inv_way       3       ic
 =================== ======= ====== =================================================
@@ -566,6 +566,16 @@ mq_fill_half        1       miss   Which 32-byte half (its parity).
 mq_fill_data        256     miss
 mq_fill_wait4       1       miss   The half has waited four cycles.
 =================== ======= ====== =================================================
+
+A half is offered only after the last beat of its burst has arrived without
+an error, and the offer is held until ``mq_fill_ready`` or until a FENCE.I
+withdraws it. ``mq_fill_wait4`` counts from the first cycle of the offer. A
+request that joins an MSHR in the cycle of its done pulse gets a second done
+pulse in the next cycle. A prefetch request may be withdrawn before it is
+accepted; a demand request is held until accepted, except that a restart or
+an override of its access withdraws it. ``ic_uc_inv_valid`` reports
+evictions only; a FENCE.I clear sends no notices, because the micro-op cache
+is cleared by the same flush.
 
 The miss unit sees the restart bus for FENCE.I, after which every MSHR that
 has not finished writing is barred: its burst completes, no half of it is
