@@ -91,7 +91,16 @@ struct RunConfig {
   bool mid_reset = false;
   bool boot_flush = false;
   bool fast = false;
+  bool refill_align = false;
+  bool restart_log = false;
   std::string mode_name() const;
+};
+
+// Refill history of one line as seen at the AXI port
+struct LineState {
+  bool filled = false;
+  uint64_t filled_cycle = 0;
+  unsigned outstanding = 0;
 };
 
 // AXI4 read slave
@@ -101,9 +110,15 @@ class L2Model {
   std::set<uint64_t> slverr_lines, decerr_lines;
   std::vector<uint64_t> accepted_lines;
   std::string error;
+  uint64_t last_beat_cycle = 0;
   void reset();
   void drive(Vaf_ifu *top, uint64_t cycle);
   void observe(Vaf_ifu *top, uint64_t cycle);
+  void fence(uint64_t cycle);
+  bool line_present(uint64_t line, uint64_t cycle) const;
+  std::string line_story(uint64_t line) const;
+  bool burst_in_flight() const { return !bursts_.empty(); }
+  bool last_beat_next() const;
 
  private:
   struct Burst {
@@ -111,6 +126,8 @@ class L2Model {
     uint64_t addr;
     unsigned beat;
     uint64_t ready;
+    uint64_t ar_cycle;
+    bool failed;
     uint8_t data[64];
     unsigned resp[4];
   };
@@ -118,8 +135,13 @@ class L2Model {
   Rng &rng_;
   const RunConfig &config_;
   std::vector<Burst> bursts_;
+  std::unordered_map<uint64_t, LineState> lines_;
+  bool fenced_ = false;
+  uint64_t fence_cycle_ = 0;
   int presented_ = -1;
   bool arready_ = false;
+  bool ar_waiting_ = false;
+  uint64_t ar_waiting_line_ = 0;
 };
 
 // ITLB with Sv39 walks through the program's own page tables
@@ -128,7 +150,12 @@ class ItlbModel {
   ItlbModel(Memory &memory, Rng &rng, const RunConfig &config, int latency)
       : memory_(memory), rng_(rng), config_(config), latency_(latency) {}
   uint64_t satp = 0;
-  unsigned nonhit_count = 0;
+  struct Answer {
+    uint64_t asked;
+    uint64_t vpn;
+    unsigned status;
+  };
+  std::vector<Answer> answers;
   void reset();
   void drive(Vaf_ifu *top, uint64_t cycle);
   void observe(Vaf_ifu *top, uint64_t cycle);
@@ -139,6 +166,8 @@ class ItlbModel {
     uint64_t due;
     unsigned status;
     uint64_t ppn;
+    uint64_t vpn;
+    uint64_t asked;
   };
   Memory &memory_;
   Rng &rng_;
@@ -150,7 +179,8 @@ class ItlbModel {
 
 struct LatencyStats {
   unsigned hit_worst = 0, hit_count = 0, all_worst = 0, all_count = 0;
-  std::string hit_where, all_where;
+  unsigned over_limit = 0, refetched = 0, ftq_full = 0, itlb_nonhit = 0, itlb_unasked = 0;
+  std::string hit_where, all_where, first_over;
 };
 
 // Back end: rename, resolution, commit and the register port
@@ -161,7 +191,7 @@ class BackEnd {
       : stream_(stream), memory_(memory), itlb_(itlb), l2_(l2), rng_(rng), config_(config), latency_(latency) {}
   std::string error;
   uint64_t last_progress = 0;
-  unsigned uops = 0, discarded = 0, redirects = 0, flushes = 0, commits = 0, reg_checks = 0;
+  unsigned uops = 0, discarded = 0, redirects = 0, flushes = 0, commits = 0, reg_checks = 0, on_last_beat = 0;
   size_t pos = 0;
   bool done() const { return pos >= stream_.size(); }
   void reset(uint64_t cycle);
@@ -189,6 +219,9 @@ class BackEnd {
     uint64_t target = 0;
     bool satp_write = false;
     uint64_t satp = 0;
+    bool align_decided = false;
+    bool align = false;
+    uint64_t align_deadline = 0;
   };
   struct RegOp {
     bool write;
@@ -219,7 +252,13 @@ class BackEnd {
   bool lat_boot_ = false;
   uint64_t lat_start_ = 0;
   size_t lat_ar_mark_ = 0;
-  unsigned lat_itlb_mark_ = 0;
+  size_t lat_itlb_mark_ = 0;
+  bool lat_present_ = false;
+  bool lat_ftq_full_ = false;
+  uint64_t lat_lines_[2] = {0, 0};
+  std::string lat_story_;
+  uint64_t lat_vpns_[2] = {0, 0};
+  unsigned lat_parts_ = 0;
 
   std::deque<RegOp> reg_queue_;
   bool reg_wait_ = false;
@@ -228,6 +267,8 @@ class BackEnd {
   uint64_t next_reg_ = 0;
 
   void check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle);
+  void start_latency(uint64_t cycle);
+  void end_latency(uint64_t cycle);
   void fail(uint64_t cycle, const std::string &what);
   static unsigned branch_kind(uint32_t inst);
   uint32_t reg_expect(const RegOp &op, bool &err) const;

@@ -1,5 +1,6 @@
 // Back-end model and the correct-path checker
 
+#include <cstdio>
 #include <sstream>
 
 #include "Vaf_ifu.h"
@@ -117,9 +118,18 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
     lat_start_ = cycle;
   }
 
+  // Hold a restart, when a burst is in flight, until a last beat is on the bus
+  if (pending_.valid && pending_.ready <= cycle && config_.refill_align && !pending_.align_decided) {
+    pending_.align_decided = true;
+    pending_.align = l2_.burst_in_flight() && rng_.chance(0.5);
+    pending_.align_deadline = cycle + 64;
+  }
+  const bool held = pending_.align && !l2_.last_beat_next() && cycle < pending_.align_deadline;
+
   // Redirect or flush
-  if (pending_.valid && pending_.ready <= cycle) {
+  if (pending_.valid && pending_.ready <= cycle && !held) {
     presented_ = true;
+    if (l2_.last_beat_next()) on_last_beat++;
     if (pending_.flush) {
       top->flush_valid = 1;
       top->flush_kind = pending_.kind;
@@ -341,37 +351,7 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
   }
 
   // Restart latency
-  if (lat_active_ && cycle > lat_start_ && (top->m_uop_valid & 1)) {
-    const unsigned latency = unsigned(cycle - lat_start_);
-    lat_active_ = false;
-    if (!lat_boot_ && pos < stream_.size()) {
-      const OracleInst &inst = stream_[pos];
-      bool hit = itlb_.nonhit_count == lat_itlb_mark_ && !inst.fetch_exc;
-      uint64_t ppn;
-      const unsigned priv = inst.priv;
-      if (hit && itlb_.walk((inst.pc & PC_MASK) >> 12, priv, ppn) == 0) {
-        const uint64_t line = ((ppn << 12) | (inst.pc & 0xfff)) >> 6;
-        const bool straddle = ((inst.pc >> 1) & 31) == 31;
-        for (size_t i = lat_ar_mark_; i < l2_.accepted_lines.size(); i++)
-          if (l2_.accepted_lines[i] == line || (straddle && l2_.accepted_lines[i] == line + 1)) hit = false;
-      } else {
-        hit = false;
-      }
-      const std::string where = config_.program + " cycle " + std::to_string(lat_start_) + " target " + hex(inst.pc);
-      latency_.all_count++;
-      if (latency > latency_.all_worst) {
-        latency_.all_worst = latency;
-        latency_.all_where = where;
-      }
-      if (hit) {
-        latency_.hit_count++;
-        if (latency > latency_.hit_worst) {
-          latency_.hit_worst = latency;
-          latency_.hit_where = where;
-        }
-      }
-    }
-  }
+  if (lat_active_ && cycle > lat_start_ && (top->m_uop_valid & 1)) end_latency(cycle);
 
   // Micro-op group
   if ((top->m_uop_valid & 1) && top->m_uop_ready) {
@@ -402,10 +382,110 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
     }
     pending_.valid = false;
     mode_ = ON_PATH;
-    lat_active_ = true;
-    lat_boot_ = false;
-    lat_start_ = cycle;
-    lat_ar_mark_ = l2_.accepted_lines.size();
-    lat_itlb_mark_ = itlb_.nonhit_count;
+    if (pending_.flush && pending_.kind == FLUSH_FENCEI) l2_.fence(cycle);
+    start_latency(cycle);
+  }
+}
+
+// Note what the ports show about the restart target at the restart cycle
+void BackEnd::start_latency(uint64_t cycle) {
+  lat_active_ = true;
+  lat_boot_ = false;
+  lat_start_ = cycle;
+  lat_ar_mark_ = l2_.accepted_lines.size();
+  lat_itlb_mark_ = itlb_.answers.size();
+  lat_present_ = false;
+  lat_parts_ = 0;
+  if (done()) return;
+
+  // The FTQ keeps two entries free for a restart, else the first access waits for commit
+  lat_ftq_full_ = entries_.size() + 2 > 32;
+
+  // Target block, and the tail block for a target at halfword 15
+  const OracleInst &inst = stream_[pos];
+  const uint64_t pc = inst.pc & PC_MASK;
+  uint64_t blocks[2] = {pc, ((pc & ~31ull) + 32) & PC_MASK};
+  lat_parts_ = ((pc >> 1) & 15) == 15 ? 2 : 1;
+  lat_present_ = true;
+  lat_story_.clear();
+  for (unsigned i = 0; i < lat_parts_; i++) {
+    uint64_t ppn;
+    lat_vpns_[i] = blocks[i] >> 12;
+    if (itlb_.walk(lat_vpns_[i], inst.priv, ppn) != 0) {
+      lat_present_ = false;
+      lat_lines_[i] = ~0ull;
+      continue;
+    }
+    lat_lines_[i] = ((ppn << 12) | (blocks[i] & 0xfff)) >> 6;
+    if (!l2_.line_present(lat_lines_[i], cycle)) lat_present_ = false;
+    if (config_.restart_log) lat_story_ += " " + l2_.line_story(lat_lines_[i]);
+  }
+}
+
+// Classify and record the restart at its first valid lane
+void BackEnd::end_latency(uint64_t cycle) {
+  const unsigned latency = unsigned(cycle - lat_start_);
+  lat_active_ = false;
+  if (lat_boot_ || done()) return;
+  const OracleInst &inst = stream_[pos];
+  bool hit = lat_present_ && !inst.fetch_exc;
+
+  // The first lookup of each target page after the restart must hit
+  const char *reason = hit ? "hit" : inst.fetch_exc ? "fault" : "line absent";
+  for (unsigned k = 0; k < lat_parts_ && hit; k++) {
+    bool asked = false;
+    for (size_t i = lat_itlb_mark_; i < itlb_.answers.size() && !asked; i++) {
+      const ItlbModel::Answer &answer = itlb_.answers[i];
+      if (answer.asked <= lat_start_ || answer.vpn != lat_vpns_[k]) continue;
+      asked = true;
+      if (answer.status != 0) {
+        hit = false;
+        reason = "itlb miss";
+        latency_.itlb_nonhit++;
+      }
+    }
+    if (!asked) {
+      hit = false;
+      reason = "no itlb lookup";
+      latency_.itlb_unasked++;
+    }
+  }
+
+  // A target line fetched again after the restart was evicted
+  for (size_t i = lat_ar_mark_; i < l2_.accepted_lines.size(); i++)
+    for (unsigned k = 0; k < lat_parts_; k++)
+      if (hit && l2_.accepted_lines[i] == lat_lines_[k]) {
+        hit = false;
+        reason = "line fetched again";
+        latency_.refetched++;
+      }
+  if (hit && lat_ftq_full_) {
+    hit = false;
+    reason = "ftq full";
+    latency_.ftq_full++;
+  }
+  if (config_.restart_log)
+    printf("  restart cycle %lu target %s lines %s%s%s%s: %u cycles, %s\n", (unsigned long)lat_start_,
+           hex(inst.pc).c_str(), hex(lat_lines_[0] << 6).c_str(), lat_parts_ > 1 ? " and " : "",
+           lat_parts_ > 1 ? hex(lat_lines_[1] << 6).c_str() : "", lat_story_.c_str(), latency, reason);
+
+  const std::string where = config_.program + " seed " + std::to_string(config_.seed) + " cycle " +
+                            std::to_string(lat_start_) + " target " + hex(inst.pc);
+  latency_.all_count++;
+  if (latency > latency_.all_worst) {
+    latency_.all_worst = latency;
+    latency_.all_where = where;
+  }
+  if (!hit) return;
+  latency_.hit_count++;
+  if (latency > latency_.hit_worst) {
+    latency_.hit_worst = latency;
+    latency_.hit_where = where;
+  }
+  if (latency > 8) {
+    if (latency_.over_limit < 5)
+      printf("  slow hit restart: %s, %u cycles\n", where.c_str(), latency);
+    if (latency_.over_limit == 0) latency_.first_over = where;
+    latency_.over_limit++;
   }
 }

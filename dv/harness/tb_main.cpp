@@ -8,9 +8,15 @@
 #include "Vaf_ifu.h"
 #include "tb.h"
 #include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
 
 #ifndef TB_ITLB_LATENCY
 #define TB_ITLB_LATENCY 1
+#endif
+#ifndef TB_REFILL_ALIGN
+#define TB_REFILL_ALIGN 1
 #endif
 
 static const uint64_t WATCHDOG_CYCLES = 20000;
@@ -18,10 +24,14 @@ static const uint64_t RUN_LIMIT_CYCLES = 2000000;
 
 static int g_argc;
 static char **g_argv;
+static std::string g_trace_dir;
+static uint64_t g_trace_from = 0, g_trace_to = ~0ull;
+static bool g_restart_log = false;
 
 struct RunResult {
   bool pass = false;
   std::string message;
+  unsigned on_last_beat = 0;
 };
 
 static void set_reset_inputs(Vaf_ifu *top) {
@@ -70,6 +80,20 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   }
   auto top = std::make_unique<Vaf_ifu>(context.get(), "top");
 
+  // Waveform of this run, when asked for
+#if VM_TRACE
+  std::unique_ptr<VerilatedVcdC> trace;
+  if (!g_trace_dir.empty()) {
+    context->traceEverOn(true);
+    trace = std::make_unique<VerilatedVcdC>();
+    top->trace(trace.get(), 99);
+    const std::string path = g_trace_dir + "/" + config.program + "_" + std::to_string(config.seed) + ".vcd";
+    trace->open(path.c_str());
+    printf("  tracing cycles %lu to %lu into %s\n", (unsigned long)g_trace_from, (unsigned long)g_trace_to,
+           path.c_str());
+  }
+#endif
+
   top->reset_pc = config.boot_flush ? 0 : (program.entry & PC_MASK);
   if (config.boot_flush) backend.boot_flush(program.entry);
 
@@ -102,8 +126,14 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       itlb.observe(top.get(), cycle);
       backend.observe(top.get(), cycle);
     }
+#if VM_TRACE
+    if (trace && cycle >= g_trace_from && cycle <= g_trace_to) trace->dump(2 * cycle);
+#endif
     top->clk = 1;
     top->eval();
+#if VM_TRACE
+    if (trace && cycle >= g_trace_from && cycle <= g_trace_to) trace->dump(2 * cycle + 1);
+#endif
     context->timeInc(1);
     cycle++;
 
@@ -144,12 +174,13 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     }
   }
 
-  char text[256];
+  char text[320];
   snprintf(text, sizeof text,
            "%lu cycles, %zu instructions, %u micro-ops, %u discarded, %u redirects, %u flushes, %u commits, %u "
-           "register checks",
+           "register checks, %u restarts on a last beat",
            (unsigned long)cycle, stream.size(), backend.uops, backend.discarded, backend.redirects, backend.flushes,
-           backend.commits, backend.reg_checks);
+           backend.commits, backend.reg_checks, backend.on_last_beat);
+  result.on_last_beat = backend.on_last_beat;
   result.message = text;
   result.pass = true;
   return result;
@@ -161,50 +192,92 @@ int main(int argc, char **argv) {
   std::string dir;
   std::vector<std::string> programs;
   std::vector<std::string> fast_programs;
+  std::set<std::string> align_programs;
   std::string only;
+  uint64_t only_seed = 0;
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--dir") && i + 1 < argc) {
       dir = argv[++i];
     } else if (!strcmp(argv[i], "--fast") && i + 1 < argc) {
       fast_programs.push_back(argv[++i]);
+    } else if (!strcmp(argv[i], "--align") && i + 1 < argc) {
+      align_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
       only = argv[++i];
+    } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
+      only_seed = std::stoull(argv[++i]);
+    } else if (!strcmp(argv[i], "--restart-log")) {
+      g_restart_log = true;
+    } else if (!strcmp(argv[i], "--trace") && i + 1 < argc) {
+      g_trace_dir = argv[++i];
+    } else if (!strcmp(argv[i], "--trace-window") && i + 2 < argc) {
+      g_trace_from = std::stoull(argv[++i]);
+      g_trace_to = std::stoull(argv[++i]);
     } else if (argv[i][0] != '+') {
       programs.push_back(argv[i]);
     }
   }
   if (dir.empty() || programs.empty()) {
-    fprintf(stderr, "usage: %s --dir DIR [--fast PROGRAM]... [--only PROGRAM] PROGRAM...\n", argv[0]);
+    fprintf(stderr,
+            "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--only PROGRAM] [--seed N] [--restart-log] [--trace DIR "
+            "[--trace-window FROM TO]] PROGRAM...\n",
+            argv[0]);
     return 2;
   }
+#if !VM_TRACE
+  if (!g_trace_dir.empty()) {
+    fprintf(stderr, "--trace needs a model built with tracing (TOP_TRACE=1)\n");
+    return 2;
+  }
+#endif
 
-  // Two random runs per program, one of them from a random state with resets, and fast runs
+  // Two random runs per program, one of them from a random state with resets and
+  // with restarts held for a last beat, and fast runs
   std::vector<RunConfig> runs;
   uint64_t seed = 1000;
   for (const std::string &name : programs) {
-    if (!only.empty() && name != only) continue;
     RunConfig plain;
     plain.program = name;
     plain.seed = seed++;
-    runs.push_back(plain);
+    plain.refill_align = align_programs.count(name) != 0;
     RunConfig harsh = plain;
-    harsh.seed = seed++;
+    harsh.seed = seed;
     harsh.rand_init = true;
     harsh.mid_reset = true;
     harsh.boot_flush = true;
+    harsh.refill_align = TB_REFILL_ALIGN;
+    seed++;
+    if (!only.empty() && name != only) continue;
+    runs.push_back(plain);
     runs.push_back(harsh);
   }
   for (const std::string &name : fast_programs) {
-    if (!only.empty() && name != only) continue;
     RunConfig fast;
     fast.program = name;
     fast.seed = seed++;
+    if (!only.empty() && name != only) continue;
     fast.fast = true;
     runs.push_back(fast);
   }
 
+  // Keep only the run asked for
+  if (only_seed) {
+    std::vector<RunConfig> kept;
+    for (const RunConfig &config : runs)
+      if (config.seed == only_seed) kept.push_back(config);
+    runs = kept;
+  }
+  if (runs.empty()) {
+    printf("FAIL no run matches the selection\n0 passed, 1 failed\n");
+    return 1;
+  }
+  for (RunConfig &config : runs) config.restart_log = g_restart_log;
+  printf("%zu runs\n", runs.size());
+  fflush(stdout);
+
   LatencyStats latency;
-  unsigned passed = 0, failed = 0;
+  unsigned passed = 0, failed = 0, on_last_beat = 0;
+  bool aligned_runs = false;
   const auto start = std::chrono::steady_clock::now();
   for (const RunConfig &config : runs) {
     printf("run %s seed %lu %s\n", config.program.c_str(), (unsigned long)config.seed, config.mode_name().c_str());
@@ -214,6 +287,8 @@ int main(int argc, char **argv) {
            (unsigned long)config.seed, result.message.c_str());
     fflush(stdout);
     (result.pass ? passed : failed)++;
+    on_last_beat += result.on_last_beat;
+    aligned_runs |= config.refill_align;
   }
 
   // Restart latency against the instruction-cache hit limit
@@ -222,6 +297,11 @@ int main(int argc, char **argv) {
          latency.hit_worst, latency.hit_count, limit, latency.hit_count ? ", at " : "", latency.hit_where.c_str());
   printf("restart latency, all restarts: worst %u cycles over %u restarts%s%s\n", latency.all_worst,
          latency.all_count, latency.all_count ? ", at " : "", latency.all_where.c_str());
+  printf("restart latency, hit restarts over the limit: %u%s%s\n", latency.over_limit,
+         latency.over_limit ? ", first at " : "", latency.first_over.c_str());
+  printf("restarts not counted as hits with the target lines present: %u ITLB miss or fault, %u without an ITLB "
+         "lookup, %u line fetched again, %u FTQ without two free entries\n",
+         latency.itlb_nonhit, latency.itlb_unasked, latency.refetched, latency.ftq_full);
   if (latency.hit_count == 0) {
     printf("FAIL latency: no instruction-cache hit restart was measured\n");
     failed++;
@@ -230,6 +310,17 @@ int main(int argc, char **argv) {
     failed++;
   } else {
     passed++;
+  }
+
+  // Cover point: a restart in the cycle of a burst's last beat
+  if (aligned_runs) {
+    printf("restarts presented with a last beat: %u\n", on_last_beat);
+    if (on_last_beat == 0) {
+      printf("FAIL cover: no restart was presented in the cycle of a last beat\n");
+      failed++;
+    } else {
+      passed++;
+    }
   }
 
   const double seconds =

@@ -8,13 +8,56 @@ std::string RunConfig::mode_name() const {
   if (rand_init) name += "+rand-init";
   if (mid_reset) name += "+mid-reset";
   if (boot_flush) name += "+boot-flush";
+  if (refill_align) name += "+refill-align";
   return name;
 }
 
 void L2Model::reset() {
   bursts_.clear();
+  lines_.clear();
+  fenced_ = false;
   presented_ = -1;
   arready_ = false;
+  ar_waiting_ = false;
+}
+
+// Restart classification. A line counts as present in the instruction cache at
+// a restart in cycle R only when all of these hold:
+//   its latest burst ended without error, with the last beat at R - 8 or earlier
+//   (a refill may take up to 8 cycles to be written);
+//   that burst was accepted after the latest FENCE.I flush, which clears the
+//   cache and bars every refill outstanding at that time;
+//   no burst for the line is outstanding and no AR for it is waiting at R.
+// The table is cleared at reset together with the cache.
+bool L2Model::line_present(uint64_t line, uint64_t cycle) const {
+  if (ar_waiting_ && ar_waiting_line_ == line) return false;
+  auto it = lines_.find(line);
+  if (it == lines_.end()) return false;
+  const LineState &state = it->second;
+  return state.filled && state.outstanding == 0 && state.filled_cycle + 8 <= cycle;
+}
+
+std::string L2Model::line_story(uint64_t line) const {
+  auto it = lines_.find(line);
+  std::string text = "[";
+  if (it == lines_.end() || !it->second.filled)
+    text += "not filled";
+  else
+    text += "filled at " + std::to_string(it->second.filled_cycle);
+  if (it != lines_.end() && it->second.outstanding) text += ", burst outstanding";
+  if (ar_waiting_ && ar_waiting_line_ == line) text += ", AR waiting";
+  if (fenced_) text += ", FENCE.I at " + std::to_string(fence_cycle_);
+  return text + "]";
+}
+
+void L2Model::fence(uint64_t cycle) {
+  fenced_ = true;
+  fence_cycle_ = cycle;
+  for (auto &entry : lines_) entry.second.filled = false;
+}
+
+bool L2Model::last_beat_next() const {
+  return presented_ >= 0 && bursts_[presented_].beat == 3;
 }
 
 void L2Model::drive(Vaf_ifu *top, uint64_t cycle) {
@@ -51,17 +94,34 @@ void L2Model::observe(Vaf_ifu *top, uint64_t cycle) {
   // Read data beat
   if (presented_ >= 0 && top->m_axi_rready) {
     Burst &burst = bursts_[presented_];
+    if (burst.resp[burst.beat] != 0) burst.failed = true;
     burst.beat++;
-    if (burst.beat == 4) bursts_.erase(bursts_.begin() + presented_);
+    if (burst.beat == 4) {
+      LineState &state = lines_[burst.addr >> 6];
+      if (state.outstanding) state.outstanding--;
+      const bool barred = fenced_ && burst.ar_cycle <= fence_cycle_;
+      if (burst.failed) {
+        state.filled = false;
+      } else if (!barred) {
+        state.filled = true;
+        state.filled_cycle = cycle;
+      }
+      last_beat_cycle = cycle;
+      bursts_.erase(bursts_.begin() + presented_);
+    }
     presented_ = -1;
   }
 
   // Address request
+  ar_waiting_ = top->m_axi_arvalid && !arready_;
+  ar_waiting_line_ = top->m_axi_araddr >> 6;
   if (top->m_axi_arvalid && arready_) {
     Burst burst;
     burst.id = top->m_axi_arid;
     burst.addr = top->m_axi_araddr;
     burst.beat = 0;
+    burst.ar_cycle = cycle;
+    burst.failed = false;
     burst.ready = cycle + (config_.fast ? 4 : rng_.range(2, 40));
     if (top->m_axi_arlen != 3 || top->m_axi_arsize != 4 || top->m_axi_arburst != 1 || (burst.addr & 63))
       error = "AXI request with a bad burst shape at 0x" + std::to_string(burst.addr);
@@ -79,12 +139,14 @@ void L2Model::observe(Vaf_ifu *top, uint64_t cycle) {
     }
     bursts_.push_back(burst);
     accepted_lines.push_back(line);
+    lines_[line].outstanding++;
   }
 }
 
 void ItlbModel::reset() {
   pipe_.clear();
   miss_until_.clear();
+  answers.clear();
   satp = 0;
 }
 
@@ -128,7 +190,7 @@ void ItlbModel::drive(Vaf_ifu *top, uint64_t cycle) {
     top->itlb_resp_valid = 1;
     top->itlb_resp_status = pipe_.front().status;
     top->itlb_resp_ppn = uint32_t(pipe_.front().ppn & ((1u << 28) - 1));
-    if (pipe_.front().status != 0) nonhit_count++;
+    answers.push_back({pipe_.front().asked, pipe_.front().vpn, pipe_.front().status});
     pipe_.pop_front();
   }
 }
@@ -137,7 +199,7 @@ void ItlbModel::observe(Vaf_ifu *top, uint64_t cycle) {
   if (!top->itlb_req_valid) return;
   const uint64_t vpn = top->itlb_req_vpn;
   const unsigned priv = top->itlb_req_priv;
-  Response response{cycle + uint64_t(latency_), 0, 0};
+  Response response{cycle + uint64_t(latency_), 0, 0, vpn, cycle};
 
   // A missed page hits again only after its refill time
   auto it = miss_until_.find(vpn);

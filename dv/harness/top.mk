@@ -1,26 +1,68 @@
-# Top-level testbench: programs, oracle logs, verilated model and the suite
+# Top-level testbench: programs, oracle logs, verilated models and the suite
 
 -include tools/tools.mk
 
 TOP_DIR      ?= build/top
 TOP_CASES    := dv/tests/cases
 TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps satp fusion crack \
+                dual_taken ras_full fencei_live redirect_refill \
                 random_1 random_2 random_3 random_4
-TOP_FAST     ?= loops calls rvc fusion random_1
+TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
+TOP_ALIGN    ?= redirect_refill
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
 TOP_VFLAGS   ?=
-ITLB_LATENCY ?= 1
 RISCV_CC     ?= riscv64-unknown-elf-gcc
 SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(riscv.__file__))" 2>/dev/null)/data/bin/spike
 
+# Builds of the suite. Every build runs every program and every fast run: the
+# three reduced builds because each must pass the suite, and the ITLB_LATENCY=2
+# build because its longer lookup moves every restart. From an empty build
+# folder, make top-test took 1 min 23 s on two cores, oracle logs and the five
+# verilations included, so no program is left out. If the five-minute budget is
+# ever exceeded, trim TOP_RUN_itlb2 first.
+TOP_BUILDS         := default itlb2 no_uc no_dual no_coarse
+TOP_PARAMS_default :=
+TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
+TOP_PARAMS_no_uc   := -GUOP_CACHE_EN=0
+TOP_PARAMS_no_dual := -GDUAL_TAKEN_EN=0
+TOP_PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
+TOP_DEFS_default   :=
+TOP_DEFS_itlb2     := -DTB_ITLB_LATENCY=2
+TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
+TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
+TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
+TOP_RUN_default    := $(TOP_PROGS)
+TOP_RUN_itlb2      := $(TOP_PROGS)
+TOP_RUN_no_uc      := $(TOP_PROGS)
+TOP_RUN_no_dual    := $(TOP_PROGS)
+TOP_RUN_no_coarse  := $(TOP_PROGS)
+TOP_RUNFAST_default   := $(TOP_FAST)
+TOP_RUNFAST_itlb2     := $(TOP_FAST)
+TOP_RUNFAST_no_uc     := $(TOP_FAST)
+TOP_RUNFAST_no_dual   := $(TOP_FAST)
+TOP_RUNFAST_no_coarse := $(TOP_FAST)
+
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp dv/model/ref_decode.cpp
-TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS))
 TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS))
-TOP_MODEL    := $(TOP_DIR)/obj/Vaf_ifu
+TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS))
+TOP_MODELS   := $(patsubst %,$(TOP_DIR)/%/obj/Vaf_ifu,$(TOP_BUILDS))
 
-.PHONY: top-progs top-model top-test top-gen
+# Waveform of one run, off unless top-trace is made:
+#   make top-trace TOP_TRACE_BUILD=itlb2 TOP_TRACE_PROG=traps TOP_TRACE_SEED=1006 TOP_TRACE_FROM=280 TOP_TRACE_TO=320
+TOP_TRACE_BUILD ?= default
+TOP_TRACE_PROG  ?= straight
+TOP_TRACE_SEED  ?= 1000
+TOP_TRACE_FROM  ?= 0
+TOP_TRACE_TO    ?= 100000
+$(foreach build,$(TOP_BUILDS),$(eval TOP_PARAMS_trace_$(build) := --trace $(TOP_PARAMS_$(build))))
+$(foreach build,$(TOP_BUILDS),$(eval TOP_DEFS_trace_$(build) := $(TOP_DEFS_$(build))))
+
+.PHONY: top-progs top-model top-test top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS))
+
+# Keep the programs, which the testbench loads at run time
+.SECONDARY: $(TOP_ELFS) $(TOP_LOGS)
 
 top-progs: $(TOP_LOGS)
 
@@ -36,20 +78,51 @@ $(TOP_DIR)/progs/%.log: $(TOP_DIR)/progs/%.elf
 	timeout 120 $(SPIKE) --isa=rv64gc -l --log-commits $< 2> $@.part
 	mv $@.part $@
 
-# Verilate the block with the port checker bound
-top-model: $(TOP_MODEL)
+# Verilate one build with the port checker bound
+top-model: $(TOP_MODELS)
 
-$(TOP_MODEL): $(TOP_SOURCES) dv/harness/tb.h dv/model/ref_decode.h $(TOP_CHECKERS) $(shell grep -v '^+' $(TOP_RTL_F) 2>/dev/null)
+$(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h dv/model/ref_decode.h $(TOP_CHECKERS) \
+                          $(shell grep -v '^+' $(TOP_RTL_F) 2>/dev/null)
 	@test -n "$(VERILATE)" || (echo "VERILATE is not set" && false)
-	@mkdir -p $(TOP_DIR)/obj
+	@echo "== verilate $*"
+	@mkdir -p $(dir $@)
 	$(VERILATE) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) -GITLB_LATENCY=$(ITLB_LATENCY) \
-	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness -DTB_ITLB_LATENCY=$(ITLB_LATENCY)" \
-	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(TOP_DIR)/obj -o Vaf_ifu
+	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_PARAMS_$*) \
+	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*)" \
+	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu
 
-# Run the suite
-top-test: $(TOP_MODEL) $(TOP_LOGS)
-	$(TOP_MODEL) --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_FAST)) $(TOP_PROGS)
+# Run one build's programs, keeping its log beside the model
+$(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
+	@echo "== suite $*"
+	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_RUNFAST_$*)) \
+	  $(addprefix --align ,$(TOP_ALIGN)) \
+	  $(TOP_RUN_$*) | tee $(TOP_DIR)/$*/suite.log
+
+# Run every build, then sum the summary lines. A build that stops without its
+# summary line counts as one failure.
+top-test: $(TOP_MODELS) $(TOP_ELFS) $(TOP_LOGS)
+	@start=$$(date +%s); status=0; for build in $(TOP_BUILDS); do \
+	  $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory TOP_DIR=$(TOP_DIR) top-test-$$build || status=1; \
+	done; \
+	passed=0; failed=0; \
+	for build in $(TOP_BUILDS); do \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(TOP_DIR)/$$build/suite.log 2>/dev/null | tail -1); \
+	  if [ -z "$$line" ]; then echo "$$build: no summary line"; failed=$$((failed + 1)); status=1; continue; fi; \
+	  echo "$$build: $$line"; \
+	  passed=$$((passed + $$(echo "$$line" | cut -d' ' -f1))); \
+	  failed=$$((failed + $$(echo "$$line" | cut -d' ' -f3))); \
+	done; \
+	echo "all builds: $$passed passed, $$failed failed ($$(( $$(date +%s) - start )) s of runs)"; \
+	exit $$status
+
+# Trace one run of a build into a VCD file under the build folder, with the
+# build's own run list so that the seeds match its suite
+top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
+	@mkdir -p $(TOP_DIR)/waves
+	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_DIR)/progs --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
+	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
+	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) \
+	  $(TOP_RUN_$(TOP_TRACE_BUILD))
 
 # Regenerate the random programs
 top-gen:
