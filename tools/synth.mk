@@ -1,0 +1,39 @@
+# Synthesis and layout targets
+
+SYNTH_OUT      ?= build/synth
+PNR_OUT        ?= build/pnr
+ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH          ?= gatesyn
+PNR            ?= laypnr
+
+.PHONY: synth pnr
+
+# Synthesize the whole design at the slow corner
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	@echo "== synth af_ifu (asap7, slow corner, macros)"
+	bash -o pipefail -c 'TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(CURDIR) $(CURDIR)/$(SYNTH_OUT) $(ASAP7_DIR) $(SYNTH_THREADS) 2>&1 | tee $(SYNTH_OUT)/synth.log'
+	@echo "== results"
+	@grep -v '^#' $(SYNTH_OUT)/results.txt
+	@grep 'FLOW-040' $(SYNTH_OUT)/synth.log
+	@echo "== macros"
+	@grep -v '^ ' $(SYNTH_OUT)/macros.txt
+	@echo "== arrays in flip-flops"
+	@cat $(SYNTH_OUT)/arrays.txt
+	@echo "== failing endpoints by unit"
+	@cat $(SYNTH_OUT)/units.txt
+	@echo "== worst paths"
+	@cat $(SYNTH_OUT)/worst_paths.txt
+
+# Place and route the synthesized netlist under the stock flow
+# The flow's own synthesis step is skipped: it copies the netlist above.
+pnr: synth
+	@mkdir -p $(PNR_OUT)
+	@echo "== pnr af_ifu (asap7, corners WC and BC)"
+	cd $(PNR_OUT) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_OUT) \
+	  OPENROAD_EXE=$(shell command -v $(PNR)) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_OUT)/af_ifu.v \
+	  NUM_CORES=$(SYNTH_THREADS)
