@@ -1,0 +1,29 @@
+# Anoa-IFU layout settings for asap7
+
+export DESIGN_NAME     = af_ifu
+export PLATFORM        = asap7
+
+# Design sources
+export VERILOG_FILES        = $(addprefix $(DESIGN_DIR)/../,$(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(DESIGN_DIR)/../rtl/af_ifu.f))
+export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl/include
+export VERILOG_DEFINES      = -D AF_ASAP7_MACROS
+export SDC_FILE             = $(DESIGN_DIR)/constraints.sdc
+
+# RAM macros of the instruction cache
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+# The macro libraries have one corner, so both corners read the same ones.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,33 @@
+# Anoa-IFU timing constraints
+
+current_design af_ifu
+
+# Clock
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port budgets (ps)
+# Inputs come from registers in the back end, L2 interface, ITLB and rename,
+# so 40% of the period (1000 ps) is spent outside the block at most and
+# 50 ps at least. Outputs leave 40% of the period (1000 ps) to the logic that
+# reads them, and 50 ps is held back for the receiving registers' hold.
+set in_max  [expr {0.40 * $clk_period}]
+set in_min  50
+set out_max [expr {0.40 * $clk_period}]
+set out_min 50
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Static reset vector
+# reset_pc is tied at the core boundary and only changes while rst_n is
+# asserted and the clock has run for many cycles, so paths from it are false.
+set_false_path -from [get_ports reset_pc*]
