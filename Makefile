@@ -19,6 +19,8 @@ PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
 
 .PHONY: all lint test elab clean help mutants mutant-build
 
+# Bind every unit checker in the top-level runs
+TOP_CHECKERS := $(CHK_SRC)
 include dv/harness/top.mk
 
 all: lint test elab
@@ -100,3 +102,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and layout, outside the per-landing CI
+include tools/synth.mk

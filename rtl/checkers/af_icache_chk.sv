@@ -215,8 +215,11 @@ module af_icache_chk #(
 
   // Nothing is offered or taken during reset. The first reset cycle is
   // skipped because registers are still unknown before the first edge.
+  // Start cleared, because a random start state would otherwise arm the
+  // check before the first edge of reset has cleared the unit
   logic reset_seen;
-  always_ff @(posedge clk) reset_seen <= !rst_n;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n && reset_seen) begin
