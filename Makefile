@@ -30,7 +30,7 @@ help:
 	@echo "make test   unit and top-level tests, targets measured"
 	@echo "make elab   synthesis read of the whole design (latches, loops, drivers)"
 
-test: test-uq test-ftq test-icache test-top
+test: test-uq test-ftq test-icache test-decode test-top
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -65,7 +65,25 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq test-icache
+.PHONY: test-uq test-top test-ftq test-icache test-decode
+
+DEC_DIR := $(BUILD)/decode_tb
+
+test-decode:
+	@mkdir -p $(DEC_DIR)
+	@echo "== reference decoder self-check against the binutils disassembler"
+	g++ -std=c++17 -O2 -Idv/model dv/model/ref_decode.cpp dv/model/ref_decode_selftest.cpp -o $(DEC_DIR)/ref_decode_selftest
+	$(DEC_DIR)/ref_decode_selftest $(DEC_DIR)/selftest | tail -3
+	@echo "== decode unit test"
+	$(VERILATE) --cc --exe --build -j 4 $(INC) --top-module af_decode --assert --x-assign unique --x-initial unique \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model" rtl/af_decode*.v rtl/af_rvc*.v rtl/af_fuse*.v \
+	  rtl/checkers/af_decode_chk.sv $(CURDIR)/dv/tb/decode/tb_decode.cpp $(CURDIR)/dv/model/ref_decode.cpp \
+	  --Mdir $(DEC_DIR)/obj -o tb_decode > $(DEC_DIR)/build.log 2>&1 || { cat $(DEC_DIR)/build.log; exit 1; }
+	@set -e; for seed in 1 2 3; do \
+	  echo "== decode seed $$seed"; \
+	  $(DEC_DIR)/obj/tb_decode +seed=$$seed > $(DEC_DIR)/seed$$seed.log 2>&1 || { tail -20 $(DEC_DIR)/seed$$seed.log; exit 1; }; \
+	  grep -E "^[0-9]+ passed, [0-9]+ failed" $(DEC_DIR)/seed$$seed.log | tail -1; \
+	done
 
 test-icache:
 	$(call sim_runs,icache,dv/tb/icache/tb_af_icache.f,tb_af_icache,)

@@ -174,7 +174,11 @@ The fused lui/addi micro-op has class ALU, rd, no sources. The fused
 auipc/jalr micro-op has class JALR, rd, no sources. Both have ``fused`` set,
 ``pc_off`` of the first instruction, ``hw_len`` the sum of both, ``inst``
 and ``imm`` as stated above. Fusion does not depend on how the
-instructions are grouped into decode cycles.
+instructions are grouped into decode cycles. C.ADDI16SP is not a fusion
+partner, although it expands to an ADDI. Fusion uses the end offset of the
+access, so when the queue later trims the entry to an end that falls inside
+a fused pair (a taken exit predicted on the first instruction), the fused
+micro-op is kept whole.
 
 Legal encodings
 ~~~~~~~~~~~~~~~
