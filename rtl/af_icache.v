@@ -168,6 +168,26 @@ module af_icache #(
     end
   endfunction
 
+  // Choose the victim: an invalid way, else PLRU, never a way being filled
+  function [WAY_W-1:0] choose_victim;
+    input [WAYS-1:0] row_valid;
+    input [PLRU_W-1:0] row_plru;
+    input [WAYS-1:0] reserved;
+    reg [ WAYS-1:0] open;
+    reg [WAY_W-1:0] plru_way;
+    begin
+      open     = ~row_valid & ~reserved;
+      plru_way = plru_victim(row_plru);
+      if (open != {WAYS{1'b0}}) begin
+        choose_victim = lowest_way(open);
+      end else if (reserved[plru_way]) begin
+        choose_victim = lowest_way(~reserved);
+      end else begin
+        choose_victim = plru_way;
+      end
+    end
+  endfunction
+
   // Decode the restart bus
   wire fence = rs_valid & rs_flush & (rs_flush_kind == `AF_FLUSH_FENCEI);
 
@@ -271,6 +291,12 @@ module af_icache #(
   reg [MSHRS*SET_W-1:0] fill_set_next;
   reg [MSHRS-1:0] fill_half_reg;
   reg [MSHRS-1:0] fill_half_next;
+
+  // Victim way of the offered line, valid while the offer is held
+  reg victim_valid_reg;
+  reg victim_valid_next;
+  reg [WAY_W-1:0] victim_way_reg;
+  reg [WAY_W-1:0] victim_way_next;
 
   // Invalidation notice
   reg inv_valid_reg;
@@ -406,19 +432,25 @@ module af_icache #(
   wire s3_stuck = s3_valid_reg & ~s3_deliver;
 
   // Request an MSHR for a demand miss
-  wire s3_req = (s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ))) & ~s3_kill & ~rs_valid;
+  wire s3_want = (s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ))) & ~s3_kill;
+  wire s3_req = s3_want & ~rs_valid;
   wire s3_req_fire = s3_req & mq_req_ready;
 
   wire s3_done_wait = s3_valid_reg & (s3_mode_reg == S3_WAIT) & mq_done_valid &
                       (mq_done_id == s3_id_reg);
-  wire s3_done_now = s3_req_fire & mq_done_valid & (mq_done_id == mq_req_id);
+  wire s3_done_now = s3_want & mq_req_ready & mq_done_valid & (mq_done_id == mq_req_id);
   wire s3_done = s3_done_wait | s3_done_now;
   wire s3_replay = s3_tlb_miss | (s3_done & ~mq_done_err);
 
   // Hand the block to the output register
   wire out_free = ~out_valid_reg | pd_ic_ready;
-  wire s3_deq = s3_deliver & out_free & ~s3_kill & ~rs_valid;
-  wire s3_free = ~s3_valid_reg | s3_deq | s3_replay | s3_kill | rs_valid;
+  wire s3_out_go = s3_deliver & out_free & ~s3_kill;
+  wire s3_deq = s3_out_go & ~rs_valid;
+
+  // Stage 3 frees without the restart term, which only the registers see.
+  // This keeps rs_valid off the RAM read and the refill choice.
+  wire s3_pass = ~s3_valid_reg | s3_out_go | s3_replay | s3_kill;
+  wire s3_free = s3_pass | rs_valid;
 
   // ---------------------------------------------------------------------
   // Issue, delay stages and RAM read stage A
@@ -429,7 +461,9 @@ module af_icache #(
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
 
-  wire r_free = ~r_valid_reg | s3_free;
+  // A restart does not stop the RAM read of its cycle 0. Stage R drops the
+  // result, so the restart stays off the RAM address and the refill choice.
+  wire r_free = ~r_valid_reg | s3_pass;
   wire a_valid;
   wire [AQ_PTR_W-1:0] a_slot;
   wire [P-1:0] a_pc;
@@ -439,12 +473,16 @@ module af_icache #(
   wire issue = cand_valid & ~issue_block & front_adv;
   wire a_read = a_valid & front_adv;
 
+  // Demand wants its parity this cycle, before backpressure from stage R
+  wire a_want = a_valid & a_grant;
+
   generate
     if (LAT == 1) begin : g_direct
       // Read the RAMs in the issue cycle
-      assign a_valid = cand_valid & ~issue_block;
-      assign a_slot  = cand_slot;
-      assign a_pc    = aq_unissued ? aq_pc_reg[iss_slot_q] : fetch_ic_pc;
+      assign a_valid = (aq_unissued ? ~aq_kill[iss_slot_q] : acc_fire & ~acc_kill) &
+                       rst_n & ~s3_stuck;
+      assign a_slot = cand_slot;
+      assign a_pc = aq_unissued ? aq_pc_reg[iss_slot_q] : fetch_ic_pc;
       assign a_first = aq_unissued ? aq_first_reg[iss_slot_q] : fetch_ic_first;
     end else begin : g_delay
       // Delay the RAM read until the cycle before the ITLB response
@@ -489,59 +527,48 @@ module af_icache #(
       end
 
       assign a_slot  = d_slot_reg[(D-1)*AQ_PTR_W+:AQ_PTR_W];
-      assign a_valid = d_valid_reg[D-1] & ~aq_kill[a_slot] & ~rs_valid & ~s3_stuck;
+      assign a_valid = d_valid_reg[D-1] & ~aq_kill[a_slot] & ~s3_stuck;
       assign a_pc    = aq_pc_reg[a_slot];
       assign a_first = aq_first_reg[a_slot];
     end
   endgenerate
 
   wire [SET_W-1:0] a_set = a_pc[SET_LO+:SET_W];
-  wire             a_par = a_pc[PAR_BIT];
+  wire a_par = a_pc[PAR_BIT];
 
   // ---------------------------------------------------------------------
   // Refill writes
   // ---------------------------------------------------------------------
 
-  wire             r_hold = r_valid_reg & ~s3_free;
+  wire r_hold = r_valid_reg & ~s3_pass;
 
-  // Write a half when demand neither reads nor holds its parity
-  assign mq_fill_ready = rst_n & ~fence & ~(a_read & (a_par == mq_fill_half)) &
-                         ~(r_hold & (r_par_reg == mq_fill_half));
-
-  wire fill_go = mq_fill_valid & mq_fill_ready;
   wire [SET_W-1:0] fill_set = mq_fill_line[0+:SET_W];
   wire [TAG_W-1:0] fill_tag = mq_fill_line[SET_W+:TAG_W];
   wire fill_second = fill_act_reg[mq_fill_id];
   wire [WAY_W-1:0] fill_prev_way = fill_way_reg[mq_fill_id*WAY_W+:WAY_W];
-  wire fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
 
-  // Choose the victim: an invalid way, else PLRU, never a way being filled
-  wire [WAYS-1:0] fill_row_valid = valid_reg[fill_set*WAYS+:WAYS];
-  wire [PLRU_W-1:0] fill_row_plru = plru_reg[fill_set*PLRU_W+:PLRU_W];
-  wire [WAY_W-1:0] fill_plru_way = plru_victim(fill_row_plru);
+  // Write a half when demand neither wants nor holds its parity. A first
+  // half also needs its victim register, which is loaded in the first cycle
+  // of the offer, so it is written from the second cycle on. Demand that
+  // wants the parity but waits for stage R still blocks the write, because
+  // the RAM address is chosen before that wait is known.
+  wire fill_slot = rst_n & ~(a_want & (a_par == mq_fill_half)) &
+                   ~(r_hold & (r_par_reg == mq_fill_half)) & (fill_second | victim_valid_reg);
+  assign mq_fill_ready = fill_slot & ~fence;
 
-  reg [WAYS-1:0] fill_reserved;
-  always @* begin
-    fill_reserved = {WAYS{1'b0}};
-    for (i = 0; i < MSHRS; i = i + 1) begin
-      if (fill_act_reg[i] && fill_set_reg[i*SET_W+:SET_W] == fill_set) begin
-        fill_reserved[fill_way_reg[i*WAY_W+:WAY_W]] = 1'b1;
-      end
-    end
-  end
-
-  wire [WAYS-1:0] fill_open = ~fill_row_valid & ~fill_reserved;
-  wire [WAY_W-1:0] fill_victim = (fill_open != {WAYS{1'b0}}) ? lowest_way(
-      fill_open
-  ) : fill_reserved[fill_plru_way] ? lowest_way(
-      ~fill_reserved
-  ) : fill_plru_way;
-  wire [WAY_W-1:0] fill_way = fill_second ? fill_prev_way : fill_victim;
+  // The RAMs are written without regard to FENCE.I, to keep the restart bus
+  // off their address. Such a half lands in a way that the clear of the same
+  // cycle leaves invalid, and the line state below is not updated.
+  wire fill_write = mq_fill_valid & fill_slot;
+  wire fill_first_write = fill_write & ~fill_second;
+  wire fill_go = fill_write & ~fence;
   wire fill_first_go = fill_go & ~fill_second;
+  wire fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
+  wire [WAY_W-1:0] fill_way = fill_second ? fill_prev_way : victim_way_reg;
 
   // Ways whose valid bit the first-half write clears this cycle
-  wire [WAYS-1:0]  fill_clear_mask = fill_first_go ? ({{WAYS - 1{1'b0}}, 1'b1} << fill_victim) :
-                                     {WAYS{1'b0}};
+  wire [WAYS-1:0] fill_clear_mask = fill_first_write ?
+      ({{WAYS - 1{1'b0}}, 1'b1} << victim_way_reg) : {WAYS{1'b0}};
 
   // Snapshot of a set's valid bits as a read of this cycle sees them
   wire [WAYS-1:0]  a_vsnap = valid_reg[a_set*WAYS+:WAYS] &
@@ -563,7 +590,7 @@ module af_icache #(
   wire [PRIV_W-1:0] pf_req_priv;
 
   // The tag read port is free when demand neither reads nor holds it
-  wire tag_free = ~a_read & ~r_hold;
+  wire tag_free = ~a_want & ~r_hold;
 
   assign pf_probe_vsnap = valid_reg[pf_probe_set*WAYS+:WAYS] &
                           ~((fill_set == pf_probe_set) ? fill_clear_mask : {WAYS{1'b0}});
@@ -639,12 +666,12 @@ module af_icache #(
   wire [RF_W-1:0] tag_rd_data[0:WAYS-1];
   wire [BLK-1:0] data_rd_data[0:2*WAYS-1];
   wire tag_rd_en = a_read | pf_probe_valid;
-  wire [SET_W-1:0] tag_rd_addr = a_read ? a_set : pf_probe_set;
+  wire [SET_W-1:0] tag_rd_addr = a_want ? a_set : pf_probe_set;
   wire [RF_W-TAG_W-1:0] tag_pad = {RF_W - TAG_W{1'b0}};
 
   // Demand reads and refill writes per data parity
   wire [1:0] data_rd_par = {a_read & a_par, a_read & ~a_par};
-  wire [1:0] data_wr_par = {fill_go & mq_fill_half, fill_go & ~mq_fill_half};
+  wire [1:0] data_wr_par = {fill_write & mq_fill_half, fill_write & ~mq_fill_half};
 
   genvar gw;
   genvar gp;
@@ -657,7 +684,7 @@ module af_icache #(
           .rd_en  (tag_rd_en),
           .rd_addr(tag_rd_addr),
           .rd_data(tag_rd_data[gw]),
-          .wr_en  (fill_first_go & (fill_victim == WAY_ID)),
+          .wr_en  (fill_first_write & (victim_way_reg == WAY_ID)),
           .wr_addr(fill_set),
           .wr_data({tag_pad, fill_tag})
       );
@@ -665,13 +692,15 @@ module af_icache #(
       assign tag_out[gw*TAG_W+:TAG_W] = tag_rd_data[gw][TAG_W-1:0];
 
       for (gp = 0; gp < 2; gp = gp + 1) begin : g_par
+        localparam PAR_ID = gp;
         wire data_wr = data_wr_par[gp] & (fill_way == WAY_ID);
+        wire data_demand = a_want & (a_par == PAR_ID[0]);
 
         af_ram_sp_64x256 u_data (
             .clk    (clk),
             .en     (data_rd_par[gp] | data_wr),
             .wr_en  (data_wr),
-            .addr   (data_wr_par[gp] ? fill_set : a_set),
+            .addr   (data_demand ? a_set : fill_set),
             .wr_data(mq_fill_data),
             .rd_data(data_rd_data[2*gw+gp])
         );
@@ -705,7 +734,7 @@ module af_icache #(
     end
   end
 
-  wire r_go = r_valid_reg & ~r_kill & s3_free & ~s3_stuck & ~rs_valid;
+  wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~rs_valid;
 
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
@@ -863,8 +892,36 @@ module af_icache #(
   // Line state, PLRU, refill bookkeeping
   // ---------------------------------------------------------------------
 
-  wire             hit_touch = s3_deq & s3_hit;
-  wire [SET_W-1:0] hit_set = s3_set;
+  wire              hit_touch = s3_deq & s3_hit;
+  wire [ SET_W-1:0] hit_set = s3_set;
+
+  // Read the offered line's set
+  wire [  WAYS-1:0] fill_row_valid = valid_reg[fill_set*WAYS+:WAYS];
+  wire [PLRU_W-1:0] fill_row_plru = plru_reg[fill_set*PLRU_W+:PLRU_W];
+
+  reg  [  WAYS-1:0] fill_reserved;
+  always @* begin
+    fill_reserved = {WAYS{1'b0}};
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (fill_act_reg[i] && fill_set_reg[i*SET_W+:SET_W] == fill_set) begin
+        fill_reserved[fill_way_reg[i*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Choose the victim for the next cycle of a held offer. While the offer
+  // is held, only a hit can change its set, so both outcomes of this cycle's
+  // hit are computed and the hit picks one. The register then equals the
+  // choice from the line state of the write cycle.
+  wire [WAY_W-1:0] victim_stay = choose_victim(fill_row_valid, fill_row_plru, fill_reserved);
+  wire [WAY_W-1:0] victim_touched = choose_victim(
+      fill_row_valid, plru_touch(fill_row_plru, s3_way_reg), fill_reserved
+  );
+
+  always @* begin
+    victim_valid_next = mq_fill_valid & ~fill_slot & ~fence;
+    victim_way_next   = (hit_touch && hit_set == fill_set) ? victim_touched : victim_stay;
+  end
 
   always @* begin
     valid_next     = valid_reg;
@@ -883,20 +940,20 @@ module af_icache #(
         plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], s3_way_reg);
       end
       if (fill_first_go && fill_set == i[SET_W-1:0]) begin
-        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], fill_victim);
+        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], victim_way_reg);
       end
     end
 
     // Write the first half: claim the victim and drop its old line
     if (fill_first_go) begin
-      valid_next[{fill_set, fill_victim}]    = 1'b0;
+      valid_next[{fill_set, victim_way_reg}] = 1'b0;
       fill_act_next[mq_fill_id]              = 1'b1;
-      fill_way_next[mq_fill_id*WAY_W+:WAY_W] = fill_victim;
+      fill_way_next[mq_fill_id*WAY_W+:WAY_W] = victim_way_reg;
       fill_set_next[mq_fill_id*SET_W+:SET_W] = fill_set;
       fill_half_next[mq_fill_id]             = mq_fill_half;
-      inv_valid_next                         = fill_row_valid[fill_victim];
+      inv_valid_next                         = fill_row_valid[victim_way_reg];
       inv_set_next                           = fill_set;
-      inv_way_next                           = fill_victim;
+      inv_way_next                           = victim_way_reg;
     end
 
     // Write the second half: the line becomes valid
@@ -960,6 +1017,8 @@ module af_icache #(
       fill_way_reg     <= {MSHRS * WAY_W{1'b0}};
       fill_set_reg     <= {MSHRS * SET_W{1'b0}};
       fill_half_reg    <= {MSHRS{1'b0}};
+      victim_valid_reg <= 1'b0;
+      victim_way_reg   <= {WAY_W{1'b0}};
       inv_valid_reg    <= 1'b0;
       inv_set_reg      <= {SET_W{1'b0}};
       inv_way_reg      <= {WAY_W{1'b0}};
@@ -990,6 +1049,8 @@ module af_icache #(
       fill_way_reg     <= fill_way_next;
       fill_set_reg     <= fill_set_next;
       fill_half_reg    <= fill_half_next;
+      victim_valid_reg <= victim_valid_next;
+      victim_way_reg   <= victim_way_next;
       inv_valid_reg    <= inv_valid_next;
       inv_set_reg      <= inv_set_next;
       inv_way_reg      <= inv_way_next;

@@ -103,6 +103,8 @@ module af_icache_miss (
   reg [W-1:0] offer_id_next;
   reg offer_half_reg;
   reg offer_half_next;
+  reg [LW-1:0] offer_line_reg;
+  reg [LW-1:0] offer_line_next;
   reg [WAIT_W-1:0] offer_wait_reg;
   reg [WAIT_W-1:0] offer_wait_next;
   reg [W-1:0] rr_reg;
@@ -232,6 +234,7 @@ module af_icache_miss (
     offer_valid_next = offer_valid_reg;
     offer_id_next    = offer_id_reg;
     offer_half_next  = offer_half_reg;
+    offer_line_next  = offer_line_reg;
     offer_wait_next  = offer_wait_reg;
     rr_next          = rr_reg;
     if (offer_valid_reg && !mq_fill_ready && offer_wait_reg != WAIT_LIMIT) begin
@@ -241,6 +244,7 @@ module af_icache_miss (
       offer_valid_next = pick_any;
       offer_id_next    = pick_id;
       offer_half_next  = pick_half;
+      offer_line_next  = line_reg[pick_id*LW+:LW];
       offer_wait_next  = {WAIT_W{1'b0}};
       if (pick_any) begin
         rr_next = pick_id + 1'b1;
@@ -254,7 +258,9 @@ module af_icache_miss (
   assign mq_fill_valid = offer_valid_reg;
   assign mq_fill_id = offer_id_reg;
   assign mq_fill_half = offer_half_reg;
-  assign mq_fill_line = line_reg[offer_id_reg*LW+:LW];
+  // Drive the line from its own register, because the cache indexes its
+  // line state with it in the write cycle
+  assign mq_fill_line = offer_line_reg;
   assign mq_fill_wait4 = offer_valid_reg & (offer_wait_reg == WAIT_LIMIT);
   assign mq_fill_data = {
     beat_buf_reg[{offer_id_reg, offer_half_reg, 1'b1}],
@@ -377,6 +383,7 @@ module af_icache_miss (
       offer_valid_reg <= 1'b0;
       offer_id_reg    <= {W{1'b0}};
       offer_half_reg  <= 1'b0;
+      offer_line_reg  <= {LW{1'b0}};
       offer_wait_reg  <= {WAIT_W{1'b0}};
       rr_reg          <= {W{1'b0}};
     end else begin
@@ -395,6 +402,7 @@ module af_icache_miss (
       offer_valid_reg <= offer_valid_next;
       offer_id_reg    <= offer_id_next;
       offer_half_reg  <= offer_half_next;
+      offer_line_reg  <= offer_line_next;
       offer_wait_reg  <= offer_wait_next;
       rr_reg          <= rr_next;
     end
