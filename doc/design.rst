@@ -581,6 +581,11 @@ an override of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
 
+The victim way of an offered line is chosen, and registered, while the offer
+waits, so the first half is written at the earliest in the second cycle of
+its offer. A demand access that is stalled by backpressure holds its data
+parity against refills until a waiting half has waited four cycles.
+
 The miss unit sees the restart bus for FENCE.I, after which every MSHR that
 has not finished writing is barred: its burst completes, no half of it is
 offered, and its done pulse is sent with ``mq_done_err`` clear. The cache

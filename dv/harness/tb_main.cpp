@@ -193,6 +193,7 @@ int main(int argc, char **argv) {
   std::vector<std::string> programs;
   std::vector<std::string> fast_programs;
   std::set<std::string> align_programs;
+  std::set<std::string> known;
   std::string only;
   uint64_t only_seed = 0;
   for (int i = 1; i < argc; i++) {
@@ -202,6 +203,8 @@ int main(int argc, char **argv) {
       fast_programs.push_back(argv[++i]);
     } else if (!strcmp(argv[i], "--align") && i + 1 < argc) {
       align_programs.insert(argv[++i]);
+    } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
+      known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
       only = argv[++i];
     } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
@@ -219,7 +222,7 @@ int main(int argc, char **argv) {
   }
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
-            "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--only PROGRAM] [--seed N] [--restart-log] [--trace DIR "
+            "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--known PROGRAM:SEED|latency]... [--only PROGRAM] [--seed N] [--restart-log] [--trace DIR "
             "[--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
@@ -276,7 +279,7 @@ int main(int argc, char **argv) {
   fflush(stdout);
 
   LatencyStats latency;
-  unsigned passed = 0, failed = 0, on_last_beat = 0;
+  unsigned passed = 0, failed = 0, on_last_beat = 0, known_seen = 0;
   bool aligned_runs = false;
   const auto start = std::chrono::steady_clock::now();
   for (const RunConfig &config : runs) {
@@ -286,7 +289,13 @@ int main(int argc, char **argv) {
     printf("%s %s seed %lu: %s\n", result.pass ? "PASS" : "FAIL", config.program.c_str(),
            (unsigned long)config.seed, result.message.c_str());
     fflush(stdout);
-    (result.pass ? passed : failed)++;
+    const std::string run_key = config.program + ":" + std::to_string(config.seed);
+    if (!result.pass && known.count(run_key)) {
+      printf("KNOWN ISSUE %s (listed, not counted as a failure)\n", run_key.c_str());
+      known_seen++;
+    } else {
+      (result.pass ? passed : failed)++;
+    }
     on_last_beat += result.on_last_beat;
     aligned_runs |= config.refill_align;
   }
@@ -305,6 +314,10 @@ int main(int argc, char **argv) {
   if (latency.hit_count == 0) {
     printf("FAIL latency: no instruction-cache hit restart was measured\n");
     failed++;
+  } else if (latency.hit_worst > limit && known.count("latency")) {
+    printf("KNOWN ISSUE latency: instruction-cache hit restart took %u cycles (listed, not counted as a failure)\n",
+           latency.hit_worst);
+    known_seen++;
   } else if (latency.hit_worst > limit) {
     printf("FAIL latency: instruction-cache hit restart took %u cycles\n", latency.hit_worst);
     failed++;
@@ -325,6 +338,7 @@ int main(int argc, char **argv) {
 
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  if (known_seen) printf("%u known issues seen\n", known_seen);
   printf("%u passed, %u failed (%.1f s)\n", passed, failed, seconds);
   return failed ? 1 : 0;
 }

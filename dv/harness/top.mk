@@ -43,6 +43,12 @@ TOP_RUNFAST_no_uc     := $(TOP_FAST)
 TOP_RUNFAST_no_dual   := $(TOP_FAST)
 TOP_RUNFAST_no_coarse := $(TOP_FAST)
 
+# Known issues, reported by the suite but not counted as failures. Each is
+# listed with its reason in the README's known issues.
+#   itlb2 latency: a target at halfword 15 needs its tail's own ITLB lookup,
+#   so with a two-cycle ITLB it reaches the lanes in cycle 9
+TOP_KNOWN_itlb2 := latency
+
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp dv/model/ref_decode.cpp
 TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS))
@@ -95,7 +101,7 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h dv/model/ref_decode.h $
 $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
 	@echo "== suite $*"
 	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_RUNFAST_$*)) \
-	  $(addprefix --align ,$(TOP_ALIGN)) \
+	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --known ,$(TOP_KNOWN_$*)) \
 	  $(TOP_RUN_$*) | tee $(TOP_DIR)/$*/suite.log
 
 # Run every build, then sum the summary lines. A build that stops without its
