@@ -589,8 +589,7 @@ parity against refills until a waiting half has waited four cycles.
 The miss unit sees the restart bus for FENCE.I, after which every MSHR that
 has not finished writing is barred: its burst completes, no half of it is
 offered, and its done pulse is sent with ``mq_done_err`` clear. The cache
-picks the victim way when the first half of a line is written and writes
-the second half into the same way. The line becomes valid when both halves
+writes the second half of a line into the way of its first half. The line becomes valid when both halves
 are written. A clear in the same cycle as a write wins.
 
 Build options and registers

@@ -59,8 +59,6 @@ module af_fetch (
   reg restart_next;
   reg [P-1:0] target_reg;
   reg [P-1:0] target_next;
-  reg [BLOCK_W-1:0] target_succ_reg;
-  reg [BLOCK_W-1:0] target_succ_next;
 
   // Hold the access register, with succ the block after the access's block
   reg out_valid_reg;
@@ -80,8 +78,11 @@ module af_fetch (
   reg [BLOCK_W-1:0] out_succ_reg;
   reg [BLOCK_W-1:0] out_succ_next;
 
-  // Present the first access of a restart straight from the target register
+  // Present the first access of a restart straight from the target register.
+  // The block after the target is formed here rather than in the restart
+  // cycle, because the flush input arrives late and the increment is wide.
   wire direct = restart_reg && ftq_restart_ok;
+  wire [BLOCK_W-1:0] target_succ = target_reg[P-1:BLOCK_LSB] + 1'b1;
 
   wire cur_valid = direct || out_valid_reg;
   wire [P-1:0] cur_pc = direct ? target_reg : out_pc_reg;
@@ -90,7 +91,7 @@ module af_fetch (
   wire [PTR_W-1:0] cur_idx = direct ? ftq_tail : out_idx_reg;
   wire cur_tail = direct ? 1'b0 : out_tail_reg;
   wire cur_first = direct ? 1'b1 : out_first_reg;
-  wire [BLOCK_W-1:0] cur_succ = direct ? target_succ_reg : out_succ_reg;
+  wire [BLOCK_W-1:0] cur_succ = direct ? target_succ : out_succ_reg;
 
   wire accept = cur_valid && ic_fetch_ready;
   wire slot_free = cur_valid ? ic_fetch_ready : !restart_reg;
@@ -117,7 +118,6 @@ module af_fetch (
     priv_next = priv_reg;
     restart_next = restart_reg;
     target_next = target_reg;
-    target_succ_next = target_succ_reg;
     out_valid_next = out_valid_reg;
     out_pc_next = out_pc_reg;
     out_start_next = out_start_reg;
@@ -134,7 +134,6 @@ module af_fetch (
       end
       restart_next = 1'b1;
       target_next = rs_target;
-      target_succ_next = rs_target[P-1:BLOCK_LSB] + 1'b1;
       out_valid_next = 1'b0;
     end else begin
       if (direct) begin
@@ -184,7 +183,6 @@ module af_fetch (
       priv_reg <= `AF_PRIV_M;
       restart_reg <= 1'b0;
       target_reg <= {P{1'b0}};
-      target_succ_reg <= {BLOCK_W{1'b0}};
       out_valid_reg <= 1'b0;
       out_pc_reg <= {P{1'b0}};
       out_start_reg <= FIRST_OFF;
@@ -197,7 +195,6 @@ module af_fetch (
       priv_reg <= priv_next;
       restart_reg <= restart_next;
       target_reg <= target_next;
-      target_succ_reg <= target_succ_next;
       out_valid_reg <= out_valid_next;
       out_pc_reg <= out_pc_next;
       out_start_reg <= out_start_next;

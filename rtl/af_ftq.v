@@ -181,13 +181,66 @@ module af_ftq (
     end
   end
 
-  // Register the allocation limits for the next cycle
-  wire [I-1:0] live_next = tail_next - head_next;
-  wire [  C:0] reserved_next = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, live_next};
+  // Register the allocation limits for the next cycle. The restart flags are
+  // bounds on rs_rel worked out ahead from registered state, because the
+  // restart index arrives late. Entry k of a redirect leaves rs_rel + 1 live
+  // entries, a flush rs_rel, less the commits of the cycle. The BUDGET_W
+  // values are two's complement.
+  localparam BUDGET_W = C + 2;
+  localparam [BUDGET_W-1:0] UPDQ_BUDGET = {1'b0, UPDQ_MAX_RESERVED};
 
+  // Count the normal case
+  wire       norm_override = bpu_ovr_valid;
+  wire [1:0] norm_write = bpu_wr_valid & {2{~bpu_ovr_valid}};
+  wire [1:0] norm_wr_count = {1'b0, norm_write[0]} + {1'b0, norm_write[1]};
+  wire [I-1:0] norm_tail = norm_override ? ovr_tail : tail_reg + {{(I - 2) {1'b0}}, norm_wr_count};
+  wire [I-1:0] norm_live = norm_tail - head_next;
+  wire [C:0] norm_reserved = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, norm_live};
+  wire norm_alloc_ok = (norm_live <= ALLOC_MAX_LIVE) && (norm_reserved <= UPDQ_MAX_RESERVED);
+  wire norm_restart_ok = (norm_live <= RESTART_MAX_LIVE) && (norm_reserved <= UPDQ_MAX_RESERVED);
+
+  // Count a flush beyond the tail
+  wire [I-1:0] flush_tail_live = tail_off - {{(I - 2) {1'b0}}, cmt_count};
+  wire [C:0] flush_tail_reserved = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, flush_tail_live};
+  wire flush_tail_alloc_ok = (flush_tail_live <= ALLOC_MAX_LIVE) &&
+      (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+  wire flush_tail_restart_ok = (flush_tail_live <= RESTART_MAX_LIVE) &&
+      (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+
+  // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
+  wire [BUDGET_W-1:0] commit_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
+  wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count_next};
+  wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + commit_wide - count_wide;
+  wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
+  wire [BUDGET_W-1:0] rel_wide = {{(BUDGET_W - X) {1'b0}}, rs_rel};
+  wire [BUDGET_W-1:0] alloc_limit = {{(BUDGET_W - I) {1'b0}}, ALLOC_MAX_LIVE};
+  wire [BUDGET_W-1:0] restart_limit = {{(BUDGET_W - I) {1'b0}}, RESTART_MAX_LIVE};
+
+  wire flush_room = !flush_budget[BUDGET_W-1] && (rel_wide <= flush_budget);
+  wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
+  wire flush_low_ok = (rel_wide >= commit_wide);
+  wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
+  wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
+  wire flush_restart_ok = flush_low_ok && flush_room && (rel_wide <= restart_limit + commit_wide);
+  wire redir_alloc_ok = redir_low_ok && redir_room && (rel_wide + 1'b1 <= alloc_limit + commit_wide);
+  wire redir_restart_ok = redir_low_ok && redir_room &&
+      (rel_wide + 1'b1 <= restart_limit + commit_wide);
+
+  // Pick the case last
   always @* begin
-    alloc_ok_next   = (live_next <= ALLOC_MAX_LIVE) && (reserved_next <= UPDQ_MAX_RESERVED);
-    restart_ok_next = (live_next <= RESTART_MAX_LIVE) && (reserved_next <= UPDQ_MAX_RESERVED);
+    if (!restart) begin
+      alloc_ok_next   = norm_alloc_ok;
+      restart_ok_next = norm_restart_ok;
+    end else if (!rs_flush) begin
+      alloc_ok_next   = redir_alloc_ok;
+      restart_ok_next = redir_restart_ok;
+    end else if (rs_beyond) begin
+      alloc_ok_next   = flush_tail_alloc_ok;
+      restart_ok_next = flush_tail_restart_ok;
+    end else begin
+      alloc_ok_next   = flush_alloc_ok;
+      restart_ok_next = flush_restart_ok;
+    end
   end
 
   always @(posedge clk) begin

@@ -50,12 +50,15 @@ module af_uop_queue (
   localparam CNT_W = `AF_UQ_CNT_W;
   localparam [2:0] LAST_ROW = ROWS[2:0] - 3'd1;
 
-  // Slot layout: payload, FTQ index, last, taken, first slot of its entry
+  // Slot layout: payload, FTQ index, first slot of its entry, last, taken
   localparam SLOT_IDX = U;
-  localparam SLOT_LAST = U + I;
-  localparam SLOT_TAKEN = U + I + 1;
-  localparam SLOT_START = U + I + 2;
+  localparam SLOT_START = U + I;
+  localparam SLOT_LAST = U + I + 1;
+  localparam SLOT_TAKEN = U + I + 2;
   localparam SLOT_W = U + I + 3;
+
+  // Head window: FTQ index and entry start of the eight slots at the head
+  localparam WIN_W = I + 1;
 
   // Position of a slot as {row, bank}
   localparam POS_W = 6;
@@ -125,6 +128,8 @@ module af_uop_queue (
   reg  [    L-1:0] out_valid_next;
   reg  [    G-1:0] out_grp_valid_reg;
   reg  [    G-1:0] out_grp_valid_next;
+  reg  [L*WIN_W-1:0] window_reg;
+  reg  [L*WIN_W-1:0] window_next;
 
   // Output data registers, loaded whenever the lanes are free
   reg  [  L*U-1:0] out_uop_reg;
@@ -200,19 +205,23 @@ module af_uop_queue (
   always @* begin
     for (lane = 0; lane < L; lane = lane + 1) begin
       wr_data[lane*SLOT_W+:SLOT_W] = {
-        (lane == 0) && start_entry,
         keep_taken[lane],
         keep_last[lane],
+        (lane == 0) && start_entry,
         dec_uq_ftq_idx,
         dec_uq_uop[lane*U+:U]
       };
     end
   end
 
-  wire [L*SLOT_W-1:0] rd_data;
+  wire [ L*SLOT_W-1:0] rd_data;
+  wire [L*WIN_W-1:0] window_read;
+  wire [  POS_W-1:0] head_step;
 
   af_uop_queue_store #(
-      .SLOT_W(SLOT_W)
+      .SLOT_W (SLOT_W),
+      .WIN_LSB(SLOT_IDX),
+      .WIN_W  (WIN_W)
   ) u_store (
       .clk          (clk),
       .wr_lane_valid(keep & {L{store_write}}),
@@ -221,10 +230,15 @@ module af_uop_queue (
       .wr_data      (wr_data),
       .rd_bank      (head_reg[2:0]),
       .rd_row       (head_reg[5:3]),
-      .rd_data      (rd_data)
+      .rd_data      (rd_data),
+      .win_forward  (ready_reg),
+      .win_bank     (head_step[2:0]),
+      .win_row      (head_step[5:3]),
+      .win_data     (window_read)
   );
 
-  // Form a group of up to four entries from the head window
+  // Form a group of up to four entries from the registered head window, so
+  // the FTQ reads behind uq_grp_idx start from a register
   reg     [  L-1:0] store_take;
   reg     [  G-1:0] store_grp_valid;
   reg     [G*I-1:0] store_grp_idx;
@@ -238,8 +252,8 @@ module af_uop_queue (
     store_grp_idx   = {G * I{1'b0}};
     entries         = 0;
     for (lane = 0; lane < L; lane = lane + 1) begin
-      slot_idx  = rd_data[lane*SLOT_W+SLOT_IDX+:I];
-      new_entry = (lane == 0) || rd_data[lane*SLOT_W+SLOT_START];
+      slot_idx  = window_reg[lane*WIN_W+:I];
+      new_entry = (lane == 0) || window_reg[lane*WIN_W+I];
       if (new_entry) begin
         entries = entries + 1;
       end
@@ -252,6 +266,24 @@ module af_uop_queue (
   end
 
   wire [3:0] take_count = count_ones(store_take);
+
+  // Step the head past the group that leaves the store
+  wire       head_moves = out_free && !queue_empty;
+  assign head_step = head_moves ? advance(head_reg, take_count) : head_reg;
+
+  // Load the window for the next head. A held head keeps its live lanes and
+  // takes the lanes written at the tail, which follow the count.
+  reg [L*WIN_W-1:0] window_hold;
+  always @* begin
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      if (ready_reg && (lane >= count_reg)) begin
+        window_hold[lane*WIN_W+:WIN_W] = {(lane == count_reg) && start_entry, dec_uq_ftq_idx};
+      end else begin
+        window_hold[lane*WIN_W+:WIN_W] = window_reg[lane*WIN_W+:WIN_W];
+      end
+    end
+    window_next = head_moves ? window_read : window_hold;
+  end
 
   // Select the next output group
   reg [L-1:0] form_valid;
@@ -309,12 +341,10 @@ module af_uop_queue (
       stop_next          = 1'b0;
       sync_next          = 1'b1;
     end else begin
+      head_next = head_step;
       if (out_free) begin
         out_valid_next     = form_valid;
         out_grp_valid_next = form_grp_valid;
-        if (!queue_empty) begin
-          head_next = advance(head_reg, take_count);
-        end
       end
 
       if (store_write) begin
@@ -359,6 +389,7 @@ module af_uop_queue (
       stop_reg          <= 1'b0;
       out_valid_reg     <= {L{1'b0}};
       out_grp_valid_reg <= {G{1'b0}};
+      window_reg        <= {L * WIN_W{1'b0}};
     end else begin
       head_reg          <= head_next;
       tail_reg          <= tail_next;
@@ -370,6 +401,7 @@ module af_uop_queue (
       stop_reg          <= stop_next;
       out_valid_reg     <= out_valid_next;
       out_grp_valid_reg <= out_grp_valid_next;
+      window_reg        <= window_next;
     end
   end
 

@@ -3,7 +3,9 @@
 `include "af_defines.vh"
 
 module af_uop_queue_store #(
-    parameter SLOT_W = `AF_UOP_W
+    parameter SLOT_W = `AF_UOP_W,
+    parameter WIN_LSB = 0,
+    parameter WIN_W = 1
 ) (
     input  wire                            clk,
     input  wire [       `AF_DEC_LANES-1:0] wr_lane_valid,
@@ -12,7 +14,11 @@ module af_uop_queue_store #(
     input  wire [`AF_DEC_LANES*SLOT_W-1:0] wr_data,
     input  wire [                     2:0] rd_bank,
     input  wire [                     2:0] rd_row,
-    output reg  [`AF_DEC_LANES*SLOT_W-1:0] rd_data
+    output reg  [`AF_DEC_LANES*SLOT_W-1:0] rd_data,
+    input  wire                            win_forward,
+    input  wire [                     2:0] win_bank,
+    input  wire [                     2:0] win_row,
+    output reg  [ `AF_DEC_LANES*WIN_W-1:0] win_data
 );
 
   localparam L = `AF_DEC_LANES;
@@ -21,8 +27,10 @@ module af_uop_queue_store #(
 
   wire [2:0] wr_row_next = (wr_row == LAST_ROW) ? 3'd0 : wr_row + 3'd1;
   wire [2:0] rd_row_next = (rd_row == LAST_ROW) ? 3'd0 : rd_row + 3'd1;
+  wire [2:0] win_row_next = (win_row == LAST_ROW) ? 3'd0 : win_row + 3'd1;
 
   wire [L*SLOT_W-1:0] bank_rd_data;
+  wire [ L*WIN_W-1:0] bank_win_data;
 
   // Slot s sits in bank s mod 8, row s / 8. Eight consecutive slots touch
   // every bank once, so each lane needs a six-way read and an eight-way
@@ -37,8 +45,10 @@ module af_uop_queue_store #(
       // Banks below the start bank hold the lanes that wrapped to the next row
       wire [       2:0] wr_lane = BANK_ID - wr_bank;
       wire [       2:0] rd_lane = BANK_ID - rd_bank;
+      wire [       2:0] win_lane = BANK_ID - win_bank;
       wire [       2:0] row_w = (wr_lane > ~wr_bank) ? wr_row_next : wr_row;
       wire [       2:0] row_r = (rd_lane > ~rd_bank) ? rd_row_next : rd_row;
+      wire [       2:0] row_v = (win_lane > ~win_bank) ? win_row_next : win_row;
 
       // Write the lane that lands in this bank
       always @(posedge clk) begin
@@ -49,25 +59,40 @@ module af_uop_queue_store #(
 
       // Read with an AND-OR mux, so rows past the last one read as zero
       reg     [SLOT_W-1:0] row_data;
+      reg     [ WIN_W-1:0] win_field;
       integer              row;
       always @* begin
-        row_data = {SLOT_W{1'b0}};
+        row_data  = {SLOT_W{1'b0}};
+        win_field = {WIN_W{1'b0}};
         for (row = 0; row < ROWS; row = row + 1) begin
-          row_data = row_data | ({SLOT_W{row_r == row[2:0]}} & mem[row]);
+          row_data  = row_data | ({SLOT_W{row_r == row[2:0]}} & mem[row]);
+          win_field = win_field | ({WIN_W{row_v == row[2:0]}} & mem[row][WIN_LSB+:WIN_W]);
+        end
+
+        // Forward the slot written in this cycle. The lane valids are left
+        // out because they come late from alignment. While the write port is
+        // open the eight slots at the tail are free, so a forwarded lane that
+        // is not written is never counted live.
+        if (win_forward && (row_v == row_w)) begin
+          win_field = wr_data[wr_lane*SLOT_W+WIN_LSB+:WIN_W];
         end
       end
 
       assign bank_rd_data[bank*SLOT_W+:SLOT_W] = row_data;
+      assign bank_win_data[bank*WIN_W+:WIN_W]  = win_field;
     end
   endgenerate
 
   // Rotate banks into lane order
   integer lane;
   reg [2:0] lane_bank;
+  reg [2:0] win_lane_bank;
   always @* begin
     for (lane = 0; lane < L; lane = lane + 1) begin
       lane_bank = rd_bank + lane[2:0];
+      win_lane_bank = win_bank + lane[2:0];
       rd_data[lane*SLOT_W+:SLOT_W] = bank_rd_data[lane_bank*SLOT_W+:SLOT_W];
+      win_data[lane*WIN_W+:WIN_W] = bank_win_data[win_lane_bank*WIN_W+:WIN_W];
     end
   end
 
