@@ -1,0 +1,505 @@
+// Predecode unit test
+
+`include "af_defines.vh"
+
+module tb;
+
+  parameter int ENTRIES = 3000;
+  parameter int WATCHDOG = 2000;
+
+  localparam int L = `AF_DEC_LANES;
+  localparam int P = `AF_PC_W;
+  localparam int I = `AF_FTQ_PTR_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic rs_valid = 1'b0;
+  logic bpu_ovr_valid = 1'b0;
+  logic [I-1:0] bpu_ovr_idx = '0;
+
+  logic ic_pd_valid;
+  logic pd_ic_ready;
+  logic [255:0] ic_pd_data;
+  logic [P-1:0] ic_pd_pc;
+  logic [3:0] ic_pd_start_off;
+  logic [3:0] ic_pd_end_off;
+  logic [I-1:0] ic_pd_ftq_idx;
+  logic ic_pd_tail;
+  logic ic_pd_first;
+  logic [1:0] ic_pd_fault;
+  logic [2:0] ic_pd_way;
+
+  logic pd_dec_valid;
+  logic dec_pd_ready;
+  logic [L-1:0] pd_dec_inst_valid;
+  logic [L*32-1:0] pd_dec_inst;
+  logic [L*4-1:0] pd_dec_pc_off;
+  logic [L-1:0] pd_dec_cross;
+  logic [L*2-1:0] pd_dec_fault;
+  logic [L-1:0] pd_dec_fault_hi;
+  logic [I-1:0] pd_dec_ftq_idx;
+  logic [P-1:0] pd_dec_pc;
+  logic pd_dec_done;
+  logic pd_dec_entry_done;
+  logic [2:0] pd_dec_way;
+  logic pd_dec_first;
+
+  af_predecode dut (.*);
+
+  always #5 clk = ~clk;
+
+  typedef struct {
+    logic [15:0] hw[16];
+    logic [P-1:0] pc;
+    int start_off;
+    int end_off;
+    int idx;
+    bit tail;
+    bit first;
+    int fault;
+  } access_t;
+
+  typedef struct {
+    int count;
+    logic [31:0] inst[L];
+    int pc_off[L];
+    bit crosses[L];
+    int fault[L];
+    bit fault_hi[L];
+    int idx;
+    logic [P-1:0] pc;
+    bit done;
+    bit entry_done;
+  } group_t;
+
+  access_t stimulus[$];
+  group_t expected[$];
+  logic [15:0] memory[logic [P-1:0]][16];
+
+  // Model state: the open entry and its carry
+  bit open_valid;
+  bit open_carry;
+  logic [15:0] open_half;
+  int open_idx;
+  logic [P-1:0] open_pc;
+  bit skip_valid;
+  int skip_idx;
+  logic [P-1:0] skip_pc;
+
+  int checked_groups;
+  int errors;
+  int restarts;
+
+  // Fusion pair as the specification states it
+  function automatic bit fusible(logic [31:0] head, logic [31:0] tail);
+    logic [4:0] rd;
+    bit lui;
+    bit auipc;
+    rd = head[11:7];
+    lui = (head[1:0] == 2'b11 && head[6:0] == 7'h37) ||
+        (head[1:0] == 2'b01 && head[15:13] == 3'b011 && rd != 5'd2 && {head[12], head[6:2]} != 0);
+    auipc = head[1:0] == 2'b11 && head[6:0] == 7'h17;
+    if (rd == 0 || !(lui || auipc)) return 0;
+    if (lui) begin
+      if (tail[1:0] == 2'b11)
+        return tail[6:0] == 7'h13 && tail[14:12] == 0 && tail[11:7] == rd && tail[19:15] == rd;
+      return tail[1:0] == 2'b01 && tail[15:13] == 3'b000 && tail[11:7] == rd;
+    end
+    if (tail[1:0] == 2'b11)
+      return tail[6:0] == 7'h67 && tail[14:12] == 0 && tail[11:7] == rd && tail[19:15] == rd;
+    return tail[1:0] == 2'b10 && tail[15:12] == 4'b1001 && tail[6:2] == 0 && tail[11:7] == 1 &&
+        rd == 1;
+  endfunction
+
+  function automatic int weight(logic [31:0] raw);
+    if (raw[1:0] == 2'b11) begin
+      if (raw[6:0] == 7'h23 || raw[6:0] == 7'h27) return 2;
+      if (raw[6:0] == 7'h2f && raw[31:27] != 5'b00010) return 2;
+      return 1;
+    end
+    if ((raw[1:0] == 2'b00 || raw[1:0] == 2'b10) && raw[15:13] inside {3'b101, 3'b110, 3'b111})
+      return 2;
+    return 1;
+  endfunction
+
+  function automatic group_t empty_group(int idx, logic [P-1:0] pc, bit done, bit entry_done);
+    group_t g;
+    g.count = 0;
+    g.idx = idx;
+    g.pc = pc;
+    g.done = done;
+    g.entry_done = entry_done;
+    for (int k = 0; k < L; k++) begin
+      g.inst[k] = 0;
+      g.pc_off[k] = 0;
+      g.crosses[k] = 0;
+      g.fault[k] = 0;
+      g.fault_hi[k] = 0;
+    end
+    return g;
+  endfunction
+
+  // Expected groups of one access, by a sequential scan
+  task automatic model_access(access_t a);
+    int scan;
+    int starts[$];
+    logic [31:0] words[$];
+    int pos;
+    bit carry;
+    group_t g;
+
+    scan = a.start_off;
+    if (skip_valid && !a.tail && !open_valid) begin
+      if (a.idx == skip_idx && a.pc[P-1:5] == skip_pc[P-1:5] && scan == 0) scan = 1;
+      skip_valid = 0;
+    end
+    if (open_valid) begin
+      if (a.tail && a.idx == open_idx) begin
+        g = empty_group(open_idx, open_pc, 1, 1);
+        if (open_carry) begin
+          g.count = 1;
+          g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
+          g.pc_off[0] = 15;
+          g.crosses[0] = 1;
+          g.fault[0] = a.fault;
+          g.fault_hi[0] = a.fault != 0;
+        end
+        expected.push_back(g);
+        skip_valid = open_carry;
+        skip_idx = (open_idx + 1) % 64;
+        skip_pc = a.pc;
+        open_valid = 0;
+        return;
+      end
+      g = empty_group(open_idx, open_pc, 0, 1);
+      if (!a.tail && a.idx == ((open_idx + 1) % 64) && a.pc[P-1:5] == open_pc[P-1:5] + 1 &&
+          open_carry) begin
+        g.count = 1;
+        g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
+        g.pc_off[0] = 15;
+        g.crosses[0] = 1;
+        g.fault[0] = a.fault;
+        g.fault_hi[0] = a.fault != 0;
+        scan = 1;
+      end
+      expected.push_back(g);
+      open_valid = 0;
+    end
+
+    if (a.fault) begin
+      g = empty_group(a.idx, a.pc, 1, a.end_off != 15);
+      g.count = 1;
+      g.pc_off[0] = a.start_off;
+      g.fault[0] = a.fault;
+      expected.push_back(g);
+      if (a.end_off == 15) begin
+        open_valid = 1;
+        open_carry = 0;
+        open_idx = a.idx;
+        open_pc = a.pc;
+      end
+      return;
+    end
+
+    // Walk the instruction starts
+    pos   = scan;
+    carry = 0;
+    while (pos <= a.end_off) begin
+      if (a.hw[pos][1:0] == 2'b11) begin
+        if (pos == 15) begin
+          carry = 1;
+          break;
+        end
+        starts.push_back(pos);
+        words.push_back({a.hw[pos+1], a.hw[pos]});
+        pos += 2;
+      end else begin
+        starts.push_back(pos);
+        words.push_back({16'd0, a.hw[pos]});
+        pos += 1;
+      end
+    end
+
+    // Cut the instructions into groups
+    do begin
+      int uops;
+      int n;
+      uops = 0;
+      n = 0;
+      while (n < starts.size() && n < L && uops + weight(
+          words[n]
+      ) <= L) begin
+        uops += weight(words[n]);
+        n++;
+      end
+      if (n > 1 && n < starts.size() && fusible(words[n-1], words[n])) n--;
+      g = empty_group(a.idx, a.pc, n == starts.size(), n == starts.size() && a.end_off != 15);
+      g.count = n;
+      for (int k = 0; k < n; k++) begin
+        g.inst[k]   = words[k];
+        g.pc_off[k] = starts[k];
+      end
+      expected.push_back(g);
+      for (int k = 0; k < n; k++) begin
+        void'(starts.pop_front());
+        void'(words.pop_front());
+      end
+    end while (starts.size() != 0);
+
+    if (a.end_off == 15) begin
+      open_valid = 1;
+      open_carry = carry;
+      open_half = a.hw[15];
+      open_idx = a.idx;
+      open_pc = a.pc;
+    end
+  endtask
+
+  // Instruction mix with pairs, stores, AMOs and 32-bit words at odd offsets
+  function automatic void fill_block(logic [P-1:0] block_pc);
+    logic [15:0] hw[16];
+    int pos;
+    pos = 0;
+    while (pos < 16) begin
+      int pick;
+      logic [31:0] word;
+      logic [4:0] rd;
+      int len;
+      pick = $urandom_range(0, 11);
+      rd   = 5'($urandom_range(1, 31));
+      len  = 2;
+      case (pick)
+        0, 1, 2: begin
+          word = {16'd0, 16'($urandom)};
+          if (word[1:0] == 2'b11) word[1:0] = 2'b01;
+          len = 1;
+        end
+        3, 4: word = {$urandom} | 32'h3;
+        5:
+        word = {
+          7'($urandom), 5'($urandom), 5'($urandom), 3'($urandom_range(0, 3)), 5'($urandom), 7'h23
+        };
+        6: word = {5'($urandom), 2'($urandom), 5'($urandom), 5'($urandom), 3'b010, rd, 7'h2f};
+        7: word = {20'($urandom), rd, 7'h37};
+        8: word = {12'($urandom), rd, 3'b000, rd, 7'h13};
+        9: word = {20'($urandom), rd, 7'h17};
+        10: word = {12'($urandom), rd, 3'b000, rd, 7'h67};
+        default: begin
+          if (rd == 2) rd = 3;
+          word = $urandom_range(0, 1) ?
+              {16'd0, 3'b011, 1'b1, rd, 5'h1f, 2'b01} : {16'd0, 3'b000, 1'b0, rd, 5'h04, 2'b01};
+          len = 1;
+        end
+      endcase
+      hw[pos] = word[15:0];
+      if (len == 2 && pos < 15) hw[pos+1] = word[31:16];
+      pos += len;
+    end
+    memory[block_pc] = hw;
+  endfunction
+
+  function automatic access_t make_access(logic [P-1:0] block_pc, int start_off, int end_off,
+                                          int idx, bit tail, bit first);
+    access_t a;
+    if (!memory.exists(block_pc)) fill_block(block_pc);
+    a.hw = memory[block_pc];
+    a.pc = block_pc | (P'(start_off) << 1);
+    a.start_off = start_off;
+    a.end_off = end_off;
+    a.idx = idx;
+    a.tail = tail;
+    a.first = first;
+    a.fault = ($urandom_range(0, 39) == 0) ? $urandom_range(2, 3) : 0;
+    if (a.fault) for (int k = 0; k < 16; k++) a.hw[k] = 0;
+    return a;
+  endfunction
+
+  // Build a run of entries with straddlers, tails and sequential successors
+  task automatic make_run(int entries, inout int idx);
+    logic [P-1:0] block_pc;
+    int start_off;
+    bit first;
+    block_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+    start_off = $urandom_range(0, 15);
+    first = 1;
+    for (int n = 0; n < entries; n++) begin
+      int end_off;
+      access_t a;
+      end_off = ($urandom_range(0, 2) == 0) ? $urandom_range(start_off, 15) : 15;
+      a = make_access(block_pc, start_off, end_off, idx, 0, first);
+      stimulus.push_back(a);
+      model_access(a);
+      if (end_off == 15 && $urandom_range(0, 2) != 0) begin
+        block_pc  = block_pc + 32;
+        start_off = 0;
+      end else begin
+        if (end_off == 15) begin
+          a = make_access(block_pc + 32, 0, 0, idx, 1, first);
+          stimulus.push_back(a);
+          model_access(a);
+        end
+        // A tail access may also precede the sequential successor
+        if (end_off == 15 && $urandom_range(0, 1) == 0) begin
+          block_pc  = block_pc + 32;
+          start_off = 0;
+        end else begin
+          block_pc  = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+          start_off = $urandom_range(0, 15);
+        end
+      end
+      first = 0;
+      idx   = (idx + 1) % 64;
+    end
+  endtask
+
+  // Drive the instruction cache side
+  int valid_percent;
+  int ready_percent;
+
+  bit offered;
+
+  always @(negedge clk) begin
+    if (!offered || stimulus.size() == 0) begin
+      ic_pd_valid = 0;
+      if (stimulus.size() != 0 && $urandom_range(1, 100) <= valid_percent) ic_pd_valid = 1;
+    end
+    if (stimulus.size() != 0) begin
+      access_t a;
+      a = stimulus[0];
+      for (int k = 0; k < 16; k++) ic_pd_data[k*16+:16] = a.hw[k];
+      ic_pd_pc = a.pc;
+      ic_pd_start_off = 4'(a.start_off);
+      ic_pd_end_off = 4'(a.end_off);
+      ic_pd_ftq_idx = I'(a.idx);
+      ic_pd_tail = a.tail;
+      ic_pd_first = a.first;
+      ic_pd_fault = 2'(a.fault);
+      ic_pd_way = 3'(a.idx);
+    end
+    dec_pd_ready = ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  // Hold the offered access until it is taken
+  always @(posedge clk) begin
+    offered <= rst_n && ic_pd_valid && !pd_ic_ready && !rs_valid;
+    if (rst_n && ic_pd_valid && pd_ic_ready && !rs_valid) void'(stimulus.pop_front());
+  end
+
+  // Compare every group that decode takes
+  always @(posedge clk) begin
+    if (rst_n && pd_dec_valid && dec_pd_ready) begin
+      group_t g;
+      int count;
+      count = $countones(pd_dec_inst_valid);
+      if (expected.size() == 0) begin
+        $error("group of entry %0d with no group expected", pd_dec_ftq_idx);
+        errors++;
+      end else begin
+        g = expected.pop_front();
+        if (count != g.count || pd_dec_ftq_idx != I'(g.idx) || pd_dec_pc != g.pc ||
+            pd_dec_done != g.done || pd_dec_entry_done != g.entry_done) begin
+          $error(
+              "group %0d: got entry %0d pc %h lanes %0d done %0d/%0d, expected entry %0d pc %h lanes %0d done %0d/%0d",
+              checked_groups, pd_dec_ftq_idx, pd_dec_pc, count, pd_dec_done, pd_dec_entry_done,
+              g.idx, g.pc, g.count, g.done, g.entry_done);
+          errors++;
+        end else begin
+          for (int k = 0; k < g.count; k++) begin
+            if (pd_dec_inst[k*32+:32] != g.inst[k] || pd_dec_pc_off[k*4+:4] != 4'(g.pc_off[k]) ||
+                pd_dec_cross[k] != g.crosses[k] || pd_dec_fault[k*2+:2] != 2'(g.fault[k]) ||
+                pd_dec_fault_hi[k] != g.fault_hi[k]) begin
+              $error(
+                  "group %0d lane %0d: got %h off %0d cross %0d fault %0d/%0d, expected %h off %0d cross %0d fault %0d/%0d",
+                  checked_groups, k, pd_dec_inst[k*32+:32], pd_dec_pc_off[k*4+:4], pd_dec_cross[k],
+                  pd_dec_fault[k*2+:2], pd_dec_fault_hi[k], g.inst[k], g.pc_off[k], g.crosses[k],
+                  g.fault[k], g.fault_hi[k]);
+              errors++;
+            end
+          end
+        end
+        checked_groups++;
+      end
+    end
+  end
+
+  task automatic drain(string phase);
+    int idle;
+    idle = 0;
+    while ((stimulus.size() != 0 || expected.size() != 0) && idle < WATCHDOG) begin
+      @(posedge clk);
+      idle = (pd_dec_valid && dec_pd_ready) ? 0 : idle + 1;
+    end
+    if (idle >= WATCHDOG) begin
+      $error("%s: watchdog, %0d accesses and %0d groups left", phase, stimulus.size(),
+             expected.size());
+      errors++;
+      stimulus.delete();
+      expected.delete();
+    end
+    $display("%s: %0d groups checked, %0d errors", phase, checked_groups, errors);
+  endtask
+
+  task automatic restart();
+    @(negedge clk);
+    rs_valid = 1;
+    @(posedge clk);
+    #1;
+    rs_valid = 0;
+    stimulus.delete();
+    expected.delete();
+    open_valid = 0;
+    skip_valid = 0;
+    restarts++;
+  endtask
+
+  initial begin
+    int idx;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    idx = 0;
+    open_valid = 0;
+    skip_valid = 0;
+    valid_percent = 100;
+    ready_percent = 100;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1;
+
+    // Full rate
+    make_run(ENTRIES, idx);
+    drain("full rate");
+
+    // Gaps and backpressure
+    valid_percent = 60;
+    ready_percent = 50;
+    make_run(ENTRIES, idx);
+    drain("backpressure");
+
+    // Restarts under traffic
+    for (int n = 0; n < 20; n++) begin
+      make_run(40, idx);
+      repeat ($urandom_range(1, 60)) @(posedge clk);
+      restart();
+    end
+    make_run(200, idx);
+    drain("restarts");
+
+    // Reset under traffic
+    make_run(100, idx);
+    repeat (30) @(posedge clk);
+    #1 rst_n = 0;
+    stimulus.delete();
+    expected.delete();
+    open_valid = 0;
+    skip_valid = 0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1;
+    make_run(200, idx);
+    drain("reset");
+
+    if (errors == 0 && checked_groups > 0) $display("PASS predecode: %0d groups", checked_groups);
+    else $fatal(1, "FAIL predecode: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

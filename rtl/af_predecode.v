@@ -1,0 +1,536 @@
+// Predecode
+
+`include "af_defines.vh"
+
+module af_predecode (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 rs_valid,
+    input  wire                                 bpu_ovr_valid,
+    input  wire [            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input  wire                                 ic_pd_valid,
+    output wire                                 pd_ic_ready,
+    input  wire [           `AF_BLOCK_BITS-1:0] ic_pd_data,
+    input  wire [                 `AF_PC_W-1:0] ic_pd_pc,
+    input  wire [                `AF_OFF_W-1:0] ic_pd_start_off,
+    input  wire [                `AF_OFF_W-1:0] ic_pd_end_off,
+    input  wire [            `AF_FTQ_PTR_W-1:0] ic_pd_ftq_idx,
+    input  wire                                 ic_pd_tail,
+    input  wire                                 ic_pd_first,
+    input  wire [              `AF_FAULT_W-1:0] ic_pd_fault,
+    input  wire [             `AF_IC_WAY_W-1:0] ic_pd_way,
+    output wire                                 pd_dec_valid,
+    input  wire                                 dec_pd_ready,
+    output wire [            `AF_DEC_LANES-1:0] pd_dec_inst_valid,
+    output wire [         `AF_DEC_LANES*32-1:0] pd_dec_inst,
+    output wire [  `AF_DEC_LANES*`AF_OFF_W-1:0] pd_dec_pc_off,
+    output wire [            `AF_DEC_LANES-1:0] pd_dec_cross,
+    output wire [`AF_DEC_LANES*`AF_FAULT_W-1:0] pd_dec_fault,
+    output wire [            `AF_DEC_LANES-1:0] pd_dec_fault_hi,
+    output wire [            `AF_FTQ_PTR_W-1:0] pd_dec_ftq_idx,
+    output wire [                 `AF_PC_W-1:0] pd_dec_pc,
+    output wire                                 pd_dec_done,
+    output wire                                 pd_dec_entry_done,
+    output wire [             `AF_IC_WAY_W-1:0] pd_dec_way,
+    output wire                                 pd_dec_first
+);
+
+  localparam L = `AF_DEC_LANES;
+  localparam HW = `AF_BLOCK_HW;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam P = `AF_PC_W;
+  localparam OFF = `AF_OFF_W;
+  localparam FW = `AF_FAULT_W;
+  localparam BLOCK_W = P - 5;
+  localparam SUM_W = 6;
+  localparam RANK_W = 5;
+  localparam [OFF-1:0] LAST_OFF = {OFF{1'b1}};
+  localparam [SUM_W-1:0] UOP_LIMIT = L;
+
+  // Group kinds
+  localparam [2:0] GRP_BLOCK = 3'd0;
+  localparam [2:0] GRP_FAULT = 3'd1;
+  localparam [2:0] GRP_TAIL = 3'd2;
+  localparam [2:0] GRP_STRADDLE = 3'd3;
+  localparam [2:0] GRP_CLOSE = 3'd4;
+  localparam [2:0] GRP_LONE_TAIL = 3'd5;
+
+  // Entries younger than the override are dropped
+  function younger;
+    input [I-1:0] idx;
+    input [I-1:0] ovr_idx;
+    reg [I-1:0] distance;
+    begin
+      distance = idx - ovr_idx;
+      younger  = (distance != {I{1'b0}}) && (distance <= (1 << (I - 1)));
+    end
+  endfunction
+
+  // Open entry and carry
+  reg                     open_valid_reg;
+  reg                     open_carry_reg;
+  reg  [            15:0] open_half_reg;
+  reg  [           I-1:0] open_idx_reg;
+  reg  [           P-1:0] open_pc_reg;
+  reg  [     BLOCK_W-1:0] open_next_block_reg;
+  reg  [`AF_IC_WAY_W-1:0] open_way_reg;
+  reg                     open_first_reg;
+
+  // Successor of a straddler completed by a tail access
+  reg                     skip_valid_reg;
+  reg  [           I-1:0] skip_idx_reg;
+  reg  [     BLOCK_W-1:0] skip_block_reg;
+
+  // Second group of the current access
+  reg                     resume_valid_reg;
+  reg  [         OFF-1:0] resume_off_reg;
+
+  // Output registers
+  reg                     out_valid_reg;
+  reg  [           L-1:0] out_inst_valid_reg;
+  reg  [        L*32-1:0] out_inst_reg;
+  reg  [       L*OFF-1:0] out_pc_off_reg;
+  reg  [           L-1:0] out_cross_reg;
+  reg  [        L*FW-1:0] out_fault_reg;
+  reg  [           L-1:0] out_fault_hi_reg;
+  reg  [           I-1:0] out_ftq_idx_reg;
+  reg  [           P-1:0] out_pc_reg;
+  reg                     out_done_reg;
+  reg                     out_entry_done_reg;
+  reg  [`AF_IC_WAY_W-1:0] out_way_reg;
+  reg                     out_first_reg;
+
+  // Split the block into halfword windows
+  wire [       HW*32-1:0] window;
+  wire [          HW-1:0] full;
+  wire [          HW-1:0] two_uops;
+
+  genvar pos;
+  generate
+    for (pos = 0; pos < HW; pos = pos + 1) begin : g_window
+      wire [15:0] low = ic_pd_data[pos*16+:16];
+      wire [15:0] high;
+      wire [ 4:0] funct5;
+
+      if (pos < HW - 1) begin : g_inner
+        assign high = ic_pd_data[(pos+1)*16+:16];
+      end else begin : g_edge
+        assign high = 16'd0;
+      end
+
+      assign full[pos] = (low[1:0] == 2'b11);
+      assign window[pos*32+:32] = full[pos] ? {high, low} : {16'd0, low};
+
+      // Stores, SC and AMOs crack into two micro-ops
+      assign funct5 = high[15:11];
+      assign two_uops[pos] = full[pos] ?
+          ((low[6:0] == 7'b0100011) || (low[6:0] == 7'b0100111) ||
+           ((low[6:0] == 7'b0101111) && (funct5 != 5'b00010))) :
+          (!low[0] && (low[15:13] == 3'b101 || low[15:13] == 3'b110 || low[15:13] == 3'b111));
+    end
+  endgenerate
+
+  // Start offset of the scan
+  // The sequential successor of a straddler starts past its second half
+  wire skip_hit = skip_valid_reg && !ic_pd_tail && (ic_pd_ftq_idx == skip_idx_reg) &&
+      (ic_pd_pc[P-1:5] == skip_block_reg);
+  wire [OFF-1:0] entry_off = (skip_hit && ic_pd_start_off == {OFF{1'b0}}) ?
+      {{(OFF - 1) {1'b0}}, 1'b1} : ic_pd_start_off;
+  wire [OFF-1:0] scan_off = resume_valid_reg ? resume_off_reg : entry_off;
+
+  // Mark instruction starts with a parallel prefix over the halfword states
+  reg [HW-1:0] after_start;
+  reg [HW-1:0] in_range;
+  reg [HW-1:0] image_start;
+  reg [HW-1:0] image_half;
+  reg [HW-1:0] image_start_prev;
+  reg [HW-1:0] image_half_prev;
+  reg [HW-1:0] second_half;
+  reg [HW-1:0] begins;
+  integer j;
+  integer level;
+
+  always @* begin
+    for (j = 0; j < HW; j = j + 1) begin
+      after_start[j] = (j[OFF-1:0] >= scan_off);
+      in_range[j]    = after_start[j] && (j[OFF-1:0] <= ic_pd_end_off);
+    end
+
+    // A start at a 32-bit encoding makes the next halfword its second half
+    image_start = after_start & full;
+    image_half  = {HW{1'b0}};
+    for (level = 0; level < 4; level = level + 1) begin
+      image_start_prev = image_start;
+      image_half_prev  = image_half;
+      for (j = 0; j < HW; j = j + 1) begin
+        if (j >= (1 << level)) begin
+          image_start[j] = image_start_prev[j-(1<<level)] ? image_half_prev[j] :
+              image_start_prev[j];
+          image_half[j] = image_half_prev[j-(1<<level)] ? image_half_prev[j] : image_start_prev[j];
+        end
+      end
+    end
+
+    second_half = {image_start[HW-2:0], 1'b0};
+    begins = in_range & ~second_half;
+  end
+
+  wire straddle = begins[HW-1] && full[HW-1];
+  wire [HW-1:0] starts = begins & ~({straddle, {(HW - 1) {1'b0}}});
+
+  // Count micro-ops and instructions ahead of each start
+  reg [HW*SUM_W-1:0] uop_sum;
+  reg [HW*SUM_W-1:0] uop_sum_prev;
+  reg [HW*RANK_W-1:0] rank_sum;
+  reg [HW*RANK_W-1:0] rank_sum_prev;
+  reg [HW-1:0] fits;
+
+  always @* begin
+    for (j = 0; j < HW; j = j + 1) begin
+      uop_sum[j*SUM_W+:SUM_W] = !starts[j] ? 6'd0 : two_uops[j] ? 6'd2 : 6'd1;
+      rank_sum[j*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, starts[j]};
+    end
+    for (level = 0; level < 4; level = level + 1) begin
+      uop_sum_prev  = uop_sum;
+      rank_sum_prev = rank_sum;
+      for (j = 0; j < HW; j = j + 1) begin
+        if (j >= (1 << level)) begin
+          uop_sum[j*SUM_W+:SUM_W] = uop_sum_prev[j*SUM_W+:SUM_W] +
+              uop_sum_prev[(j-(1<<level))*SUM_W+:SUM_W];
+          rank_sum[j*RANK_W+:RANK_W] = rank_sum_prev[j*RANK_W+:RANK_W] +
+              rank_sum_prev[(j-(1<<level))*RANK_W+:RANK_W];
+        end
+      end
+    end
+    for (j = 0; j < HW; j = j + 1) begin
+      fits[j] = starts[j] && (uop_sum[j*SUM_W+:SUM_W] <= UOP_LIMIT);
+    end
+  end
+
+  // Fusion heads whose partner starts right after them
+  wire [HW-1:0] fuse_next;
+  wire [HW-1:0] next_start;
+  wire [HW-1:0] next_fits;
+
+  generate
+    for (pos = 0; pos < HW; pos = pos + 1) begin : g_next
+      if (pos < HW - 2) begin : g_both
+        wire pair_fuse;
+        wire pair_jalr_unused;
+        wire [19:0] partner = full[pos] ? window[(pos+2)*32+:20] : window[(pos+1)*32+:20];
+
+        af_fuse u_fuse (
+            .head     (window[pos*32+:16]),
+            .tail     (partner),
+            .fuse     (pair_fuse),
+            .fuse_jalr(pair_jalr_unused)
+        );
+
+        assign fuse_next[pos]  = pair_fuse;
+        assign next_start[pos] = full[pos] ? starts[pos+2] : starts[pos+1];
+        assign next_fits[pos]  = full[pos] ? fits[pos+2] : fits[pos+1];
+      end else if (pos == HW - 2) begin : g_short
+        wire pair_fuse;
+        wire pair_jalr_unused;
+
+        af_fuse u_fuse (
+            .head     (window[pos*32+:16]),
+            .tail     (window[(pos+1)*32+:20]),
+            .fuse     (pair_fuse),
+            .fuse_jalr(pair_jalr_unused)
+        );
+
+        assign fuse_next[pos]  = pair_fuse && !full[pos];
+        assign next_start[pos] = !full[pos] && starts[pos+1];
+        assign next_fits[pos]  = !full[pos] && fits[pos+1];
+      end else begin : g_none
+        assign fuse_next[pos]  = 1'b0;
+        assign next_start[pos] = 1'b0;
+        assign next_fits[pos]  = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Hold a fusion head that would be split from its partner
+  wire [HW-1:0] last_fit = fits & ~next_fits;
+  reg  [HW-1:0] hold;
+  always @* begin
+    for (j = 0; j < HW; j = j + 1) begin
+      hold[j] = last_fit[j] && next_start[j] && fuse_next[j] &&
+          (rank_sum[j*RANK_W+:RANK_W] != {{(RANK_W - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  wire [HW-1:0] take = fits & ~hold;
+  wire [HW-1:0] remaining = starts & ~take;
+  wire last_group = (remaining == {HW{1'b0}});
+
+  // Resume at the first start left over
+  reg [OFF-1:0] resume_next;
+  always @* begin
+    resume_next = {OFF{1'b0}};
+    for (j = HW - 1; j >= 0; j = j - 1) begin
+      if (remaining[j]) resume_next = j[OFF-1:0];
+    end
+  end
+
+  // Place the taken instructions into lanes
+  reg [L-1:0] block_valid;
+  reg [L*32-1:0] block_inst;
+  reg [L*OFF-1:0] block_pc_off;
+  reg [RANK_W-1:0] lane_rank;
+  integer k;
+
+  always @* begin
+    block_valid  = {L{1'b0}};
+    block_inst   = {L * 32{1'b0}};
+    block_pc_off = {L * OFF{1'b0}};
+    for (k = 0; k < L; k = k + 1) begin
+      lane_rank = k[RANK_W-1:0] + 1'b1;
+      for (j = 0; j < HW; j = j + 1) begin
+        if (take[j] && rank_sum[j*RANK_W+:RANK_W] == lane_rank) begin
+          block_valid[k] = 1'b1;
+          block_inst[k*32+:32] = block_inst[k*32+:32] | window[j*32+:32];
+          block_pc_off[k*OFF+:OFF] = block_pc_off[k*OFF+:OFF] | j[OFF-1:0];
+        end
+      end
+    end
+  end
+
+  // Classify the access against the open entry
+  wire in_drop = rs_valid || (bpu_ovr_valid && younger(ic_pd_ftq_idx, bpu_ovr_idx));
+  wire out_drop = out_valid_reg && bpu_ovr_valid && younger(out_ftq_idx_reg, bpu_ovr_idx);
+  wire open_drop = open_valid_reg && bpu_ovr_valid && younger(open_idx_reg, bpu_ovr_idx);
+  wire out_free = !out_valid_reg || dec_pd_ready;
+  wire work = rst_n && ic_pd_valid && !rs_valid && !bpu_ovr_valid && out_free;
+  wire has_fault = (ic_pd_fault != `AF_FAULT_NONE);
+  wire ends_last = (ic_pd_end_off == LAST_OFF);
+
+  wire open_tail = ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg);
+  wire open_next = !ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg + 1'b1) &&
+      (ic_pd_pc[P-1:5] == open_next_block_reg);
+
+  reg [2:0] kind;
+  always @* begin
+    if (open_valid_reg) begin
+      if (open_tail) kind = GRP_TAIL;
+      else if (open_next && open_carry_reg) kind = GRP_STRADDLE;
+      else kind = GRP_CLOSE;
+    end else if (ic_pd_tail) begin
+      kind = GRP_LONE_TAIL;
+    end else if (has_fault) begin
+      kind = GRP_FAULT;
+    end else begin
+      kind = GRP_BLOCK;
+    end
+  end
+
+  // Form the group
+  reg                    accept;
+  reg [           L-1:0] group_valid;
+  reg [        L*32-1:0] group_inst;
+  reg [       L*OFF-1:0] group_pc_off;
+  reg [           L-1:0] group_cross;
+  reg [        L*FW-1:0] group_fault;
+  reg [           L-1:0] group_fault_hi;
+  reg [           I-1:0] group_ftq_idx;
+  reg [           P-1:0] group_pc;
+  reg                    group_done;
+  reg                    group_entry_done;
+  reg [`AF_IC_WAY_W-1:0] group_way;
+  reg                    group_first;
+  reg                    open_set;
+  reg                    open_clear;
+  reg                    straddle_lane;
+
+  always @* begin
+    accept           = 1'b0;
+    group_valid      = {L{1'b0}};
+    group_inst       = {L * 32{1'b0}};
+    group_pc_off     = {L * OFF{1'b0}};
+    group_cross      = {L{1'b0}};
+    group_fault      = {L * FW{1'b0}};
+    group_fault_hi   = {L{1'b0}};
+    group_ftq_idx    = ic_pd_ftq_idx;
+    group_pc         = ic_pd_pc;
+    group_done       = 1'b1;
+    group_entry_done = 1'b1;
+    group_way        = ic_pd_way;
+    group_first      = ic_pd_first;
+    open_set         = 1'b0;
+    open_clear       = 1'b0;
+    straddle_lane    = 1'b0;
+
+    case (kind)
+      GRP_TAIL: begin
+        accept        = 1'b1;
+        open_clear    = 1'b1;
+        straddle_lane = open_carry_reg;
+      end
+      GRP_STRADDLE: begin
+        open_clear    = 1'b1;
+        group_done    = 1'b0;
+        straddle_lane = 1'b1;
+      end
+      GRP_CLOSE: begin
+        open_clear = 1'b1;
+        group_done = 1'b0;
+      end
+      GRP_LONE_TAIL: begin
+        accept = 1'b1;
+      end
+      GRP_FAULT: begin
+        accept                = 1'b1;
+        open_set              = ends_last;
+        group_entry_done      = !ends_last;
+        group_valid[0]        = 1'b1;
+        group_pc_off[OFF-1:0] = ic_pd_start_off;
+        group_fault[FW-1:0]   = ic_pd_fault;
+      end
+      default: begin
+        accept           = last_group;
+        open_set         = last_group && ends_last;
+        group_done       = last_group;
+        group_entry_done = last_group && !ends_last;
+        group_valid      = block_valid;
+        group_inst       = block_inst;
+        group_pc_off     = block_pc_off;
+      end
+    endcase
+
+    // A group of the open entry carries its own index and address
+    if (kind == GRP_TAIL || kind == GRP_STRADDLE || kind == GRP_CLOSE) begin
+      group_ftq_idx = open_idx_reg;
+      group_pc      = open_pc_reg;
+      group_way     = open_way_reg;
+      group_first   = open_first_reg;
+    end
+
+    // Complete the straddler from halfword 0, or report the fault on it
+    if (straddle_lane) begin
+      group_valid[0]        = 1'b1;
+      group_inst[31:0]      = has_fault ? 32'd0 : {ic_pd_data[15:0], open_half_reg};
+      group_pc_off[OFF-1:0] = LAST_OFF;
+      group_cross[0]        = 1'b1;
+      group_fault[FW-1:0]   = ic_pd_fault;
+      group_fault_hi[0]     = has_fault;
+    end
+  end
+
+  // Take nothing while in reset
+  assign pd_ic_ready = rst_n && (in_drop || (work && accept));
+
+  wire load = work;
+
+  // Open entry and resume state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid_reg   <= 1'b0;
+      open_carry_reg   <= 1'b0;
+      resume_valid_reg <= 1'b0;
+      resume_off_reg   <= {OFF{1'b0}};
+      skip_valid_reg   <= 1'b0;
+    end else if (rs_valid) begin
+      open_valid_reg   <= 1'b0;
+      open_carry_reg   <= 1'b0;
+      resume_valid_reg <= 1'b0;
+      skip_valid_reg   <= 1'b0;
+    end else if (bpu_ovr_valid) begin
+      if (skip_valid_reg && younger(skip_idx_reg, bpu_ovr_idx)) skip_valid_reg <= 1'b0;
+      if (open_drop) begin
+        open_valid_reg <= 1'b0;
+        open_carry_reg <= 1'b0;
+      end
+      if (in_drop) resume_valid_reg <= 1'b0;
+    end else if (work) begin
+      if (open_set) begin
+        open_valid_reg <= 1'b1;
+        open_carry_reg <= (kind == GRP_BLOCK) && straddle;
+      end else if (open_clear) begin
+        open_valid_reg <= 1'b0;
+        open_carry_reg <= 1'b0;
+      end
+      if (kind == GRP_TAIL && open_carry_reg) skip_valid_reg <= 1'b1;
+      else if (!open_valid_reg && !ic_pd_tail) skip_valid_reg <= 1'b0;
+
+      if (kind == GRP_STRADDLE) begin
+        resume_valid_reg <= 1'b1;
+        resume_off_reg   <= {{(OFF - 1) {1'b0}}, 1'b1};
+      end else if (kind == GRP_BLOCK && !last_group) begin
+        resume_valid_reg <= 1'b1;
+        resume_off_reg   <= resume_next;
+      end else if (accept) begin
+        resume_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (work && kind == GRP_TAIL) begin
+      skip_idx_reg   <= open_idx_reg + 1'b1;
+      skip_block_reg <= open_next_block_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (work && open_set) begin
+      open_half_reg       <= ic_pd_data[(HW-1)*16+:16];
+      open_idx_reg        <= ic_pd_ftq_idx;
+      open_pc_reg         <= ic_pd_pc;
+      open_next_block_reg <= ic_pd_pc[P-1:5] + 1'b1;
+      open_way_reg        <= ic_pd_way;
+      open_first_reg      <= ic_pd_first;
+    end
+  end
+
+  // Output register
+  reg out_valid_next;
+  always @* begin
+    out_valid_next = out_valid_reg;
+    if (rs_valid) out_valid_next = 1'b0;
+    else if (load) out_valid_next = 1'b1;
+    else if (dec_pd_ready || out_drop) out_valid_next = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg      <= 1'b0;
+      out_inst_valid_reg <= {L{1'b0}};
+    end else begin
+      out_valid_reg <= out_valid_next;
+      if (load) out_inst_valid_reg <= group_valid;
+      else if (!out_valid_next) out_inst_valid_reg <= {L{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      out_inst_reg       <= group_inst;
+      out_pc_off_reg     <= group_pc_off;
+      out_cross_reg      <= group_cross;
+      out_fault_reg      <= group_fault;
+      out_fault_hi_reg   <= group_fault_hi;
+      out_ftq_idx_reg    <= group_ftq_idx;
+      out_pc_reg         <= group_pc;
+      out_done_reg       <= group_done;
+      out_entry_done_reg <= group_entry_done;
+      out_way_reg        <= group_way;
+      out_first_reg      <= group_first;
+    end
+  end
+
+  assign pd_dec_valid      = out_valid_reg;
+  assign pd_dec_inst_valid = out_inst_valid_reg;
+  assign pd_dec_inst       = out_inst_reg;
+  assign pd_dec_pc_off     = out_pc_off_reg;
+  assign pd_dec_cross      = out_cross_reg;
+  assign pd_dec_fault      = out_fault_reg;
+  assign pd_dec_fault_hi   = out_fault_hi_reg;
+  assign pd_dec_ftq_idx    = out_ftq_idx_reg;
+  assign pd_dec_pc         = out_pc_reg;
+  assign pd_dec_done       = out_done_reg;
+  assign pd_dec_entry_done = out_entry_done_reg;
+  assign pd_dec_way        = out_way_reg;
+  assign pd_dec_first      = out_first_reg;
+
+endmodule
