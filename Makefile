@@ -30,7 +30,7 @@ help:
 	@echo "make test   unit and top-level tests, targets measured"
 	@echo "make elab   synthesis read of the whole design (latches, loops, drivers)"
 
-test: test-uq test-ftq test-icache test-decode test-top
+test: test-uq test-ftq test-icache test-decode test-predecode test-bpu-fetch test-top
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -65,7 +65,7 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq test-icache test-decode
+.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch
 
 DEC_DIR := $(BUILD)/decode_tb
 
@@ -83,6 +83,25 @@ test-decode:
 	  echo "== decode seed $$seed"; \
 	  $(DEC_DIR)/obj/tb_decode +seed=$$seed > $(DEC_DIR)/seed$$seed.log 2>&1 || { tail -20 $(DEC_DIR)/seed$$seed.log; exit 1; }; \
 	  grep -E "^[0-9]+ passed, [0-9]+ failed" $(DEC_DIR)/seed$$seed.log | tail -1; \
+	done
+
+test-predecode:
+	@mkdir -p $(BUILD)/predecode
+	@set -e; for seed in $(SEEDS); do \
+	  echo "== predecode seed $$seed"; \
+	  $(SIM) -f dv/tb/predecode/tb.f --top tb --seed $$seed > $(BUILD)/predecode/seed$$seed.log 2>&1 \
+	    || { tail -20 $(BUILD)/predecode/seed$$seed.log; exit 1; }; \
+	  grep -q "^PASS predecode" $(BUILD)/predecode/seed$$seed.log; \
+	  grep "^PASS predecode" $(BUILD)/predecode/seed$$seed.log; \
+	done
+
+test-bpu-fetch:
+	@mkdir -p $(BUILD)/bpu_fetch
+	@set -e; for seed in 1 2 3; do \
+	  echo "== bpu and fetch seed $$seed"; \
+	  $(SIM) -f dv/tb/bpu_fetch/tb.f --top tb --seed $$seed > $(BUILD)/bpu_fetch/seed$$seed.log 2>&1 \
+	    || { tail -20 $(BUILD)/bpu_fetch/seed$$seed.log; exit 1; }; \
+	  tail -1 $(BUILD)/bpu_fetch/seed$$seed.log; \
 	done
 
 test-icache:

@@ -430,13 +430,14 @@ void BackEnd::end_latency(uint64_t cycle) {
   const OracleInst &inst = stream_[pos];
   bool hit = lat_present_ && !inst.fetch_exc;
 
-  // The first lookup of each target page after the restart must hit
+  // Every lookup of a target page between the restart and the delivery must
+  // hit, because the tail access of a straddler looks its page up again
   const char *reason = hit ? "hit" : inst.fetch_exc ? "fault" : "line absent";
   for (unsigned k = 0; k < lat_parts_ && hit; k++) {
     bool asked = false;
-    for (size_t i = lat_itlb_mark_; i < itlb_.answers.size() && !asked; i++) {
+    for (size_t i = lat_itlb_mark_; i < itlb_.answers.size() && hit; i++) {
       const ItlbModel::Answer &answer = itlb_.answers[i];
-      if (answer.asked <= lat_start_ || answer.vpn != lat_vpns_[k]) continue;
+      if (answer.asked <= lat_start_ || answer.asked >= cycle || answer.vpn != lat_vpns_[k]) continue;
       asked = true;
       if (answer.status != 0) {
         hit = false;
