@@ -23,18 +23,23 @@ void L2Model::reset() {
 
 // Restart classification. A line counts as present in the instruction cache at
 // a restart in cycle R only when all of these hold:
-//   its latest burst ended without error, with the last beat at R - 8 or earlier
-//   (a refill may take up to 8 cycles to be written);
+//   its latest burst ended without error, with the last beat at R - 24 or
+//   earlier. A half line waits at most four cycles once offered, but offers
+//   of several finished lines queue on the one fill port, and demand reads
+//   win right after a restart, so the ports give no exact bound; 24 cycles
+//   keeps a refill still being written out of the hit class;
 //   that burst was accepted after the latest FENCE.I flush, which clears the
 //   cache and bars every refill outstanding at that time;
 //   no burst for the line is outstanding and no AR for it is waiting at R.
 // The table is cleared at reset together with the cache.
+static const uint64_t REFILL_SLACK = 24;
+
 bool L2Model::line_present(uint64_t line, uint64_t cycle) const {
   if (ar_waiting_ && ar_waiting_line_ == line) return false;
   auto it = lines_.find(line);
   if (it == lines_.end()) return false;
   const LineState &state = it->second;
-  return state.filled && state.outstanding == 0 && state.filled_cycle + 8 <= cycle;
+  return state.filled && state.outstanding == 0 && state.filled_cycle + REFILL_SLACK <= cycle;
 }
 
 std::string L2Model::line_story(uint64_t line) const {

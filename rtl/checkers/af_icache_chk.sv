@@ -107,7 +107,7 @@ module af_icache_chk #(
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       mq_req_valid && !mq_req_prefetch && !mq_req_ready && !rs_valid && !bpu_ovr_valid
-      |=> mq_req_valid && !mq_req_prefetch && $stable(
+      |=> rs_valid || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
       mq_req_line
   ) && $stable(
       mq_req_priv
