@@ -78,11 +78,41 @@ module af_fetch (
   reg [BLOCK_W-1:0] out_succ_reg;
   reg [BLOCK_W-1:0] out_succ_next;
 
-  // Present the first access of a restart straight from the target register.
-  // The block after the target is formed here rather than in the restart
-  // cycle, because the flush input arrives late and the increment is wide.
+  // Present the first access of a restart straight from the target register
   wire direct = restart_reg && ftq_restart_ok;
-  wire [BLOCK_W-1:0] target_succ = target_reg[P-1:BLOCK_LSB] + 1'b1;
+
+  // Step the target block to its successor. This is done after the restart
+  // cycle, because the flush input arrives late. Each chunk is incremented on
+  // its own and the carries are selected, so the chain stays short ahead of
+  // the compare with the FTQ read.
+  localparam CHUNK_W = 8;
+  localparam CHUNKS = (BLOCK_W + CHUNK_W - 1) / CHUNK_W;
+
+  wire [BLOCK_W-1:0] target_block = target_reg[P-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] target_succ;
+  // The top chunk's carry out wraps the block address and is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ CHUNKS-1:0] chunk_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar chunk;
+  generate
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_succ
+      localparam LSB = chunk * CHUNK_W;
+      localparam WIDTH = (BLOCK_W - LSB < CHUNK_W) ? BLOCK_W - LSB : CHUNK_W;
+
+      wire [WIDTH-1:0] part = target_block[LSB+:WIDTH];
+      wire             carry_in;
+
+      assign chunk_ones[chunk] = &part;
+      if (chunk == 0) begin : g_first
+        assign carry_in = 1'b1;
+      end else begin : g_next
+        assign carry_in = &chunk_ones[chunk-1:0];
+      end
+      assign target_succ[LSB+:WIDTH] = carry_in ? part + 1'b1 : part;
+    end
+  endgenerate
 
   wire cur_valid = direct || out_valid_reg;
   wire [P-1:0] cur_pc = direct ? target_reg : out_pc_reg;
@@ -109,9 +139,13 @@ module af_fetch (
   // Apply the tail rule. An access that ends at offset 15 is followed by a tail
   // access unless the next entry is here now and starts in the next block.
   wire need_tail = accept && !cur_tail && (cur_end == LAST_OFF);
-  wire take_head = slot_free && ftq_fetch_valid[0] && !bpu_ovr_valid && !rs_valid &&
-      (!need_tail || head_seq);
-  wire take_tail = need_tail && !take_head && !ovr_drop;
+
+  // The next state ignores rs_valid here, because a restart overrides it. Only
+  // the take sent to the FTQ carries it, which keeps the late restart off the
+  // access register.
+  wire take_entry = slot_free && ftq_fetch_valid[0] && !bpu_ovr_valid && (!need_tail || head_seq);
+  wire take_head = take_entry && !rs_valid;
+  wire take_tail = need_tail && !take_entry && !ovr_drop;
 
   // Compute the next state
   always @* begin
@@ -140,7 +174,7 @@ module af_fetch (
         restart_next = 1'b0;
       end
 
-      if (take_head) begin
+      if (take_entry) begin
         // Load the next entry
         out_valid_next = 1'b1;
         out_pc_next = head_pc;

@@ -150,14 +150,38 @@ module af_ftq (
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
   wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
 
-  // Advance prefetch, never behind fetch
+  // Advance prefetch, never behind fetch. The result is formed for every
+  // fetch take count and picked by fetch_ftq_take last, because the take
+  // comes late from fetch control.
   wire [I-1:0] prefetch_step = prefetch_reg + {{(I - 1) {1'b0}}, ic_pf_take};
-  wire [I-1:0] fetch_step = fetch_reg + {{(I - 2) {1'b0}}, fetch_ftq_take};
   wire [I-1:0] prefetch_step_off = prefetch_step - head_reg;
-  wire [I-1:0] fetch_step_off = fetch_step - head_reg;
-  wire [I-1:0] prefetch_kept = (prefetch_step_off < fetch_step_off) ? fetch_step : prefetch_step;
-  wire [I-1:0] prefetch_kept_off = (prefetch_step_off < fetch_step_off) ? fetch_step_off : prefetch_step_off;
   wire [I-1:0] ovr_tail_off = ovr_tail - head_reg;
+
+  reg [I-1:0] fetch_step;
+  reg [I-1:0] prefetch_kept;
+  reg [I-1:0] prefetch_ovr;
+  reg [I-1:0] take_fetch;
+  reg [I-1:0] take_fetch_off;
+  reg [I-1:0] take_kept;
+  reg [I-1:0] take_kept_off;
+  integer take;
+
+  always @* begin
+    fetch_step    = fetch_reg;
+    prefetch_kept = prefetch_step;
+    prefetch_ovr  = prefetch_step;
+    for (take = 0; take < 4; take = take + 1) begin
+      take_fetch     = fetch_reg + take[I-1:0];
+      take_fetch_off = take_fetch - head_reg;
+      take_kept      = (prefetch_step_off < take_fetch_off) ? take_fetch : prefetch_step;
+      take_kept_off  = (prefetch_step_off < take_fetch_off) ? take_fetch_off : prefetch_step_off;
+      if (fetch_ftq_take == take[1:0]) begin
+        fetch_step    = take_fetch;
+        prefetch_kept = take_kept;
+        prefetch_ovr  = (take_kept_off > ovr_tail_off) ? ovr_tail : take_kept;
+      end
+    end
+  end
 
   // Restart beats override, override beats the P1 pair
   always @* begin
@@ -175,9 +199,7 @@ module af_ftq (
     end else if (override) begin
       tail_next     = ovr_tail;
       verified_next = ovr_tail;
-      if (prefetch_kept_off > ovr_tail_off) begin
-        prefetch_next = ovr_tail;
-      end
+      prefetch_next = prefetch_ovr;
     end
   end
 
@@ -190,7 +212,7 @@ module af_ftq (
   localparam [BUDGET_W-1:0] UPDQ_BUDGET = {1'b0, UPDQ_MAX_RESERVED};
 
   // Count the normal case
-  wire       norm_override = bpu_ovr_valid;
+  wire norm_override = bpu_ovr_valid;
   wire [1:0] norm_write = bpu_wr_valid & {2{~bpu_ovr_valid}};
   wire [1:0] norm_wr_count = {1'b0, norm_write[0]} + {1'b0, norm_write[1]};
   wire [I-1:0] norm_tail = norm_override ? ovr_tail : tail_reg + {{(I - 2) {1'b0}}, norm_wr_count};
@@ -269,11 +291,17 @@ module af_ftq (
   wire [X-1:0] rs_slot = rs_ftq_idx;
   wire [X-1:0] ovr_slot = bpu_ovr_idx[X-1:0];
 
-  // Write entries, from one source per cycle
+  // Write entries, from one source per cycle. A truncate excludes the other
+  // sources, so it is tested first to keep the late restart near the flops.
   integer s;
   always @(posedge clk) begin
     for (s = 0; s < DEPTH; s = s + 1) begin
-      if (write[0] && wr_slot0 == s[X-1:0]) begin
+      if (truncate && rs_slot == s[X-1:0]) begin
+        end_off_reg[s] <= rs_pc_off;
+        taken_reg[s]   <= rs_taken;
+        kind_reg[s]    <= rs_kind;
+        target_reg[s]  <= rs_target;
+      end else if (write[0] && wr_slot0 == s[X-1:0]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[P-1:0];
         end_off_reg[s]  <= bpu_wr_end_off[O-1:0];
         taken_reg[s]    <= bpu_wr_taken[0];
@@ -297,11 +325,6 @@ module af_ftq (
         kind_reg[s]    <= bpu_ovr_kind;
         target_reg[s]  <= bpu_ovr_target;
         meta_reg[s]    <= bpu_ovr_meta;
-      end else if (truncate && rs_slot == s[X-1:0]) begin
-        end_off_reg[s] <= rs_pc_off;
-        taken_reg[s]   <= rs_taken;
-        kind_reg[s]    <= rs_kind;
-        target_reg[s]  <= rs_target;
       end
     end
   end

@@ -59,6 +59,7 @@ module af_uop_queue (
 
   // Head window: FTQ index and entry start of the eight slots at the head
   localparam WIN_W = I + 1;
+  localparam WIN_START = SLOT_START - SLOT_IDX;
 
   // Position of a slot as {row, bank}
   localparam POS_W = 6;
@@ -108,44 +109,44 @@ module af_uop_queue (
   endfunction
 
   // State
-  reg  [POS_W-1:0] head_reg;
-  reg  [POS_W-1:0] head_next;
-  reg  [POS_W-1:0] tail_reg;
-  reg  [POS_W-1:0] tail_next;
-  reg  [CNT_W-1:0] count_reg;
-  reg  [CNT_W-1:0] count_next;
-  reg              ready_reg;
-  reg              ready_next;
-  reg  [    I-1:0] last_write_reg;
-  reg  [    I-1:0] last_write_next;
-  reg  [    I-1:0] expect_reg;
-  reg  [    I-1:0] expect_next;
-  reg              sync_reg;
-  reg              sync_next;
-  reg              stop_reg;
-  reg              stop_next;
-  reg  [    L-1:0] out_valid_reg;
-  reg  [    L-1:0] out_valid_next;
-  reg  [    G-1:0] out_grp_valid_reg;
-  reg  [    G-1:0] out_grp_valid_next;
+  reg  [  POS_W-1:0] head_reg;
+  reg  [  POS_W-1:0] head_next;
+  reg  [  POS_W-1:0] tail_reg;
+  reg  [  POS_W-1:0] tail_next;
+  reg  [  CNT_W-1:0] count_reg;
+  reg  [  CNT_W-1:0] count_next;
+  reg                ready_reg;
+  reg                ready_next;
+  reg  [      I-1:0] last_write_reg;
+  reg  [      I-1:0] last_write_next;
+  reg  [      I-1:0] expect_reg;
+  reg  [      I-1:0] expect_next;
+  reg                sync_reg;
+  reg                sync_next;
+  reg                stop_reg;
+  reg                stop_next;
+  reg  [      L-1:0] out_valid_reg;
+  reg  [      L-1:0] out_valid_next;
+  reg  [      G-1:0] out_grp_valid_reg;
+  reg  [      G-1:0] out_grp_valid_next;
   reg  [L*WIN_W-1:0] window_reg;
   reg  [L*WIN_W-1:0] window_next;
 
   // Output data registers, loaded whenever the lanes are free
-  reg  [  L*U-1:0] out_uop_reg;
-  reg  [  L*X-1:0] out_idx_reg;
-  reg  [    L-1:0] out_last_reg;
-  reg  [    L-1:0] out_taken_reg;
-  reg  [  G*X-1:0] out_grp_idx_reg;
-  reg  [  G*P-1:0] out_grp_start_pc_reg;
-  reg  [  G*P-1:0] out_grp_target_reg;
+  reg  [    L*U-1:0] out_uop_reg;
+  reg  [    L*X-1:0] out_idx_reg;
+  reg  [      L-1:0] out_last_reg;
+  reg  [      L-1:0] out_taken_reg;
+  reg  [    G*X-1:0] out_grp_idx_reg;
+  reg  [    G*P-1:0] out_grp_start_pc_reg;
+  reg  [    G*P-1:0] out_grp_target_reg;
 
   // Group acceptance
-  wire [    I-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
-  wire             dec_fire = dec_uq_valid && uq_dec_ready;
-  wire             in_order = (dec_uq_ftq_idx == expect_idx);
-  wire             ovr_drop = bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx);
-  wire             grp_write = dec_fire && !rs_valid && !stop_reg && !ovr_drop && in_order;
+  wire [      I-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
+  wire               dec_fire = dec_uq_valid && uq_dec_ready;
+  wire               in_order = (dec_uq_ftq_idx == expect_idx);
+  wire               ovr_drop = bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx);
+  wire               grp_write = dec_fire && !rs_valid && !stop_reg && !ovr_drop && in_order;
 
   assign uq_align_idx = dec_uq_ftq_idx;
 
@@ -214,9 +215,9 @@ module af_uop_queue (
     end
   end
 
-  wire [ L*SLOT_W-1:0] rd_data;
+  wire [L*SLOT_W-1:0] rd_data;
   wire [L*WIN_W-1:0] window_read;
-  wire [  POS_W-1:0] head_step;
+  wire [POS_W-1:0] head_step;
 
   af_uop_queue_store #(
       .SLOT_W (SLOT_W),
@@ -253,7 +254,7 @@ module af_uop_queue (
     entries         = 0;
     for (lane = 0; lane < L; lane = lane + 1) begin
       slot_idx  = window_reg[lane*WIN_W+:I];
-      new_entry = (lane == 0) || window_reg[lane*WIN_W+I];
+      new_entry = (lane == 0) || window_reg[lane*WIN_W+WIN_START];
       if (new_entry) begin
         entries = entries + 1;
       end
@@ -267,17 +268,21 @@ module af_uop_queue (
 
   wire [3:0] take_count = count_ones(store_take);
 
-  // Step the head past the group that leaves the store
+  // Step the head past the group that leaves the store. The window is read at
+  // the stepped head whether or not the lanes are free, because m_uop_ready
+  // arrives late. It then only picks between the two windows.
   wire       head_moves = out_free && !queue_empty;
-  assign head_step = head_moves ? advance(head_reg, take_count) : head_reg;
+  assign head_step = advance(head_reg, take_count);
 
   // Load the window for the next head. A held head keeps its live lanes and
   // takes the lanes written at the tail, which follow the count.
   reg [L*WIN_W-1:0] window_hold;
   always @* begin
     for (lane = 0; lane < L; lane = lane + 1) begin
-      if (ready_reg && (lane >= count_reg)) begin
-        window_hold[lane*WIN_W+:WIN_W] = {(lane == count_reg) && start_entry, dec_uq_ftq_idx};
+      if (ready_reg && (lane[CNT_W-1:0] >= count_reg)) begin
+        window_hold[lane*WIN_W+:WIN_W] = {
+          (lane[CNT_W-1:0] == count_reg) && start_entry, dec_uq_ftq_idx
+        };
       end else begin
         window_hold[lane*WIN_W+:WIN_W] = window_reg[lane*WIN_W+:WIN_W];
       end
@@ -286,12 +291,12 @@ module af_uop_queue (
   end
 
   // Select the next output group
-  reg [L-1:0] form_valid;
+  reg [  L-1:0] form_valid;
   reg [L*U-1:0] form_uop;
   reg [L*X-1:0] form_idx;
-  reg [L-1:0] form_last;
-  reg [L-1:0] form_taken;
-  reg [G-1:0] form_grp_valid;
+  reg [  L-1:0] form_last;
+  reg [  L-1:0] form_taken;
+  reg [  G-1:0] form_grp_valid;
 
   always @* begin
     if (queue_empty) begin
@@ -341,7 +346,9 @@ module af_uop_queue (
       stop_next          = 1'b0;
       sync_next          = 1'b1;
     end else begin
-      head_next = head_step;
+      if (head_moves) begin
+        head_next = head_step;
+      end
       if (out_free) begin
         out_valid_next     = form_valid;
         out_grp_valid_next = form_grp_valid;

@@ -3,9 +3,9 @@
 `include "af_defines.vh"
 
 module af_uop_queue_store #(
-    parameter SLOT_W = `AF_UOP_W,
+    parameter SLOT_W  = `AF_UOP_W,
     parameter WIN_LSB = 0,
-    parameter WIN_W = 1
+    parameter WIN_W   = 1
 ) (
     input  wire                            clk,
     input  wire [       `AF_DEC_LANES-1:0] wr_lane_valid,
@@ -30,7 +30,7 @@ module af_uop_queue_store #(
   wire [2:0] win_row_next = (win_row == LAST_ROW) ? 3'd0 : win_row + 3'd1;
 
   wire [L*SLOT_W-1:0] bank_rd_data;
-  wire [ L*WIN_W-1:0] bank_win_data;
+  wire [L*WIN_W-1:0] bank_win_data;
 
   // Slot s sits in bank s mod 8, row s / 8. Eight consecutive slots touch
   // every bank once, so each lane needs a six-way read and an eight-way
@@ -40,7 +40,7 @@ module af_uop_queue_store #(
     for (bank = 0; bank < L; bank = bank + 1) begin : g_bank
       localparam [2:0] BANK_ID = bank;
 
-      reg  [SLOT_W-1:0] mem                                                 [0:ROWS-1];
+      reg  [SLOT_W-1:0] mem                                                     [0:ROWS-1];
 
       // Banks below the start bank hold the lanes that wrapped to the next row
       wire [       2:0] wr_lane = BANK_ID - wr_bank;

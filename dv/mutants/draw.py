@@ -22,9 +22,9 @@ UNITS = [
     ("af_rvc_expand", "decode"),
     ("af_fuse", "decode"),
     ("af_uop_queue", "uop_queue"),
-    ("af_predecode", "top"),
-    ("af_bpu", "top"),
-    ("af_fetch", "top"),
+    ("af_predecode", "predecode"),
+    ("af_bpu", "bpu_fetch"),
+    ("af_fetch", "bpu_fetch"),
     ("af_regs", "top"),
 ]
 TESTS = {
@@ -32,7 +32,9 @@ TESTS = {
     "icache": "test-icache",
     "decode": "test-decode",
     "uop_queue": "test-uq",
-    "top": "test-top",
+    "predecode": "test-predecode",
+    "bpu_fetch": "test-bpu-fetch",
+    "top": "top-test-default",
 }
 
 # Fault operators, tried in this order on each drawn line
@@ -77,6 +79,8 @@ def candidates():
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
             if not code.strip() or DECLARATION.match(code) and "=" not in code:
+                continue
+            if re.match(r"^\s*(localparam|parameter)\b", code):
                 continue
             if code.strip().startswith(("for ", "for(")):
                 continue

@@ -3,30 +3,32 @@
 `include "af_defines.vh"
 
 module af_uop_queue_chk (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     rs_valid,
-    input logic [                `AF_FTQ_PTR_W-1:0] ftq_tail,
-    input logic                                     bpu_ovr_valid,
-    input logic [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
-    input logic                                     dec_uq_valid,
-    input logic                                     uq_dec_ready,
-    input logic [                `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
-    input logic                                     dec_uq_entry_done,
-    input logic [                `AF_DEC_LANES-1:0] m_uop_valid,
-    input logic                                     m_uop_ready,
-    input logic [      `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
-    input logic [  `AF_DEC_LANES*`AF_FTQ_IDX_W-1:0] m_uop_ftq_idx,
-    input logic [                `AF_DEC_LANES-1:0] m_uop_last,
-    input logic [                `AF_DEC_LANES-1:0] m_uop_taken,
-    input logic [              `AF_GRP_ENTRIES-1:0] m_grp_valid,
-    input logic [`AF_GRP_ENTRIES*`AF_FTQ_IDX_W-1:0] m_grp_ftq_idx,
-    input logic [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_start_pc,
-    input logic [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_target,
-    input logic [                 `AF_UQ_CNT_W-1:0] count,
-    input logic                                     stop,
-    input logic                                     grp_write,
-    input logic                                     keep_any
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 rs_valid,
+    input logic [                            `AF_FTQ_PTR_W-1:0] ftq_tail,
+    input logic                                                 bpu_ovr_valid,
+    input logic [                            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic                                                 dec_uq_valid,
+    input logic                                                 uq_dec_ready,
+    input logic [                            `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input logic                                                 dec_uq_entry_done,
+    input logic [                            `AF_DEC_LANES-1:0] m_uop_valid,
+    input logic                                                 m_uop_ready,
+    input logic [                  `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
+    input logic [              `AF_DEC_LANES*`AF_FTQ_IDX_W-1:0] m_uop_ftq_idx,
+    input logic [                            `AF_DEC_LANES-1:0] m_uop_last,
+    input logic [                            `AF_DEC_LANES-1:0] m_uop_taken,
+    input logic [                          `AF_GRP_ENTRIES-1:0] m_grp_valid,
+    input logic [            `AF_GRP_ENTRIES*`AF_FTQ_IDX_W-1:0] m_grp_ftq_idx,
+    input logic [                 `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_start_pc,
+    input logic [                 `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_target,
+    input logic [                             `AF_UQ_CNT_W-1:0] count,
+    input logic                                                 stop,
+    input logic                                                 grp_write,
+    input logic                                                 keep_any,
+    input logic [          `AF_DEC_LANES*(`AF_FTQ_PTR_W+1)-1:0] window,
+    input logic [`AF_DEC_LANES*(`AF_UOP_W+`AF_FTQ_PTR_W+3)-1:0] head_slots
 );
 
   localparam int L = `AF_DEC_LANES;
@@ -198,6 +200,21 @@ module af_uop_queue_chk (
       youngest_q, bpu_ovr_idx
   ));
 
+  // Check the head window against the store for every live lane
+  localparam int SLOT_W = `AF_UOP_W + I + 3;
+  logic window_match;
+  always_comb begin
+    window_match = 1'b1;
+    for (int lane = 0; lane < L; lane++) begin
+      if (lane < int'(count) && window[lane*(I+1)+:I+1] !== head_slots[lane*SLOT_W+`AF_UOP_W+:I+1])
+        window_match = 1'b0;
+    end
+  end
+
+  a_window_match :
+  assert property (@(posedge clk) disable iff (!rst_n) window_match)
+  else $error("af_uop_queue_chk: head window differs from the store");
+
   // Exercise
   c_full_group :
   cover property (@(posedge clk) disable iff (!rst_n) m_uop_valid[L-1] && m_uop_ready);
@@ -234,5 +251,7 @@ bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
     .count            (count_reg),
     .stop             (stop_reg),
     .grp_write        (grp_write),
-    .keep_any         (keep[0])
+    .keep_any         (keep[0]),
+    .window           (window_reg),
+    .head_slots       (rd_data)
 );

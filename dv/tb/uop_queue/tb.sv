@@ -146,6 +146,8 @@ module tb;
   int              uops_max = 8;
   int              fixed_uops = 0;
   bit              traffic_on = 1'b0;
+  bit              directed_only = 1'b0;
+  bit              auto_flush = 1'b1;
 
   // Driver state
   logic    [I-1:0] next_ptr = '0;
@@ -343,6 +345,7 @@ module tb;
     end
     if (chance(gap_pct)) return;
     if (groups_q.size() == 0) begin
+      if (directed_only) return;
       if (live_entries() >= 30) return;
       new_entry();
     end
@@ -486,7 +489,7 @@ module tb;
           kept_any = 1'b1;
           if (uop[`AF_UOP_EXC] != 0) begin
             model_stopped = 1'b1;
-            flush_delay   = $urandom_range(20);
+            if (auto_flush) flush_delay = $urandom_range(20);
           end
         end
         if (dec_uq_entry_done) model_expect = dec_uq_ftq_idx + 1'b1;
@@ -551,6 +554,37 @@ module tb;
     start_restart();
     @(negedge clk);
     drive();
+  endtask
+
+  // Queue one entry of single-halfword micro-ops at offsets 0 to last_off,
+  // with an exception tag on the micro-op at exc_off (none if negative)
+  task automatic directed_entry(int end_off, int last_off, int exc_off);
+    logic [I-1:0] ptr;
+    group_t grp;
+    int off;
+
+    ptr = next_ptr;
+    next_ptr = next_ptr + 1'b1;
+    ftq_end_off[ptr] = end_off[3:0];
+    ftq_taken[ptr] = 1'b0;
+    ftq_start_pc[ptr] = {$urandom(), $urandom()};
+    ftq_start_pc[ptr][4:0] = '0;
+    ftq_target[ptr] = {$urandom(), $urandom()};
+    ftq_target[ptr][0] = 1'b0;
+    off = 0;
+    while (off <= last_off) begin
+      grp.valid = '0;
+      grp.uops  = '0;
+      grp.idx   = ptr;
+      grp.first = (off == 0);
+      for (int lane = 0; lane < L && off <= last_off; lane++) begin
+        grp.valid[lane] = 1'b1;
+        grp.uops[lane*U+:U] = make_uop(off, 1, 1'b1, 1'b0, (off == exc_off) ? 2 : 0);
+        off++;
+      end
+      grp.entry_done = (off > last_off);
+      groups_q.push_back(grp);
+    end
   endtask
 
   int passed = 0;
@@ -670,6 +704,47 @@ module tb;
     run(10000);
     settle();
     finish_test("reset_midtraffic", uops_out > 5000);
+
+    // Test 6: an exception tag beyond the entry end is trimmed and does not
+    // stop the queue, one inside the range stops it until a restart
+    $display("test exception_beyond_end: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    directed_only = 1'b1;
+    auto_flush = 1'b0;
+    traffic_on = 1'b1;
+    directed_entry(5, 9, 8);
+    directed_entry(15, 3, -1);
+    run(40);
+    $display("exception_beyond_end: %0d uops delivered, 10 expected, %0d still expected", uops_out,
+             expect_q.size());
+    ok = (uops_out == 10) && (expect_q.size() == 0) && !model_stopped;
+    settle();
+    finish_test("exception_beyond_end", ok);
+
+    $display("test exception_in_range: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    traffic_on = 1'b1;
+    directed_entry(5, 9, 3);
+    directed_entry(15, 3, -1);
+    run(40);
+    count_a = uops_out;
+    $display("exception_in_range: %0d uops before the restart, 4 expected, %0d groups unsent",
+             count_a, groups_q.size());
+    ok = (count_a == 4) && (groups_q.size() == 0) && model_stopped;
+    quiet_restart();
+    traffic_on = 1'b1;
+    directed_entry(15, 3, -1);
+    run(40);
+    $display("exception_in_range: %0d uops after the restart, 4 expected", uops_out - count_a);
+    ok = ok && (uops_out - count_a == 4) && (expect_q.size() == 0);
+    directed_only = 1'b0;
+    auto_flush = 1'b1;
+    settle();
+    finish_test("exception_in_range", ok);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "uop queue testbench failed");
