@@ -26,8 +26,9 @@ does not exist yet says so.
      - Two commit records per cycle. Each moves its update into an update
        queue and frees its entry at once. Predictor writes only on change and
        in idle bank cycles. Two entries are kept free for a restart.
-     - FTQ unit test (full FTQ, redirect on the youngest entry). The 1.8
-       taken-per-cycle test needs the L0, which is not built yet.
+     - FTQ unit testbench (``make test-ftq``: full FTQ, redirect on the
+       youngest entry). The 1.8 taken-per-cycle test needs the L0, which is
+       not built yet.
    * - R2
      - A loop of one block makes pairs of equal parity, so a split rule gives
        only one taken prediction and six micro-ops per cycle.
@@ -41,8 +42,9 @@ does not exist yet says so.
      - high
      - An output group spans up to four FTQ entries, each with its own entry
        fields.
-     - Queue groups of four entries run in the top-level suite. The
-       7.0 micro-ops-per-cycle test needs the micro-op cache, not built yet.
+     - Queue unit testbench (``make test-uq``, four-entry drain) and the
+       top-level suite. The 7.0 micro-ops-per-cycle test needs the micro-op
+       cache, not built yet.
    * - R4
      - A redirect to a 4-byte instruction at halfword 15 while a refill waits:
        the tail read loses to the refill and reaches rename in cycle 9 or
@@ -51,7 +53,9 @@ does not exist yet says so.
      - After a restart, demand reads win over refill writes until the first
        entry and its tail are read. A refill writes each half when demand
        leaves that parity idle. The tail access is issued in cycle 2.
-     - Top-level straddle programs with the latency printed by the suite.
+     - Top-level programs ``straddle`` and ``redirect_refill`` and every
+       harsh run, which holds restarts until a refill's last beat. The suite
+       prints the worst restart latency (``make top-test``).
    * - R5
      - P2 (about 3.2 ns) and the P1 loop (about 2.55 ns) miss the 2.5 ns
        clock.
@@ -59,7 +63,8 @@ does not exist yet says so.
      - P2 compares every candidate target with the L0 in parallel and ends in
        a register read by P1. Links are cleared when their target entry is
        replaced, and in steady state port 1 follows the previous link.
-     - Not built yet (make synth timing report with P1 and P2 paths).
+     - Not built yet. ``make synth`` runs, but P1 and P2 have no
+       predictor tables yet.
    * - R6
      - An override of entry k while block k+1 of the old pair is fetched: the
        stale block is accepted under the reused index, so micro-ops are
@@ -68,8 +73,9 @@ does not exist yet says so.
      - Fetch reads an entry only after P2 passed it, except the first block
        after a restart, whose range the queue trims. Internal FTQ indexes
        carry a wrap bit that the queue checks.
-     - Verified-pointer gating runs in the top-level suite. The override
-       tests need the main predictor, not built yet.
+     - Verified-pointer gating runs in the top-level suite and in the FTQ
+       unit testbench. The override tests need the main predictor, not built
+       yet.
    * - R7
      - A straddling instruction whose successor is on the other path hangs the
        decode path. A fault on the successor is reported on the wrong
@@ -79,24 +85,25 @@ does not exist yet says so.
      - Each path completes its own straddler with its own tail access. The
        successor starts at halfword 1 on either path. A fault on the tail is
        reported on the straddler with the second-half flag.
-     - Top-level straddle programs with a page fault and with SLVERR on the
-       tail. The micro-op cache half is not built yet.
+     - Top-level programs ``straddle`` and ``straddle_fault`` (page fault
+       and SLVERR on the tail). The micro-op cache half is not built yet.
    * - R8
      - FENCE.I as the last instruction of entry k: a commit record and the
        flush for k corrupt the FTQ.
      - high
      - The entry named by a flush gets no commit record, asserted. Redirect
        and flush indexes are asserted to lie in the live range.
-     - FTQ unit test (flush with a record for k-1 in the same cycle), FTQ
-       checker.
+     - FTQ unit testbench (flush with records for older entries in the same
+       cycle) and the FTQ checker in every run.
    * - R9
      - A complete fill or a full MSHR buffer writes after the one-cycle clear
        of FENCE.I, so old code hits after FENCE.I.
      - high
      - Every restart drops unwritten fills. FENCE.I bars every MSHR that has
        not written its line. A clear wins over a write in the same cycle.
-     - Instruction cache unit test (FENCE.I with a full line buffer) and the
-       top-level FENCE.I program.
+     - Instruction cache unit testbench (``make test-icache``: FENCE.I with
+       a full line buffer and with a half written) and the top-level programs
+       ``fencei`` and ``fencei_live``.
    * - R10
      - A satp write without SFENCE.VMA between two processes at one virtual
        address lets the micro-op cache serve the old process. xRET changes
@@ -105,8 +112,9 @@ does not exist yet says so.
      - A translation-change flush for SFENCE.VMA and every satp or PMP
        write clears the micro-op cache. Traps and xRET are flushes that carry
        the new privilege, and entries are tagged with it.
-     - Top-level program with two address spaces at one virtual address. The
-       micro-op cache half is not built yet.
+     - Top-level program ``satp`` (two address spaces at one virtual address,
+       user and supervisor code at one address). The micro-op cache half is
+       not built yet.
    * - R11
      - Reference-model sequences are not exact: an eviction while a fill of
        that line waits, same-cycle read and write of a predictor row, override
@@ -122,8 +130,8 @@ does not exist yet says so.
      - medium
      - Instruction cache tags in eight 64 x 64 register files. Micro-op cache
        tags in sixteen 32 x 46 register files. Valid bits stay in flops.
-     - make synth macro list (instruction cache half). Micro-op cache not
-       built yet.
+     - ``make synth`` lists eight 64 x 64 register files and sixteen
+       64 x 256 RAMs in the instruction cache. Micro-op cache not built yet.
    * - S1
      - A linked L0 entry followed without a tag compare gives a block the
        exit of another, ending an entry inside a 4-byte instruction. The
@@ -141,15 +149,18 @@ does not exist yet says so.
      - high
      - Only the queue stops on an exception, after trimming, so a trimmed
        micro-op cannot stop the path.
-     - The stop rule runs in the top-level suite on trap programs. The override
-       case needs the main predictor, not built yet.
+     - Queue unit testbench: a tagged micro-op beyond the entry end is
+       trimmed and the queue goes on, one inside the range stops it until a
+       restart. The top-level override case needs the main predictor, not
+       built yet.
    * - S3
      - With 30 live entries P1 writes another pair. A redirect on the youngest
        entry then writes its restart pair over the two oldest live entries.
      - high
      - Ordinary pairs need four free entries, so two stay free for a restart.
        A restart waits while fewer than two are free.
-     - FTQ unit test (full FTQ, repeated redirects on the youngest entry).
+     - FTQ unit testbench (full FTQ, repeated redirects on the youngest
+       entry).
    * - S4
      - With the update queue full, commits continue at two per cycle while
        updates drain at one, and records are lost.
@@ -157,7 +168,8 @@ does not exist yet says so.
      - A slot of the update queue is reserved for every live FTQ entry, so a
        pair is written only while the free slots cover the live entries and
        the pair.
-     - FTQ unit test (update queue stalled under commits at two per cycle).
+     - FTQ unit testbench (update queue stalled under commits at two per
+       cycle, every record drained and compared).
    * - S5
      - A loop of one block keeps its bank busy every cycle, so its own
        micro-op cache fill is never written.
