@@ -289,8 +289,9 @@ delivers the straddling instruction as a group of its own entry, because a
 group never mixes entries. Fetch control issues a tail access after every access whose range
 ends at offset 15, unless the next access that it issues is of the next
 entry and of the sequential next block. A tail access whose entry has no
-carry delivers nothing. A 32-bit instruction can straddle only from offset
-15, so an entry that ends below 15 never needs a tail.
+carry is taken and produces no group at all. A 32-bit instruction can
+straddle only from offset 15, so an entry that ends below 15 never needs a
+tail.
 
 A fault (page or access) on the access that supplies the tail is reported on
 the straddling instruction, as one micro-op with the fault's tag, ``exc_hi``
@@ -305,9 +306,11 @@ micro-ops, counting every store, SC and AMO as two. When the last instruction
 that fits is a LUI, C.LUI or AUIPC whose fusion partner would start the next
 group, it is held for the next group, unless it is the group's only
 instruction. A fault access delivers one group with one fault micro-op.
-Every access ends with a group marked ``done``, which may hold no
-instruction (an access that delivers nothing). A group with ``entry_done``
-also ends its entry: it is the last group of the last access of the entry.
+Every access except a tail access without a carry ends with a group marked
+``done``, which may hold no instruction. A group with ``entry_done`` also
+ends its entry. When the last instruction of an access does not straddle,
+the last group of that access carries ``entry_done``, also when its range
+ends at offset 15. When it straddles, the group that completes it does.
 
 Alignment and stop
 ~~~~~~~~~~~~~~~~~~

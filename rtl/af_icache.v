@@ -100,8 +100,9 @@ module af_icache #(
   localparam PAR_BIT = 5;
   localparam PAGE_LO = 12;
 
-  // Access queue. It holds every accepted access until it leaves for
-  // predecode, so a miss can replay it and everything behind it.
+  // Access queue. It holds every accepted access until its block moves to
+  // the output or skid register, so a miss can replay it and everything
+  // behind it.
   localparam AQ_PTR_W = (ITLB_LATENCY > 2) ? 3 : 2;
   localparam AQ_DEPTH = 1 << AQ_PTR_W;
   localparam AQ_CNT_W = AQ_PTR_W + 1;
@@ -271,6 +272,28 @@ module af_icache #(
   reg [`AF_FAULT_W-1:0] out_fault_next;
   reg [WAY_W-1:0] out_way_reg;
   reg [WAY_W-1:0] out_way_next;
+
+  // Skid register behind the output register
+  reg skid_valid_reg;
+  reg skid_valid_next;
+  reg [BLK-1:0] skid_data_reg;
+  reg [BLK-1:0] skid_data_next;
+  reg [P-1:0] skid_pc_reg;
+  reg [P-1:0] skid_pc_next;
+  reg [OFF_W-1:0] skid_start_reg;
+  reg [OFF_W-1:0] skid_start_next;
+  reg [OFF_W-1:0] skid_end_reg;
+  reg [OFF_W-1:0] skid_end_next;
+  reg [I-1:0] skid_ftq_reg;
+  reg [I-1:0] skid_ftq_next;
+  reg skid_tail_reg;
+  reg skid_tail_next;
+  reg skid_first_reg;
+  reg skid_first_next;
+  reg [`AF_FAULT_W-1:0] skid_fault_reg;
+  reg [`AF_FAULT_W-1:0] skid_fault_next;
+  reg [WAY_W-1:0] skid_way_reg;
+  reg [WAY_W-1:0] skid_way_next;
 
   // Refill priority is withheld until the first entry after a restart is read
   reg first_window_reg;
@@ -442,9 +465,10 @@ module af_icache #(
   wire s3_done = s3_done_wait | s3_done_now;
   wire s3_replay = s3_tlb_miss | (s3_done & ~mq_done_err);
 
-  // Hand the block to the output register
-  wire out_free = ~out_valid_reg | pd_ic_ready;
-  wire s3_out_go = s3_deliver & out_free & ~s3_kill;
+  // Hand the block on while the skid register is empty. Stage 3 never looks
+  // at pd_ic_ready, so the restart and predecode stay off the RAM read, the
+  // refill choice and the line state.
+  wire s3_out_go = s3_deliver & ~skid_valid_reg & ~s3_kill;
   wire s3_deq = s3_out_go & ~rs_valid;
 
   // Stage 3 frees without the restart term, which only the registers see.
@@ -637,9 +661,11 @@ module af_icache #(
 
   // A prefetch request may be withdrawn when a demand miss takes the port
   assign mq_req_valid    = s3_req | (pf_req_valid & ~rs_valid);
-  assign mq_req_line     = s3_req ? {s3_ppn_reg, s3_set} : pf_req_line;
-  assign mq_req_prefetch = ~s3_req;
-  assign mq_req_priv     = s3_req ? aq_priv_reg[s3_slot_reg] : pf_req_priv;
+  // Choose the line without the restart term, which only gates the valid, to
+  // keep rs_valid off the MSHR match
+  assign mq_req_line     = s3_want ? {s3_ppn_reg, s3_set} : pf_req_line;
+  assign mq_req_prefetch = ~s3_want;
+  assign mq_req_priv     = s3_want ? aq_priv_reg[s3_slot_reg] : pf_req_priv;
 
   // Match ITLB responses to the access that asked
   wire [AQ_PTR_W-1:0] tlb_resp_slot = tlb_slot_reg[(LAT-1)*AQ_PTR_W+:AQ_PTR_W];
@@ -793,42 +819,97 @@ module af_icache #(
     end
   end
 
+  // Block leaving stage 3
+  wire s3_faulty = s3_tlb_flt | s3_err;
+  wire [BLK-1:0] s3_out_data = s3_faulty ? {BLK{1'b0}} : s3_data_reg;
   wire [P-1:0] s3_out_pc = aq_pc_reg[s3_slot_reg];
-  wire         s3_faulty = s3_tlb_flt | s3_err;
+  wire [OFF_W-1:0] s3_out_start = aq_start_reg[s3_slot_reg];
+  wire [OFF_W-1:0] s3_out_end = aq_end_reg[s3_slot_reg];
+  wire [I-1:0] s3_out_ftq = aq_ftq_reg[s3_slot_reg];
+  wire s3_out_tail = aq_tail_reg[s3_slot_reg];
+  wire s3_out_first = aq_first_reg[s3_slot_reg];
+  wire [`AF_FAULT_W-1:0] s3_out_fault = s3_err ? `AF_FAULT_ACCESS :
+                                        s3_tlb_flt ? s3_status_reg : `AF_FAULT_NONE;
+  wire [WAY_W-1:0] s3_out_way = s3_faulty ? {WAY_W{1'b0}} : s3_way_reg;
+
+  // The output register takes new content when it is empty, taken or dropped
+  wire out_kill = bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx);
+  wire skid_kill = bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx);
+  wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
-    out_valid_next = out_valid_reg;
-    out_data_next  = out_data_reg;
-    out_pc_next    = out_pc_reg;
-    out_start_next = out_start_reg;
-    out_end_next   = out_end_reg;
-    out_ftq_next   = out_ftq_reg;
-    out_tail_next  = out_tail_reg;
-    out_first_next = out_first_reg;
-    out_fault_next = out_fault_reg;
-    out_way_next   = out_way_reg;
+    out_valid_next  = out_valid_reg;
+    out_data_next   = out_data_reg;
+    out_pc_next     = out_pc_reg;
+    out_start_next  = out_start_reg;
+    out_end_next    = out_end_reg;
+    out_ftq_next    = out_ftq_reg;
+    out_tail_next   = out_tail_reg;
+    out_first_next  = out_first_reg;
+    out_fault_next  = out_fault_reg;
+    out_way_next    = out_way_reg;
+    skid_valid_next = skid_valid_reg;
+    skid_data_next  = skid_data_reg;
+    skid_pc_next    = skid_pc_reg;
+    skid_start_next = skid_start_reg;
+    skid_end_next   = skid_end_reg;
+    skid_ftq_next   = skid_ftq_reg;
+    skid_tail_next  = skid_tail_reg;
+    skid_first_next = skid_first_reg;
+    skid_fault_next = skid_fault_reg;
+    skid_way_next   = skid_way_reg;
 
-    if (pd_ic_ready) begin
-      out_valid_next = 1'b0;
+    if (skid_valid_reg) begin
+      // Move the skid block up
+      if (out_take) begin
+        out_valid_next  = ~skid_kill;
+        out_data_next   = skid_data_reg;
+        out_pc_next     = skid_pc_reg;
+        out_start_next  = skid_start_reg;
+        out_end_next    = skid_end_reg;
+        out_ftq_next    = skid_ftq_reg;
+        out_tail_next   = skid_tail_reg;
+        out_first_next  = skid_first_reg;
+        out_fault_next  = skid_fault_reg;
+        out_way_next    = skid_way_reg;
+        skid_valid_next = 1'b0;
+      end else if (skid_kill) begin
+        skid_valid_next = 1'b0;
+      end
+    end else begin
+      // Load stage 3 into the output register, else into the skid register
+      if (out_take) begin
+        out_valid_next = 1'b0;
+      end
+      if (s3_deq && out_take) begin
+        out_valid_next = 1'b1;
+        out_data_next  = s3_out_data;
+        out_pc_next    = s3_out_pc;
+        out_start_next = s3_out_start;
+        out_end_next   = s3_out_end;
+        out_ftq_next   = s3_out_ftq;
+        out_tail_next  = s3_out_tail;
+        out_first_next = s3_out_first;
+        out_fault_next = s3_out_fault;
+        out_way_next   = s3_out_way;
+      end
+      if (s3_deq && !out_take) begin
+        skid_valid_next = 1'b1;
+        skid_data_next  = s3_out_data;
+        skid_pc_next    = s3_out_pc;
+        skid_start_next = s3_out_start;
+        skid_end_next   = s3_out_end;
+        skid_ftq_next   = s3_out_ftq;
+        skid_tail_next  = s3_out_tail;
+        skid_first_next = s3_out_first;
+        skid_fault_next = s3_out_fault;
+        skid_way_next   = s3_out_way;
+      end
     end
-    if (bpu_ovr_valid && younger(out_ftq_reg, bpu_ovr_idx)) begin
-      out_valid_next = 1'b0;
-    end
-    if (s3_deq) begin
-      out_valid_next = 1'b1;
-      out_data_next  = s3_faulty ? {BLK{1'b0}} : s3_data_reg;
-      out_pc_next    = s3_out_pc;
-      out_start_next = aq_start_reg[s3_slot_reg];
-      out_end_next   = aq_end_reg[s3_slot_reg];
-      out_ftq_next   = aq_ftq_reg[s3_slot_reg];
-      out_tail_next  = aq_tail_reg[s3_slot_reg];
-      out_first_next = aq_first_reg[s3_slot_reg];
-      out_fault_next = s3_err ? `AF_FAULT_ACCESS :
-                       s3_tlb_flt ? s3_status_reg : `AF_FAULT_NONE;
-      out_way_next   = s3_faulty ? {WAY_W{1'b0}} : s3_way_reg;
-    end
+
     if (rs_valid) begin
-      out_valid_next = 1'b0;
+      out_valid_next  = 1'b0;
+      skid_valid_next = 1'b0;
     end
   end
 
@@ -1010,6 +1091,9 @@ module af_icache #(
       out_valid_reg    <= 1'b0;
       out_ftq_reg      <= {I{1'b0}};
       out_fault_reg    <= `AF_FAULT_NONE;
+      skid_valid_reg   <= 1'b0;
+      skid_ftq_reg     <= {I{1'b0}};
+      skid_fault_reg   <= `AF_FAULT_NONE;
       first_window_reg <= 1'b1;
       valid_reg        <= {SETS * WAYS{1'b0}};
       plru_reg         <= {SETS * PLRU_W{1'b0}};
@@ -1042,6 +1126,9 @@ module af_icache #(
       out_valid_reg    <= out_valid_next;
       out_ftq_reg      <= out_ftq_next;
       out_fault_reg    <= out_fault_next;
+      skid_valid_reg   <= skid_valid_next;
+      skid_ftq_reg     <= skid_ftq_next;
+      skid_fault_reg   <= skid_fault_next;
       first_window_reg <= first_window_next;
       valid_reg        <= valid_next;
       plru_reg         <= plru_next;
@@ -1068,6 +1155,13 @@ module af_icache #(
     out_tail_reg  <= out_tail_next;
     out_first_reg <= out_first_next;
     out_way_reg   <= out_way_next;
+    skid_data_reg  <= skid_data_next;
+    skid_pc_reg    <= skid_pc_next;
+    skid_start_reg <= skid_start_next;
+    skid_end_reg   <= skid_end_next;
+    skid_tail_reg  <= skid_tail_next;
+    skid_first_reg <= skid_first_next;
+    skid_way_reg   <= skid_way_next;
   end
 
 endmodule

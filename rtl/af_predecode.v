@@ -66,9 +66,8 @@ module af_predecode (
     end
   endfunction
 
-  // Open entry and carry
+  // Open entry, whose straddler waits for its second half
   reg                     open_valid_reg;
-  reg                     open_carry_reg;
   reg  [            15:0] open_half_reg;
   reg  [           I-1:0] open_idx_reg;
   reg  [           P-1:0] open_pc_reg;
@@ -304,7 +303,6 @@ module af_predecode (
   wire out_free = !out_valid_reg || dec_pd_ready;
   wire work = rst_n && ic_pd_valid && !rs_valid && !bpu_ovr_valid && out_free;
   wire has_fault = (ic_pd_fault != `AF_FAULT_NONE);
-  wire ends_last = (ic_pd_end_off == LAST_OFF);
 
   wire open_tail = ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg);
   wire open_next = !ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg + 1'b1) &&
@@ -314,7 +312,7 @@ module af_predecode (
   always @* begin
     if (open_valid_reg) begin
       if (open_tail) kind = GRP_TAIL;
-      else if (open_next && open_carry_reg) kind = GRP_STRADDLE;
+      else if (open_next) kind = GRP_STRADDLE;
       else kind = GRP_CLOSE;
     end else if (ic_pd_tail) begin
       kind = GRP_LONE_TAIL;
@@ -365,7 +363,7 @@ module af_predecode (
       GRP_TAIL: begin
         accept        = 1'b1;
         open_clear    = 1'b1;
-        straddle_lane = open_carry_reg;
+        straddle_lane = 1'b1;
       end
       GRP_STRADDLE: begin
         open_clear    = 1'b1;
@@ -381,17 +379,15 @@ module af_predecode (
       end
       GRP_FAULT: begin
         accept                = 1'b1;
-        open_set              = ends_last;
-        group_entry_done      = !ends_last;
         group_valid[0]        = 1'b1;
         group_pc_off[OFF-1:0] = ic_pd_start_off;
         group_fault[FW-1:0]   = ic_pd_fault;
       end
       default: begin
         accept           = last_group;
-        open_set         = last_group && ends_last;
+        open_set         = last_group && straddle;
         group_done       = last_group;
-        group_entry_done = last_group && !ends_last;
+        group_entry_done = last_group && !straddle;
         group_valid      = block_valid;
         group_inst       = block_inst;
         group_pc_off     = block_pc_off;
@@ -420,37 +416,28 @@ module af_predecode (
   // Take nothing while in reset
   assign pd_ic_ready = rst_n && (in_drop || (work && accept));
 
-  wire load = work;
+  // A tail access without an open entry is taken and makes no group
+  wire load = work && (kind != GRP_LONE_TAIL);
 
   // Open entry and resume state
   always @(posedge clk) begin
     if (!rst_n) begin
       open_valid_reg   <= 1'b0;
-      open_carry_reg   <= 1'b0;
       resume_valid_reg <= 1'b0;
       resume_off_reg   <= {OFF{1'b0}};
       skip_valid_reg   <= 1'b0;
     end else if (rs_valid) begin
       open_valid_reg   <= 1'b0;
-      open_carry_reg   <= 1'b0;
       resume_valid_reg <= 1'b0;
       skip_valid_reg   <= 1'b0;
     end else if (bpu_ovr_valid) begin
       if (skip_valid_reg && younger(skip_idx_reg, bpu_ovr_idx)) skip_valid_reg <= 1'b0;
-      if (open_drop) begin
-        open_valid_reg <= 1'b0;
-        open_carry_reg <= 1'b0;
-      end
+      if (open_drop) open_valid_reg <= 1'b0;
       if (in_drop) resume_valid_reg <= 1'b0;
     end else if (work) begin
-      if (open_set) begin
-        open_valid_reg <= 1'b1;
-        open_carry_reg <= (kind == GRP_BLOCK) && straddle;
-      end else if (open_clear) begin
-        open_valid_reg <= 1'b0;
-        open_carry_reg <= 1'b0;
-      end
-      if (kind == GRP_TAIL && open_carry_reg) skip_valid_reg <= 1'b1;
+      if (open_set) open_valid_reg <= 1'b1;
+      else if (open_clear) open_valid_reg <= 1'b0;
+      if (kind == GRP_TAIL) skip_valid_reg <= 1'b1;
       else if (!open_valid_reg && !ic_pd_tail) skip_valid_reg <= 1'b0;
 
       if (kind == GRP_STRADDLE) begin

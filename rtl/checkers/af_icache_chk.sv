@@ -53,7 +53,8 @@ module af_icache_chk #(
     input logic [                        1:0] data_rd_par,
     input logic [                        1:0] data_wr_par,
     input logic                               fill_line_done,
-    input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits
+    input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits,
+    input logic                               skid_valid
 );
 
   localparam int I = `AF_FTQ_PTR_W;
@@ -125,6 +126,10 @@ module af_icache_chk #(
   ) && $stable(
       mq_fill_data
   ));
+
+  // The skid register fills only behind a held output block
+  a_skid_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> ic_pd_valid);
 
   a_pf_take :
   assert property (@(posedge clk) disable iff (!rst_n) ic_pf_take |-> ftq_pf_valid);
@@ -283,5 +288,6 @@ bind af_icache af_icache_chk #(
     .data_rd_par       (data_rd_par),
     .data_wr_par       (data_wr_par),
     .fill_line_done    (fill_line_done),
-    .valid_bits        (valid_reg)
+    .valid_bits        (valid_reg),
+    .skid_valid        (skid_valid_reg)
 );

@@ -10,6 +10,7 @@ module af_predecode_chk (
     input logic                                 ic_pd_valid,
     input logic                                 pd_ic_ready,
     input logic [            `AF_FTQ_PTR_W-1:0] ic_pd_ftq_idx,
+    input logic [                `AF_OFF_W-1:0] ic_pd_end_off,
     input logic                                 ic_pd_tail,
     input logic                                 pd_dec_valid,
     input logic                                 dec_pd_ready,
@@ -23,14 +24,13 @@ module af_predecode_chk (
     input logic [                 `AF_PC_W-1:0] pd_dec_pc,
     input logic                                 pd_dec_done,
     input logic                                 pd_dec_entry_done,
-    input logic                                 work,
-    input logic [                          2:0] kind
+    input logic                                 work
 );
 
   localparam int L = `AF_DEC_LANES;
   localparam int OFF = `AF_OFF_W;
   localparam int FW = `AF_FAULT_W;
-  localparam logic [2:0] GRP_LONE_TAIL = 3'd5;
+  localparam int I = `AF_FTQ_PTR_W;
 
   // Micro-ops that decode makes of a raw encoding
   // The weight depends on the opcode and funct fields only.
@@ -129,9 +129,27 @@ module af_predecode_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pd_dec_valid && (pd_dec_inst_valid == '0) |-> pd_dec_done || pd_dec_entry_done);
 
-  // A tail access follows an access of its own entry
+  // Track the last access taken that was not a tail
+  logic         prior_valid;
+  logic [I-1:0] prior_idx;
+  logic         prior_end_last;
+  logic         taken;
+  assign taken = work && pd_ic_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      prior_valid <= 1'b0;
+    end else if (taken && !ic_pd_tail) begin
+      prior_valid    <= 1'b1;
+      prior_idx      <= ic_pd_ftq_idx;
+      prior_end_last <= ic_pd_end_off == '1;
+    end
+  end
+
+  // A tail access follows an access of its own entry that ends at offset 15
   a_tail_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) work |-> (kind != GRP_LONE_TAIL));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken && ic_pd_tail |-> prior_valid && prior_idx == ic_pd_ftq_idx && prior_end_last);
 
 endmodule
 
@@ -143,6 +161,7 @@ bind af_predecode af_predecode_chk u_predecode_chk (
     .ic_pd_valid      (ic_pd_valid),
     .pd_ic_ready      (pd_ic_ready),
     .ic_pd_ftq_idx    (ic_pd_ftq_idx),
+    .ic_pd_end_off    (ic_pd_end_off),
     .ic_pd_tail       (ic_pd_tail),
     .pd_dec_valid     (pd_dec_valid),
     .dec_pd_ready     (dec_pd_ready),
@@ -156,6 +175,5 @@ bind af_predecode af_predecode_chk u_predecode_chk (
     .pd_dec_pc        (pd_dec_pc),
     .pd_dec_done      (pd_dec_done),
     .pd_dec_entry_done(pd_dec_entry_done),
-    .work             (work),
-    .kind             (kind)
+    .work             (work)
 );

@@ -76,9 +76,8 @@ module tb;
   group_t expected[$];
   logic [15:0] memory[logic [P-1:0]][16];
 
-  // Model state: the open entry and its carry
+  // Model state: the entry whose straddler waits for its second half
   bit open_valid;
-  bit open_carry;
   logic [15:0] open_half;
   int open_idx;
   logic [P-1:0] open_pc;
@@ -148,6 +147,9 @@ module tb;
     bit carry;
     group_t g;
 
+    // A tail access of an entry without a straddler makes no group
+    if (a.tail && !open_valid) return;
+
     scan = a.start_off;
     if (skip_valid && !a.tail && !open_valid) begin
       if (a.idx == skip_idx && a.pc[P-1:5] == skip_pc[P-1:5] && scan == 0) scan = 1;
@@ -156,24 +158,21 @@ module tb;
     if (open_valid) begin
       if (a.tail && a.idx == open_idx) begin
         g = empty_group(open_idx, open_pc, 1, 1);
-        if (open_carry) begin
-          g.count = 1;
-          g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
-          g.pc_off[0] = 15;
-          g.crosses[0] = 1;
-          g.fault[0] = a.fault;
-          g.fault_hi[0] = a.fault != 0;
-        end
+        g.count = 1;
+        g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
+        g.pc_off[0] = 15;
+        g.crosses[0] = 1;
+        g.fault[0] = a.fault;
+        g.fault_hi[0] = a.fault != 0;
         expected.push_back(g);
-        skip_valid = open_carry;
+        skip_valid = 1;
         skip_idx = (open_idx + 1) % 64;
         skip_pc = a.pc;
         open_valid = 0;
         return;
       end
       g = empty_group(open_idx, open_pc, 0, 1);
-      if (!a.tail && a.idx == ((open_idx + 1) % 64) && a.pc[P-1:5] == open_pc[P-1:5] + 1 &&
-          open_carry) begin
+      if (!a.tail && a.idx == ((open_idx + 1) % 64) && a.pc[P-1:5] == open_pc[P-1:5] + 1) begin
         g.count = 1;
         g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
         g.pc_off[0] = 15;
@@ -187,17 +186,11 @@ module tb;
     end
 
     if (a.fault) begin
-      g = empty_group(a.idx, a.pc, 1, a.end_off != 15);
+      g = empty_group(a.idx, a.pc, 1, 1);
       g.count = 1;
       g.pc_off[0] = a.start_off;
       g.fault[0] = a.fault;
       expected.push_back(g);
-      if (a.end_off == 15) begin
-        open_valid = 1;
-        open_carry = 0;
-        open_idx = a.idx;
-        open_pc = a.pc;
-      end
       return;
     end
 
@@ -233,7 +226,7 @@ module tb;
         n++;
       end
       if (n > 1 && n < starts.size() && fusible(words[n-1], words[n])) n--;
-      g = empty_group(a.idx, a.pc, n == starts.size(), n == starts.size() && a.end_off != 15);
+      g = empty_group(a.idx, a.pc, n == starts.size(), n == starts.size() && !carry);
       g.count = n;
       for (int k = 0; k < n; k++) begin
         g.inst[k]   = words[k];
@@ -246,9 +239,8 @@ module tb;
       end
     end while (starts.size() != 0);
 
-    if (a.end_off == 15) begin
+    if (carry) begin
       open_valid = 1;
-      open_carry = carry;
       open_half = a.hw[15];
       open_idx = a.idx;
       open_pc = a.pc;
