@@ -22,6 +22,7 @@ PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
 # Bind every unit checker in the top-level runs
 TOP_CHECKERS := $(CHK_SRC)
 include dv/harness/top.mk
+include dv/coverage.mk
 
 all: lint test elab
 

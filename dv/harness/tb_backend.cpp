@@ -185,10 +185,14 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
       case 2:
         reg_queue_.push_back({false, unsigned(rng_.range(1, 3)) * 2 + 1, 0});
         break;
-      case 3:
-        reg_queue_.push_back({true, 0xc, 0x12345678});
-        reg_queue_.push_back({false, 0xc, 0});
+      case 3: {
+        // Write a read-only register, which must keep its value
+        static const unsigned read_only[] = {0x4, 0x8, 0xc};
+        const unsigned addr = read_only[rng_.below(3)];
+        reg_queue_.push_back({true, addr, 0x12345678});
+        reg_queue_.push_back({false, addr, 0});
         break;
+      }
       default:
         reg_queue_.push_back({false, 0x8, 0});
         break;

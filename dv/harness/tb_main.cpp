@@ -8,6 +8,9 @@
 #include "Vaf_ifu.h"
 #include "tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
@@ -22,6 +25,7 @@
 static const uint64_t WATCHDOG_CYCLES = 20000;
 static const uint64_t RUN_LIMIT_CYCLES = 2000000;
 
+static std::string g_coverage_dir;
 static int g_argc;
 static char **g_argv;
 static std::string g_trace_dir;
@@ -79,6 +83,18 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     context->randSeed(int(config.seed & 0x7fffffff));
   }
   auto top = std::make_unique<Vaf_ifu>(context.get(), "top");
+#if VM_COVERAGE
+  // Write this run's coverage before the model is deleted
+  struct CoverageWrite {
+    VerilatedContext *context;
+    std::string path;
+    ~CoverageWrite() {
+      if (!path.empty()) context->coveragep()->write(path);
+    }
+  } coverage_write{context.get(), g_coverage_dir.empty() ? std::string()
+                                                         : g_coverage_dir + "/" + config.program + "_" +
+                                                               std::to_string(config.seed) + ".dat"};
+#endif
 
   // Waveform of this run, when asked for
 #if VM_TRACE
@@ -203,6 +219,8 @@ int main(int argc, char **argv) {
       fast_programs.push_back(argv[++i]);
     } else if (!strcmp(argv[i], "--align") && i + 1 < argc) {
       align_programs.insert(argv[++i]);
+    } else if (!strcmp(argv[i], "--coverage-dir") && i + 1 < argc) {
+      g_coverage_dir = argv[++i];
     } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
       known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {

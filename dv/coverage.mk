@@ -1,0 +1,107 @@
+# Line and branch coverage
+
+COV_DIR     ?= build/coverage
+COV_VL      ?= verilator
+COV_TARGET  ?= 90
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_FLAGS   := --coverage-line --assert --x-assign unique --x-initial unique -Wno-fatal
+COV_SUMMARY := ^[0-9]+ passed, 0 failed
+
+.PHONY: coverage coverage-top coverage-decode
+
+# Unit testbench runs: name, file list, top, parameters, seeds, pass line
+COV_UNITS :=
+define cov_unit
+COV_UNITS += $(1)
+
+$(COV_DIR)/$(1)/obj/V$(3): $(2) $$(shell grep -v '^[+-]' $(2))
+	@echo "== coverage build $(1)"
+	@mkdir -p $$(dir $$@)
+	@md5sum $$(filter rtl/%,$$^) > $$(dir $$@)rtl.md5
+	$(COV_VL) --binary --timing -j 2 $(COV_FLAGS) -f $(2) --top-module $(3) $(4) \
+	  --Mdir $$(dir $$@) > $(COV_DIR)/$(1)/build.log 2>&1 || { tail -30 $(COV_DIR)/$(1)/build.log; exit 1; }
+
+$(COV_DIR)/$(1)/done: $(COV_DIR)/$(1)/obj/V$(3)
+	@rm -f $(COV_DIR)/$(1)/*.dat
+	@set -e; for seed in $(5); do \
+	  echo "== coverage $(1) seed $$$$seed"; \
+	  $$< +verilator+seed+$$$$seed +seed=$$$$seed +verilator+coverage+file+$(COV_DIR)/$(1)/seed$$$$seed.dat \
+	    > $(COV_DIR)/$(1)/seed$$$$seed.log 2>&1 || { tail -20 $(COV_DIR)/$(1)/seed$$$$seed.log; echo "$(1) seed $$$$seed FAILED"; exit 1; }; \
+	  grep -qE "$(6)" $(COV_DIR)/$(1)/seed$$$$seed.log || { echo "$(1) seed $$$$seed: no pass line"; exit 1; }; \
+	  test -s $(COV_DIR)/$(1)/seed$$$$seed.dat || { echo "$(1) seed $$$$seed: no coverage file"; exit 1; }; \
+	done
+	@touch $$@
+endef
+
+$(eval $(call cov_unit,uop_queue,dv/tb/uop_queue/files.f,tb,,1 2 3 4 5,$(COV_SUMMARY)))
+$(eval $(call cov_unit,ftq,dv/tb/ftq/tb_af_ftq.f,tb_af_ftq,,1 2 3 4 5,$(COV_SUMMARY)))
+$(eval $(call cov_unit,icache,dv/tb/icache/tb_af_icache.f,tb_af_icache,,1 2 3 4 5,$(COV_SUMMARY)))
+$(eval $(call cov_unit,icache_l2,dv/tb/icache/tb_af_icache.f,tb_af_icache,-GITLB_LATENCY=2,1 2 3 4 5,$(COV_SUMMARY)))
+$(eval $(call cov_unit,icache_miss,dv/tb/icache/tb_af_icache_miss.f,tb_af_icache_miss,,1 2 3 4 5,$(COV_SUMMARY)))
+$(eval $(call cov_unit,icache_smoke,dv/tb/icache_smoke/tb_icache_smoke.f,tb_icache_smoke,,1 2 3,tb_icache_smoke passed))
+$(eval $(call cov_unit,predecode,dv/tb/predecode/tb.f,tb,,1 2 3 4 5,^PASS predecode))
+$(eval $(call cov_unit,bpu_fetch,dv/tb/bpu_fetch/tb.f,tb,,1 2 3,testbench checks passed))
+
+# Decode unit test, run from its own folder because it writes to build/decode_tb
+COV_DEC := $(COV_DIR)/decode
+
+$(COV_DEC)/obj/tb_decode: dv/tb/decode/tb_decode.cpp dv/model/ref_decode.cpp dv/model/ref_decode.h \
+                          $(wildcard rtl/af_decode*.v rtl/af_rvc*.v rtl/af_fuse*.v) rtl/checkers/af_decode_chk.sv
+	@echo "== coverage build decode"
+	@mkdir -p $(dir $@)
+	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) $(INC) --top-module af_decode \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model" rtl/af_decode*.v rtl/af_rvc*.v rtl/af_fuse*.v \
+	  rtl/checkers/af_decode_chk.sv $(CURDIR)/dv/tb/decode/tb_decode.cpp $(CURDIR)/dv/model/ref_decode.cpp \
+	  --Mdir $(dir $@) -o tb_decode > $(COV_DEC)/build.log 2>&1 || { tail -30 $(COV_DEC)/build.log; exit 1; }
+
+coverage-decode: $(COV_DEC)/obj/tb_decode
+	@set -e; for seed in 1 2 3; do \
+	  echo "== coverage decode seed $$seed"; \
+	  rm -rf $(COV_DEC)/run$$seed; mkdir -p $(COV_DEC)/run$$seed/build/decode_tb; \
+	  (cd $(COV_DEC)/run$$seed && $(CURDIR)/$< +seed=$$seed > seed.log 2>&1) \
+	    || { tail -20 $(COV_DEC)/run$$seed/seed.log; echo "decode seed $$seed FAILED"; exit 1; }; \
+	  grep -qE "$(COV_SUMMARY)" $(COV_DEC)/run$$seed/seed.log || { echo "decode seed $$seed: no pass line"; exit 1; }; \
+	  cp $(COV_DEC)/run$$seed/build/decode_tb/coverage.dat $(COV_DEC)/seed$$seed.dat; \
+	done
+
+# Top-level suite, default build, one coverage file per run
+COV_TOP := $(COV_DIR)/top
+
+$(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h \
+                        dv/model/ref_decode.h $(TOP_CHECKERS) $(shell grep -v '^+' $(TOP_RTL_F))
+	@echo "== coverage build top (default)"
+	@mkdir -p $(dir $@)
+	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) \
+	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_default)" \
+	  $(addprefix $(CURDIR)/,$(TOP_SOURCES)) \
+	  --Mdir $(dir $@) -o Vaf_ifu > $(COV_TOP)/build.log 2>&1 || { tail -30 $(COV_TOP)/build.log; exit 1; }
+
+coverage-top: $(COV_TOP)/obj/Vaf_ifu
+	@$(MAKE) --no-print-directory TOP_DIR=$(COV_TOP) top-progs
+	@rm -rf $(COV_TOP)/dat; mkdir -p $(COV_TOP)/dat
+	@echo "== coverage top suite (default build)"
+	@set -o pipefail; $< --dir $(COV_TOP)/progs --coverage-dir $(CURDIR)/$(COV_TOP)/dat $(addprefix --fast ,$(TOP_RUNFAST_default)) \
+	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --known ,$(TOP_KNOWN_default)) $(TOP_RUN_default) \
+	  > $(COV_TOP)/suite.log 2>&1 || { tail -20 $(COV_TOP)/suite.log; echo "top suite FAILED"; exit 1; }
+	@grep -E "$(COV_SUMMARY)" $(COV_TOP)/suite.log || { tail -20 $(COV_TOP)/suite.log; echo "top suite: no clean summary line"; exit 1; }
+	@test -n "$$(ls $(COV_TOP)/dat)" || { echo "top suite wrote no coverage file"; exit 1; }
+
+# Merge, annotate and check
+coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-top
+	@echo "== coverage source check"
+	@status=0; for sums in $(COV_DIR)/*/obj/rtl.md5; do \
+	  md5sum -c --quiet $$sums > /dev/null 2>&1 && continue; \
+	  echo "$$(dirname $$sums): RTL changed since this build, model removed"; \
+	  find $$(dirname $$sums) -maxdepth 1 -type f -perm -u+x -delete; status=1; \
+	done; \
+	test $$status = 0 || { echo "run make coverage again"; exit 1; }
+	@echo "== coverage merge"
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TOP)/dat/*.dat $(COV_DEC)/seed*.dat \
+	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/seed*.dat)
+	@rm -rf $(COV_DIR)/annotate
+	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
+	@echo "== coverage of rtl/*.v against $(COV_TARGET)%"
+	@set -o pipefail; python3 dv/coverage_report.py $(COV_DIR)/merged.dat --files $(TOP_RTL_F) \
+	  --waivers $(COV_WAIVERS) --target $(COV_TARGET) --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/report.txt

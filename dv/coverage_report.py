@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from a merged Verilator coverage file"""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+# Point fields: 'f' file, 'l' line, 'n' column, 't' type, 'o' arm
+FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
+TYPES = ("line", "branch")
+
+
+def read_points(path):
+    # Sum every point over hierarchies, so one source point counts once
+    points = defaultdict(int)
+    with open(path, encoding="latin-1") as data:
+        for number, text in enumerate(data, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"C '(.*)' (\d+)\s*$", text)
+            if not match:
+                sys.exit(f"coverage: unparsed line {number} of {path}")
+            fields = dict(FIELD.findall(match.group(1)))
+            if fields.get("t") not in TYPES:
+                continue
+            key = (fields["f"], int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+            points[key] += int(match.group(2))
+    return points
+
+
+def read_waivers(path):
+    waivers = []
+    with open(path) as text:
+        for number, line in enumerate(text, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 3)
+            if len(parts) < 4 or parts[2] not in TYPES + ("all",):
+                sys.exit(f"coverage: waiver line {number} needs FILE LINES TYPE REASON")
+            first, _, last = parts[1].partition("-")
+            waivers.append({"file": parts[0], "first": int(first), "last": int(last or first),
+                            "type": parts[2], "reason": parts[3], "where": number, "used": 0})
+    return waivers
+
+
+def waived(key, waivers):
+    for waiver in waivers:
+        if (key[0] == waiver["file"] and waiver["first"] <= key[1] <= waiver["last"]
+                and waiver["type"] in ("all", key[3])):
+            waiver["used"] += 1
+            return True
+    return False
+
+
+def ranges(lines):
+    # Merge uncovered lines that lie within three lines of each other
+    groups = []
+    for line in sorted(set(lines)):
+        if groups and line - groups[-1][1] <= 3:
+            groups[-1][1] = line
+            groups[-1][2] += 1
+        else:
+            groups.append([line, line, 1])
+    return groups
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--files", required=True, help="RTL file list")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--uncovered", help="write the uncovered points here")
+    args = parser.parse_args()
+
+    # Read the design files, the points and the waivers
+    with open(args.files) as text:
+        rtl = [line.strip() for line in text if re.match(r"rtl/\S+\.v$", line.strip())]
+    points = read_points(args.data)
+    waivers = read_waivers(args.waivers)
+
+    # Count each file, waived points apart
+    hit = defaultdict(int)
+    total = defaultdict(int)
+    missing = defaultdict(list)
+    waived_count = 0
+    for key, count in points.items():
+        if key[0] not in rtl:
+            continue
+        if waived(key, waivers):
+            waived_count += 1
+            continue
+        total[key[0], key[3]] += 1
+        if count > 0:
+            hit[key[0], key[3]] += 1
+        else:
+            missing[key[0]].append(key)
+
+    # Refuse a stale waiver and a design file with no points
+    status = 0
+    for waiver in waivers:
+        if not waiver["used"]:
+            print(f"coverage: waiver line {waiver['where']} matches no point ({waiver['file']} {waiver['first']})")
+            status = 1
+    for name in rtl:
+        if not total[name, "line"] and not total[name, "branch"]:
+            print(f"note: {name} has no line or branch point (continuous assignments only)")
+
+    # Print the table
+    print(f"{'file':28} {'line':>17} {'branch':>17}")
+    for name in rtl:
+        cells = []
+        for kind in TYPES:
+            if not total[name, kind]:
+                cells.append("no points")
+                continue
+            cells.append(f"{percent(hit[name, kind], total[name, kind]):6.1f}% {hit[name, kind]:4}/{total[name, kind]:<4}")
+        print(f"{name:28} {cells[0]:>17} {cells[1]:>17}")
+    sums = {}
+    cells = []
+    for kind in TYPES:
+        hits = sum(hit[name, kind] for name in rtl)
+        points_of_kind = sum(total[name, kind] for name in rtl)
+        sums[kind] = percent(hits, points_of_kind)
+        cells.append(f"{sums[kind]:6.1f}% {hits:4}/{points_of_kind:<4}")
+    print(f"{'total':28} {cells[0]:>17} {cells[1]:>17}")
+    print(f"{waived_count} points waived by {len(waivers)} waivers")
+
+    # List the uncovered points by file and line range
+    if args.uncovered:
+        with open(args.uncovered, "w") as out:
+            for name in rtl:
+                for first, last, count in sorted(ranges(key[1] for key in missing[name]), key=lambda group: -group[2]):
+                    kinds = sorted({key[3] + ":" + key[4] for key in missing[name] if first <= key[1] <= last})
+                    out.write(f"{name}:{first}-{last} {count} lines {' '.join(kinds)}\n")
+        print(f"uncovered points listed in {args.uncovered}")
+
+    # Check the target
+    for kind in TYPES:
+        if sums[kind] < args.target:
+            print(f"coverage: {kind} coverage {sums[kind]:.1f}% is below the {args.target:.0f}% target")
+            status = 1
+    print("coverage target met" if status == 0 else "coverage check FAILED")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
