@@ -91,14 +91,14 @@ module af_ftq (
   localparam [C:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
 
   // Entry fields
-  reg  [  P-1:0] start_pc_reg                            [0:DEPTH-1];
-  reg  [  O-1:0] end_off_reg                             [0:DEPTH-1];
-  reg            taken_reg                               [0:DEPTH-1];
-  reg  [  K-1:0] kind_reg                                [0:DEPTH-1];
-  reg  [  P-1:0] target_reg                              [0:DEPTH-1];
-  reg  [  M-1:0] meta_reg                                [0:DEPTH-1];
-  reg  [  H-1:0] hist_reg                                [0:DEPTH-1];
-  reg  [  R-1:0] ras_reg                                 [0:DEPTH-1];
+  reg  [  P-1:0] start_pc_reg                           [0:DEPTH-1];
+  reg  [  O-1:0] end_off_reg                            [0:DEPTH-1];
+  reg            taken_reg                              [0:DEPTH-1];
+  reg  [  K-1:0] kind_reg                               [0:DEPTH-1];
+  reg  [  P-1:0] target_reg                             [0:DEPTH-1];
+  reg  [  M-1:0] meta_reg                               [0:DEPTH-1];
+  reg  [  H-1:0] hist_reg                               [0:DEPTH-1];
+  reg  [  R-1:0] ras_reg                                [0:DEPTH-1];
 
   // Pointers
   reg  [  I-1:0] head_reg;
@@ -119,11 +119,7 @@ module af_ftq (
   // Update queue
   wire [    1:0] updq_push;
   wire [2*W-1:0] updq_push_rec;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [  C-1:0] updq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  C-1:0] updq_count_next;
 
   // Measure every pointer from the head
   wire [  I-1:0] tail_off = tail_reg - head_reg;
@@ -133,13 +129,32 @@ module af_ftq (
 
   // Map the restart index onto the live range
   wire [  X-1:0] rs_rel = rs_ftq_idx - head_reg[X-1:0];
-  wire [  I-1:0] rs_ptr = head_reg + {1'b0, rs_rel};
-  wire           rs_beyond = ({1'b0, rs_rel} > tail_off);
+  wire           rs_below_head;
+  wire           rs_above_tail;
+  wire [  I-1:0] rs_ptr;
+  wire [  I-1:0] rs_ptr_plus1;
+  wire [  I-1:0] rs_ptr_plus2;
+  wire           rs_beyond;
   wire [  I-1:0] rs_tail;
+  wire [  I-1:0] rs_fetch;
+
+  // Place the pointer without an adder behind the late index. It keeps the
+  // index bits and takes the head's wrap bit, flipped when the index lies
+  // below the head slot.
+  assign rs_below_head = (rs_ftq_idx < head_reg[X-1:0]);
+  assign rs_above_tail = (rs_ftq_idx > tail_reg[X-1:0]);
+  assign rs_ptr = {head_reg[I-1] ^ rs_below_head, rs_ftq_idx};
+  assign rs_ptr_plus1 = rs_ptr + 1'b1;
+  assign rs_ptr_plus2 = rs_ptr_plus1 + 1'b1;
+
+  // Test the index against the slots from head to tail
+  assign rs_beyond = !tail_off[I-1] && ((tail_reg[X-1:0] < head_reg[X-1:0]) ?
+      rs_below_head && rs_above_tail : rs_below_head || rs_above_tail);
 
   // A flush beyond the tail is taken as a flush at the tail, because a flush
   // during the table clear after reset may carry any index.
-  assign rs_tail = !rs_flush ? rs_ptr + 1'b1 : rs_beyond ? tail_reg : rs_ptr;
+  assign rs_tail = !rs_flush ? rs_ptr_plus1 : rs_beyond ? tail_reg : rs_ptr;
+  assign rs_fetch = !rs_flush ? rs_ptr_plus2 : rs_beyond ? tail_reg + 1'b1 : rs_ptr_plus1;
 
   wire restart = rs_valid;
   wire truncate = rs_valid & ~rs_flush;
@@ -194,8 +209,8 @@ module af_ftq (
     if (restart) begin
       tail_next     = rs_tail;
       verified_next = rs_tail;
-      fetch_next    = rs_tail + 1'b1;
-      prefetch_next = rs_tail + 1'b1;
+      fetch_next    = rs_fetch;
+      prefetch_next = rs_fetch;
     end else if (override) begin
       tail_next     = ovr_tail;
       verified_next = ovr_tail;
@@ -211,28 +226,68 @@ module af_ftq (
   localparam BUDGET_W = C + 2;
   localparam [BUDGET_W-1:0] UPDQ_BUDGET = {1'b0, UPDQ_MAX_RESERVED};
 
+  // Keep cmt_valid out of the sums. It comes late through the reset gate at
+  // the top level, and every commit frees one entry and queues one record, so
+  // it cancels from the reserved count and enters only the live counts, which
+  // are formed for each commit count and picked last.
+  function pick_commits;
+    input [2:0] by_count;
+    input [1:0] count;
+    begin
+      case (count)
+        2'd0:    pick_commits = by_count[0];
+        2'd1:    pick_commits = by_count[1];
+        default: pick_commits = by_count[2];
+      endcase
+    end
+  endfunction
+
+  // Count the records that stay queued
+  wire [C:0] updq_kept = {1'b0, updq_count} - {{(C - 1) {1'b0}}, bpu_upd_take};
+
   // Count the normal case
   wire norm_override = bpu_ovr_valid;
   wire [1:0] norm_write = bpu_wr_valid & {2{~bpu_ovr_valid}};
   wire [1:0] norm_wr_count = {1'b0, norm_write[0]} + {1'b0, norm_write[1]};
   wire [I-1:0] norm_tail = norm_override ? ovr_tail : tail_reg + {{(I - 2) {1'b0}}, norm_wr_count};
-  wire [I-1:0] norm_live = norm_tail - head_next;
-  wire [C:0] norm_reserved = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, norm_live};
-  wire norm_alloc_ok = (norm_live <= ALLOC_MAX_LIVE) && (norm_reserved <= UPDQ_MAX_RESERVED);
-  wire norm_restart_ok = (norm_live <= RESTART_MAX_LIVE) && (norm_reserved <= UPDQ_MAX_RESERVED);
+  wire [I-1:0] norm_span = norm_tail - head_reg;
+  wire [C:0] norm_reserved = updq_kept + {{(C + 1 - I) {1'b0}}, norm_span};
+  wire [C:0] flush_tail_reserved = updq_kept + {{(C + 1 - I) {1'b0}}, tail_off};
+
+  // Compare the live counts for 0, 1 and 2 commits
+  reg [2:0] norm_alloc_live;
+  reg [2:0] norm_restart_live;
+  reg [2:0] flush_tail_alloc_live;
+  reg [2:0] flush_tail_restart_live;
+  reg [I-1:0] norm_live;
+  reg [I-1:0] flush_tail_live;
+  integer commits;
+
+  always @* begin
+    for (commits = 0; commits < 3; commits = commits + 1) begin
+      norm_live                        = norm_span - commits[I-1:0];
+      flush_tail_live                  = tail_off - commits[I-1:0];
+      norm_alloc_live[commits]         = (norm_live <= ALLOC_MAX_LIVE);
+      norm_restart_live[commits]       = (norm_live <= RESTART_MAX_LIVE);
+      flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
+      flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
+    end
+  end
+
+  wire norm_room = (norm_reserved <= UPDQ_MAX_RESERVED);
+  wire norm_alloc_ok = norm_room && pick_commits(norm_alloc_live, cmt_count);
+  wire norm_restart_ok = norm_room && pick_commits(norm_restart_live, cmt_count);
 
   // Count a flush beyond the tail
-  wire [I-1:0] flush_tail_live = tail_off - {{(I - 2) {1'b0}}, cmt_count};
-  wire [C:0] flush_tail_reserved = {1'b0, updq_count_next} + {{(C + 1 - I) {1'b0}}, flush_tail_live};
-  wire flush_tail_alloc_ok = (flush_tail_live <= ALLOC_MAX_LIVE) &&
-      (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-  wire flush_tail_restart_ok = (flush_tail_live <= RESTART_MAX_LIVE) &&
-      (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+  wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+  wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
+  wire flush_tail_restart_ok = flush_tail_room && pick_commits(flush_tail_restart_live, cmt_count);
 
   // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
   wire [BUDGET_W-1:0] commit_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
-  wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count_next};
-  wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + commit_wide - count_wide;
+  wire [BUDGET_W-1:0] take_wide = {{(BUDGET_W - 2) {1'b0}}, bpu_upd_take};
+  wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count};
+  wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + take_wide - count_wide;
   wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
   wire [BUDGET_W-1:0] rel_wide = {{(BUDGET_W - X) {1'b0}}, rs_rel};
   wire [BUDGET_W-1:0] alloc_limit = {{(BUDGET_W - I) {1'b0}}, ALLOC_MAX_LIVE};
@@ -291,16 +346,40 @@ module af_ftq (
   wire [X-1:0] rs_slot = rs_ftq_idx;
   wire [X-1:0] ovr_slot = bpu_ovr_idx[X-1:0];
 
-  // Write entries, from one source per cycle. A truncate excludes the other
-  // sources, so it is tested first to keep the late restart near the flops.
+  // Hold the redirect's truncation for one cycle. The restart bus arrives too
+  // late to decode its index onto every entry in cycle 0, so entry k is written
+  // in cycle 1 and its readers are bypassed from these registers meanwhile.
+  reg          redir_valid_reg;
+  reg  [X-1:0] redir_slot_reg;
+  reg  [O-1:0] redir_end_off_reg;
+  reg          redir_taken_reg;
+  reg  [K-1:0] redir_kind_reg;
+  reg  [P-1:0] redir_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) redir_valid_reg <= 1'b0;
+    else redir_valid_reg <= truncate;
+  end
+
+  always @(posedge clk) begin
+    redir_slot_reg    <= rs_slot;
+    redir_end_off_reg <= rs_pc_off;
+    redir_taken_reg   <= rs_taken;
+    redir_kind_reg    <= rs_kind;
+    redir_target_reg  <= rs_target;
+  end
+
+  // Write entries, from one source per cycle. No write or override can reach
+  // the held entry in cycle 1, because it is live and the verified pointer
+  // sits above it.
   integer s;
   always @(posedge clk) begin
     for (s = 0; s < DEPTH; s = s + 1) begin
-      if (truncate && rs_slot == s[X-1:0]) begin
-        end_off_reg[s] <= rs_pc_off;
-        taken_reg[s]   <= rs_taken;
-        kind_reg[s]    <= rs_kind;
-        target_reg[s]  <= rs_target;
+      if (redir_valid_reg && redir_slot_reg == s[X-1:0]) begin
+        end_off_reg[s] <= redir_end_off_reg;
+        taken_reg[s]   <= redir_taken_reg;
+        kind_reg[s]    <= redir_kind_reg;
+        target_reg[s]  <= redir_target_reg;
       end else if (write[0] && wr_slot0 == s[X-1:0]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[P-1:0];
         end_off_reg[s]  <= bpu_wr_end_off[O-1:0];
@@ -333,14 +412,17 @@ module af_ftq (
   wire [X-1:0] cmt_slot0 = head_reg[X-1:0];
   wire [X-1:0] cmt_slot1 = head_reg[X-1:0] + 1'b1;
 
+  wire cmt_held0 = redir_valid_reg && redir_slot_reg == cmt_slot0;
+  wire cmt_held1 = redir_valid_reg && redir_slot_reg == cmt_slot1;
+
   wire [W-1:0] upd_rec0;
   wire [W-1:0] upd_rec1;
 
   assign upd_rec0[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_END_OFF]     = end_off_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_PRED_TAKEN]  = taken_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_PRED_KIND]   = kind_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_PRED_TARGET] = target_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_END_OFF]     = cmt_held0 ? redir_end_off_reg : end_off_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_TAKEN]  = cmt_held0 ? redir_taken_reg : taken_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_KIND]   = cmt_held0 ? redir_kind_reg : kind_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_PRED_TARGET] = cmt_held0 ? redir_target_reg : target_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_META]        = meta_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_HIST]        = hist_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_RAS]         = ras_reg[cmt_slot0];
@@ -351,10 +433,10 @@ module af_ftq (
   assign upd_rec0[`AF_UPD_TARGET]      = cmt_target[P-1:0];
 
   assign upd_rec1[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_END_OFF]     = end_off_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_PRED_TAKEN]  = taken_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_PRED_KIND]   = kind_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_PRED_TARGET] = target_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_END_OFF]     = cmt_held1 ? redir_end_off_reg : end_off_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_TAKEN]  = cmt_held1 ? redir_taken_reg : taken_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_KIND]   = cmt_held1 ? redir_kind_reg : kind_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_PRED_TARGET] = cmt_held1 ? redir_target_reg : target_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_META]        = meta_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_HIST]        = hist_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_RAS]         = ras_reg[cmt_slot1];
@@ -375,8 +457,7 @@ module af_ftq (
       .pop_count (bpu_upd_take),
       .head_valid(ftq_upd_valid),
       .head_rec  (ftq_upd_rec),
-      .count     (updq_count),
-      .count_next(updq_count_next)
+      .count     (updq_count)
   );
 
   // Allocation state
@@ -405,15 +486,19 @@ module af_ftq (
   assign ftq_pf_pc          = start_pc_reg[prefetch_reg[X-1:0]];
 
   // Serve the queue read ports
-  assign ftq_align_end_off  = end_off_reg[uq_align_idx[X-1:0]];
-  assign ftq_align_taken    = taken_reg[uq_align_idx[X-1:0]];
+  wire [X-1:0] align_slot = uq_align_idx[X-1:0];
+  wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
+
+  assign ftq_align_end_off = align_held ? redir_end_off_reg : end_off_reg[align_slot];
+  assign ftq_align_taken   = align_held ? redir_taken_reg : taken_reg[align_slot];
 
   genvar g;
   generate
     for (g = 0; g < G; g = g + 1) begin : g_grp
       wire [X-1:0] grp_slot = uq_grp_idx[g*I+X-1:g*I];
+      wire grp_held = redir_valid_reg && redir_slot_reg == grp_slot;
       assign ftq_grp_start_pc[g*P+:P] = start_pc_reg[grp_slot];
-      assign ftq_grp_target[g*P+:P]   = target_reg[grp_slot];
+      assign ftq_grp_target[g*P+:P]   = grp_held ? redir_target_reg : target_reg[grp_slot];
     end
   endgenerate
 

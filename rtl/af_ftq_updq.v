@@ -10,8 +10,7 @@ module af_ftq_updq (
     input  wire [               1:0] pop_count,
     output wire [               1:0] head_valid,
     output wire [   2*`AF_UPD_W-1:0] head_rec,
-    output wire [`AF_UPDQ_CNT_W-1:0] count,
-    output wire [`AF_UPDQ_CNT_W-1:0] count_next
+    output wire [`AF_UPDQ_CNT_W-1:0] count
 );
 
   localparam W = `AF_UPD_W;
@@ -94,6 +93,5 @@ module af_ftq_updq (
   assign head_valid[1] = (count_reg > {{(CNT_W - 1) {1'b0}}, 1'b1});
   assign head_rec      = {head_rec1, head_rec0};
   assign count         = count_reg;
-  assign count_next    = count_next_value;
 
 endmodule

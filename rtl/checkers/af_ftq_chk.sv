@@ -27,7 +27,9 @@ module af_ftq_chk (
     input logic [  `AF_FTQ_PTR_W-1:0] fetch,
     input logic [  `AF_FTQ_PTR_W-1:0] prefetch,
     input logic [  `AF_FTQ_PTR_W-1:0] tail,
-    input logic [ `AF_UPDQ_CNT_W-1:0] updq_count
+    input logic [ `AF_UPDQ_CNT_W-1:0] updq_count,
+    input logic                       redir_valid,
+    input logic [  `AF_FTQ_IDX_W-1:0] redir_slot
 );
 
   localparam int I = `AF_FTQ_PTR_W;
@@ -155,6 +157,24 @@ module af_ftq_chk (
       && (bpu_upd_take != 2'd2 || ftq_upd_valid[1]))
   else $error("af_ftq_chk: update take beyond the queued records");
 
+  // Held truncation lands alone and is read only through its bypass
+  a_held_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redir_valid && !rs_valid && !bpu_ovr_valid |->
+      (!bpu_wr_valid[0] || tail[X-1:0] != redir_slot)
+      && (!bpu_wr_valid[1] || X'(tail[X-1:0] + 1'b1) != redir_slot))
+  else $error("af_ftq_chk: entry write on the slot of a held truncation");
+
+  a_held_no_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redir_valid && !rs_valid && bpu_ovr_valid |-> bpu_ovr_idx[X-1:0] != redir_slot)
+  else $error("af_ftq_chk: override on the slot of a held truncation");
+
+  a_held_fetch_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redir_valid |-> fetch[X-1:0] != redir_slot && X'(fetch[X-1:0] + 1'b1) != redir_slot)
+  else $error("af_ftq_chk: fetch pair reads the slot of a held truncation");
+
   // Update queue space
   a_updq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,6 +221,12 @@ module af_ftq_chk (
   cover property (@(posedge clk) disable iff (!rst_n) int'(updq_count) == UPDQ_DEPTH);
   c_flush_with_cmt :
   cover property (@(posedge clk) disable iff (!rst_n) rs_valid && rs_flush && cmt_valid[0]);
+  c_held_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) redir_valid && rs_valid);
+  c_held_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    redir_valid && cmt_valid[0] && (head[X-1:0] == redir_slot
+      || cmt_valid[1] && X'(head[X-1:0] + 1'b1) == redir_slot));
 
 endmodule
 
@@ -229,5 +255,7 @@ bind af_ftq af_ftq_chk u_chk (
     .fetch          (fetch_reg),
     .prefetch       (prefetch_reg),
     .tail           (tail_reg),
-    .updq_count     (updq_count)
+    .updq_count     (updq_count),
+    .redir_valid    (redir_valid_reg),
+    .redir_slot     (redir_slot_reg)
 );

@@ -178,6 +178,8 @@ module tb_af_ftq;
   int          n_first_access;
   int          n_alloc_block;
   int          n_restart_proceed;
+  int          n_held_restart;
+  int          n_held_commit;
 
   // Checks
   function automatic void check(bit ok, string what);
@@ -692,6 +694,106 @@ module tb_af_ftq;
           "drain empties the FTQ and the update queue");
   endtask
 
+  // Fill, verify and fetch n pairs so that their entries can commit
+  task automatic fill_fetched(int pairs);
+    stim_t s;
+    for (int i = 0; i < pairs; i++) begin
+      s          = idle_stim();
+      s.wr_valid = 2'b11;
+      s.verify   = 2'(model.tail - model.verified > 1 ? 2 : model.tail - model.verified);
+      step(s);
+    end
+    while (model.verified < model.tail || model.fetch_valid(
+        0
+    )) begin
+      s            = idle_stim();
+      s.fetch_take = 2'(fetch_offered());
+      s.verify     = 2'(model.tail - model.verified > 1 ? 2 : model.tail - model.verified);
+      step(s);
+    end
+  endtask
+
+  // Redirect k in cycle 0, then read k in cycle 1 on every port that can see it
+  function automatic stim_t redirect_stim(longint k);
+    stim_t s;
+    s          = idle_stim();
+    s.rs_valid = 1;
+    s.rs_flush = 0;
+    s.rs_idx   = 5'(k);
+    return s;
+  endfunction
+
+  function automatic void read_slot(ref stim_t s, input longint k);
+    s.align_idx = model.ptr(k);
+    foreach (s.grp_idx[g]) s.grp_idx[g] = model.ptr(k + g - 1);
+  endfunction
+
+  task automatic test_after_redirect();
+    stim_t  s;
+    longint k;
+    int     records;
+    $display("cycle %0d: directed, restart and commit in the cycle after a redirect", cycle);
+
+    // Second redirect of k, then the queue reads k once more
+    for (int r = 0; r < 4; r++) begin
+      reset_cycles(2);
+      fill_fetched(3);
+      k = model.head + 1 + r;
+      step(redirect_stim(k));
+      s = redirect_stim(k);
+      read_slot(s, k);
+      step(s);
+      s = idle_stim();
+      read_slot(s, k);
+      step(s);
+      n_held_restart++;
+      drain();
+    end
+
+    // Redirect or flush of another entry in cycle 1
+    for (int r = 0; r < 4; r++) begin
+      reset_cycles(2);
+      fill_fetched(3);
+      k = model.head + 3;
+      step(redirect_stim(k));
+      s = redirect_stim(k - 1 - (r % 2));
+      s.rs_flush = (r >= 2);
+      read_slot(s, k);
+      step(s);
+      n_held_restart++;
+      s = idle_stim();
+      s.wr_valid = 2'b11;
+      read_slot(s, k);
+      step(s);
+      drain();
+    end
+
+    // Commit records for k in cycle 1, as record 0 or record 1
+    for (int r = 0; r < 4; r++) begin
+      reset_cycles(2);
+      fill_fetched(3);
+      k = model.head + (r % 2);
+      step(redirect_stim(k));
+      records = int'(k - model.head) + 1;
+      s = idle_stim();
+      add_commits(s, records);
+      read_slot(s, k);
+      if (r >= 2) begin
+        s.wr_valid = 2'b11;
+        s.rs_valid = 1;
+        s.rs_flush = 1;
+        s.rs_idx   = 5'(k + 1);
+      end
+      step(s);
+      n_held_commit++;
+
+      // Hold the records so every port compare sees them
+      for (int i = 0; i < 3; i++) step(idle_stim());
+      check(model.updq.size() == records, "records of the redirected entry are queued");
+      drain();
+    end
+  endtask
+
   // FENCE.I as the last instruction of entry k
   task automatic test_fence_i();
     stim_t  s;
@@ -765,6 +867,8 @@ module tb_af_ftq;
         n_flush_cmt, n_redirect_cmt, n_redirect_same, n_override);
     $display("events: cycles past a wrap %0d, resets in traffic %0d, first-cycle accesses %0d",
              n_wrap, n_reset_traffic, n_first_access);
+    $display("events: restarts after a redirect %0d, records after their redirect %0d",
+             n_held_restart, n_held_commit);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_af_ftq: %0d checks failed", failed);
     $finish;
@@ -833,6 +937,7 @@ module tb_af_ftq;
     test_full_redirect();
     test_fence_i();
     test_updq_stall();
+    test_after_redirect();
 
     $display("cycle %0d: random traffic for %0d cycles", cycle, cycles);
     reset_cycles(2);
@@ -851,6 +956,8 @@ module tb_af_ftq;
     check(n_wrap > 0, "reached pointer wrap-around");
     check(n_reset_traffic > 0, "reached a reset in traffic");
     check(n_first_access > 0, "reached an access in the first cycle after reset");
+    check(n_held_restart == 8, "restarts in the cycle after a redirect");
+    check(n_held_commit == 4, "commit records in the cycle after their redirect");
     finish_run();
   end
 
