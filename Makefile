@@ -23,6 +23,7 @@ PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
 TOP_CHECKERS := $(CHK_SRC)
 include dv/harness/top.mk
 include dv/coverage.mk
+include formal/formal.mk
 
 all: lint test elab
 

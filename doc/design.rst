@@ -315,7 +315,9 @@ ends at offset 15. When it straddles, the group that completes it does.
 Alignment and stop
 ~~~~~~~~~~~~~~~~~~
 
-The queue reads each arriving group's entry from the FTQ and keeps a
+The micro-ops of a group are in program order, so their ``pc_off`` never
+decreases from lane to lane. The queue reads each arriving group's entry from
+the FTQ and keeps a
 micro-op only when its ``pc_off`` is at or below the entry's current end
 offset. A kept micro-op is the entry's last one when it has ``last`` set and
 ``pc_off + hw_len`` exceeds the end offset; it then gets ``m_uop_last`` and

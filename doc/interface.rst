@@ -116,7 +116,8 @@ cmt_taken        2 x 1   in        The entry exits taken.
 cmt_target       2 x 39  in        Address of the next instruction after the entry.
 ================ ======= ========= ===================================================
 
-Records name entries in FTQ order. Record 1 is valid only together with
+Records name entries in FTQ order, and only entries whose last micro-op has
+been delivered at the lanes. Record 1 is valid only together with
 record 0 and names the entry after record 0's. Each record frees its entry in
 the same cycle and queues its training update, so two entries per cycle can
 leave the FTQ. A record for an entry that is not the oldest live entry is a

@@ -5,3 +5,4 @@ rtl/af_ftq.v
 rtl/checkers/af_ftq_chk.sv
 dv/tb/ftq/af_ftq_model.sv
 dv/tb/ftq/tb_af_ftq.sv
+formal/af_ftq_formal_sva.sv
