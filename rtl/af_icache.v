@@ -83,17 +83,13 @@ module af_icache #(
   localparam OFF_W = `AF_OFF_W;
   localparam WAYS = `AF_IC_WAYS;
   localparam WAY_W = `AF_IC_WAY_W;
-  localparam SETS = `AF_IC_SETS;
   localparam SET_W = `AF_IC_SET_W;
   localparam TAG_W = `AF_IC_TAG_W;
   localparam BLK = `AF_BLOCK_BITS;
   localparam LINE_W = `AF_LINE_W;
-  localparam MSHRS = `AF_MSHRS;
   localparam ID_W = `AF_MSHR_W;
   localparam PRIV_W = `AF_PRIV_W;
   localparam LAT = ITLB_LATENCY;
-  localparam PLRU_W = WAYS - 1;
-  localparam RF_W = 64;
 
   // Address fields of a virtual or physical address
   localparam SET_LO = 6;
@@ -119,7 +115,6 @@ module af_icache #(
   localparam [I-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
 
   integer i;
-  integer k;
 
   function younger;
     input [I-1:0] idx;
@@ -130,67 +125,6 @@ module af_icache #(
       younger  = (distance != {I{1'b0}}) && (distance <= YOUNGER_MAX);
     end
   endfunction
-
-  function [WAY_W-1:0] plru_victim;
-    input [PLRU_W-1:0] state;
-    reg [1:0] pair;
-    begin
-      // Node 0 is the root, nodes 1 and 2 the halves, nodes 3 to 6 the way
-      // pairs. Each node bit points at the side of the victim.
-      pair        = {state[0], state[0] ? state[2] : state[1]};
-      plru_victim = {pair, state[3+pair]};
-    end
-  endfunction
-
-  function [PLRU_W-1:0] plru_touch;
-    input [PLRU_W-1:0] state;
-    input [WAY_W-1:0] way;
-    begin
-      plru_touch    = state;
-      plru_touch[0] = ~way[2];
-      if (way[2]) begin
-        plru_touch[2] = ~way[1];
-      end else begin
-        plru_touch[1] = ~way[1];
-      end
-      plru_touch[3+way[2:1]] = ~way[0];
-    end
-  endfunction
-
-  function [WAY_W-1:0] lowest_way;
-    input [WAYS-1:0] mask;
-    begin
-      lowest_way = {WAY_W{1'b0}};
-      for (k = WAYS - 1; k >= 0; k = k - 1) begin
-        if (mask[k]) begin
-          lowest_way = k[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // Choose the victim: an invalid way, else PLRU, never a way being filled
-  function [WAY_W-1:0] choose_victim;
-    input [WAYS-1:0] row_valid;
-    input [PLRU_W-1:0] row_plru;
-    input [WAYS-1:0] reserved;
-    reg [ WAYS-1:0] open;
-    reg [WAY_W-1:0] plru_way;
-    begin
-      open     = ~row_valid & ~reserved;
-      plru_way = plru_victim(row_plru);
-      if (open != {WAYS{1'b0}}) begin
-        choose_victim = lowest_way(open);
-      end else if (reserved[plru_way]) begin
-        choose_victim = lowest_way(~reserved);
-      end else begin
-        choose_victim = plru_way;
-      end
-    end
-  endfunction
-
-  // Decode the restart bus
-  wire fence = rs_valid & rs_flush & (rs_flush_kind == `AF_FLUSH_FENCEI);
 
   // ---------------------------------------------------------------------
   // State
@@ -251,83 +185,12 @@ module af_icache #(
   reg [BLK-1:0] s3_data_reg;
   reg [BLK-1:0] s3_data_next;
 
-  // Output register
-  reg out_valid_reg;
-  reg out_valid_next;
-  reg [BLK-1:0] out_data_reg;
-  reg [BLK-1:0] out_data_next;
-  reg [P-1:0] out_pc_reg;
-  reg [P-1:0] out_pc_next;
-  reg [OFF_W-1:0] out_start_reg;
-  reg [OFF_W-1:0] out_start_next;
-  reg [OFF_W-1:0] out_end_reg;
-  reg [OFF_W-1:0] out_end_next;
-  reg [I-1:0] out_ftq_reg;
-  reg [I-1:0] out_ftq_next;
-  reg out_tail_reg;
-  reg out_tail_next;
-  reg out_first_reg;
-  reg out_first_next;
-  reg [`AF_FAULT_W-1:0] out_fault_reg;
-  reg [`AF_FAULT_W-1:0] out_fault_next;
-  reg [WAY_W-1:0] out_way_reg;
-  reg [WAY_W-1:0] out_way_next;
-
-  // Skid register behind the output register
-  reg skid_valid_reg;
-  reg skid_valid_next;
-  reg [BLK-1:0] skid_data_reg;
-  reg [BLK-1:0] skid_data_next;
-  reg [P-1:0] skid_pc_reg;
-  reg [P-1:0] skid_pc_next;
-  reg [OFF_W-1:0] skid_start_reg;
-  reg [OFF_W-1:0] skid_start_next;
-  reg [OFF_W-1:0] skid_end_reg;
-  reg [OFF_W-1:0] skid_end_next;
-  reg [I-1:0] skid_ftq_reg;
-  reg [I-1:0] skid_ftq_next;
-  reg skid_tail_reg;
-  reg skid_tail_next;
-  reg skid_first_reg;
-  reg skid_first_next;
-  reg [`AF_FAULT_W-1:0] skid_fault_reg;
-  reg [`AF_FAULT_W-1:0] skid_fault_next;
-  reg [WAY_W-1:0] skid_way_reg;
-  reg [WAY_W-1:0] skid_way_next;
+  // Block held in the skid register
+  wire skid_valid;
 
   // Refill priority is withheld until the first entry after a restart is read
   reg first_window_reg;
   reg first_window_next;
-
-  // Line state
-  reg [SETS*WAYS-1:0] valid_reg;
-  reg [SETS*WAYS-1:0] valid_next;
-  reg [SETS*PLRU_W-1:0] plru_reg;
-  reg [SETS*PLRU_W-1:0] plru_next;
-
-  // Lines with one half written, per MSHR
-  reg [MSHRS-1:0] fill_act_reg;
-  reg [MSHRS-1:0] fill_act_next;
-  reg [MSHRS*WAY_W-1:0] fill_way_reg;
-  reg [MSHRS*WAY_W-1:0] fill_way_next;
-  reg [MSHRS*SET_W-1:0] fill_set_reg;
-  reg [MSHRS*SET_W-1:0] fill_set_next;
-  reg [MSHRS-1:0] fill_half_reg;
-  reg [MSHRS-1:0] fill_half_next;
-
-  // Victim way of the offered line, valid while the offer is held
-  reg victim_valid_reg;
-  reg victim_valid_next;
-  reg [WAY_W-1:0] victim_way_reg;
-  reg [WAY_W-1:0] victim_way_next;
-
-  // Invalidation notice
-  reg inv_valid_reg;
-  reg inv_valid_next;
-  reg [SET_W-1:0] inv_set_reg;
-  reg [SET_W-1:0] inv_set_next;
-  reg [WAY_W-1:0] inv_way_reg;
-  reg [WAY_W-1:0] inv_way_next;
 
   // ---------------------------------------------------------------------
   // Miss unit
@@ -468,7 +331,7 @@ module af_icache #(
   // Hand the block on while the skid register is empty. Stage 3 never looks
   // at pd_ic_ready, so the restart and predecode stay off the RAM read, the
   // refill choice and the line state.
-  wire s3_out_go = s3_deliver & ~skid_valid_reg & ~s3_kill;
+  wire s3_out_go = s3_deliver & ~skid_valid & ~s3_kill;
   wire s3_deq = s3_out_go & ~rs_valid;
 
   // Stage 3 frees without the restart term, which only the registers see.
@@ -560,43 +423,8 @@ module af_icache #(
   wire [SET_W-1:0] a_set = a_pc[SET_LO+:SET_W];
   wire a_par = a_pc[PAR_BIT];
 
-  // ---------------------------------------------------------------------
-  // Refill writes
-  // ---------------------------------------------------------------------
-
+  // Stage R holds its RAM ports while stage 3 is busy
   wire r_hold = r_valid_reg & ~s3_pass;
-
-  wire [SET_W-1:0] fill_set = mq_fill_line[0+:SET_W];
-  wire [TAG_W-1:0] fill_tag = mq_fill_line[SET_W+:TAG_W];
-  wire fill_second = fill_act_reg[mq_fill_id];
-  wire [WAY_W-1:0] fill_prev_way = fill_way_reg[mq_fill_id*WAY_W+:WAY_W];
-
-  // Write a half when demand neither wants nor holds its parity. A first
-  // half also needs its victim register, which is loaded in the first cycle
-  // of the offer, so it is written from the second cycle on. Demand that
-  // wants the parity but waits for stage R still blocks the write, because
-  // the RAM address is chosen before that wait is known.
-  wire fill_slot = rst_n & ~(a_want & (a_par == mq_fill_half)) &
-                   ~(r_hold & (r_par_reg == mq_fill_half)) & (fill_second | victim_valid_reg);
-  assign mq_fill_ready = fill_slot & ~fence;
-
-  // The RAMs are written without regard to FENCE.I, to keep the restart bus
-  // off their address. Such a half lands in a way that the clear of the same
-  // cycle leaves invalid, and the line state below is not updated.
-  wire fill_write = mq_fill_valid & fill_slot;
-  wire fill_first_write = fill_write & ~fill_second;
-  wire fill_go = fill_write & ~fence;
-  wire fill_first_go = fill_go & ~fill_second;
-  wire fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
-  wire [WAY_W-1:0] fill_way = fill_second ? fill_prev_way : victim_way_reg;
-
-  // Ways whose valid bit the first-half write clears this cycle
-  wire [WAYS-1:0] fill_clear_mask = fill_first_write ?
-      ({{WAYS - 1{1'b0}}, 1'b1} << victim_way_reg) : {WAYS{1'b0}};
-
-  // Snapshot of a set's valid bits as a read of this cycle sees them
-  wire [WAYS-1:0]  a_vsnap = valid_reg[a_set*WAYS+:WAYS] &
-                             ~((fill_set == a_set) ? fill_clear_mask : {WAYS{1'b0}});
 
   // ---------------------------------------------------------------------
   // Prefetcher
@@ -615,9 +443,6 @@ module af_icache #(
 
   // The tag read port is free when demand neither reads nor holds it
   wire tag_free = ~a_want & ~r_hold;
-
-  assign pf_probe_vsnap = valid_reg[pf_probe_set*WAYS+:WAYS] &
-                          ~((fill_set == pf_probe_set) ? fill_clear_mask : {WAYS{1'b0}});
 
   af_icache_pf #(
       .ITLB_LATENCY(ITLB_LATENCY)
@@ -649,6 +474,50 @@ module af_icache #(
       .pf_req_ready    (mq_req_ready & ~s3_req),
       .pf_req_line     (pf_req_line),
       .pf_req_priv     (pf_req_priv)
+  );
+
+  // ---------------------------------------------------------------------
+  // Line state and refill control
+  // ---------------------------------------------------------------------
+
+  wire [SET_W-1:0] fill_set = mq_fill_line[0+:SET_W];
+  wire hit_touch = s3_deq & s3_hit;
+  wire [SET_W-1:0] hit_set = s3_set;
+  wire [WAYS-1:0] a_vsnap;
+  wire fill_write;
+  wire fill_first_write;
+  wire [WAY_W-1:0] fill_way;
+  wire [WAY_W-1:0] victim_way;
+
+  af_icache_fill u_fill (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rs_valid        (rs_valid),
+      .rs_flush        (rs_flush),
+      .rs_flush_kind   (rs_flush_kind),
+      .mq_fill_valid   (mq_fill_valid),
+      .mq_fill_ready   (mq_fill_ready),
+      .mq_fill_id      (mq_fill_id),
+      .fill_set        (fill_set),
+      .mq_fill_half    (mq_fill_half),
+      .a_want          (a_want),
+      .a_par           (a_par),
+      .a_set           (a_set),
+      .a_vsnap         (a_vsnap),
+      .r_hold          (r_hold),
+      .r_par           (r_par_reg),
+      .hit_touch       (hit_touch),
+      .hit_set         (hit_set),
+      .hit_way         (s3_way_reg),
+      .pf_probe_set    (pf_probe_set),
+      .pf_probe_vsnap  (pf_probe_vsnap),
+      .fill_write      (fill_write),
+      .fill_first_write(fill_first_write),
+      .fill_way        (fill_way),
+      .victim_way      (victim_way),
+      .ic_uc_inv_valid (ic_uc_inv_valid),
+      .ic_uc_inv_set   (ic_uc_inv_set),
+      .ic_uc_inv_way   (ic_uc_inv_way)
   );
 
   // ---------------------------------------------------------------------
@@ -689,50 +558,26 @@ module af_icache #(
   // Tag and data RAMs
   // ---------------------------------------------------------------------
 
-  wire [RF_W-1:0] tag_rd_data[0:WAYS-1];
-  wire [BLK-1:0] data_rd_data[0:2*WAYS-1];
-  wire tag_rd_en = a_read | pf_probe_valid;
-  wire [SET_W-1:0] tag_rd_addr = a_want ? a_set : pf_probe_set;
-  wire [RF_W-TAG_W-1:0] tag_pad = {RF_W - TAG_W{1'b0}};
+  wire [2*WAYS*BLK-1:0] data_out;
 
-  // Demand reads and refill writes per data parity
-  wire [1:0] data_rd_par = {a_read & a_par, a_read & ~a_par};
-  wire [1:0] data_wr_par = {fill_write & mq_fill_half, fill_write & ~mq_fill_half};
-
-  genvar gw;
-  genvar gp;
-  generate
-    for (gw = 0; gw < WAYS; gw = gw + 1) begin : g_way
-      localparam [WAY_W-1:0] WAY_ID = gw;
-
-      af_ram_rf_64x64 u_tag (
-          .clk    (clk),
-          .rd_en  (tag_rd_en),
-          .rd_addr(tag_rd_addr),
-          .rd_data(tag_rd_data[gw]),
-          .wr_en  (fill_first_write & (victim_way_reg == WAY_ID)),
-          .wr_addr(fill_set),
-          .wr_data({tag_pad, fill_tag})
-      );
-
-      assign tag_out[gw*TAG_W+:TAG_W] = tag_rd_data[gw][TAG_W-1:0];
-
-      for (gp = 0; gp < 2; gp = gp + 1) begin : g_par
-        localparam PAR_ID = gp;
-        wire data_wr = data_wr_par[gp] & (fill_way == WAY_ID);
-        wire data_demand = a_want & (a_par == PAR_ID[0]);
-
-        af_ram_sp_64x256 u_data (
-            .clk    (clk),
-            .en     (data_rd_par[gp] | data_wr),
-            .wr_en  (data_wr),
-            .addr   (data_demand ? a_set : fill_set),
-            .wr_data(mq_fill_data),
-            .rd_data(data_rd_data[2*gw+gp])
-        );
-      end
-    end
-  endgenerate
+  af_icache_array u_array (
+      .clk             (clk),
+      .a_read          (a_read),
+      .a_want          (a_want),
+      .a_par           (a_par),
+      .a_set           (a_set),
+      .pf_probe_valid  (pf_probe_valid),
+      .pf_probe_set    (pf_probe_set),
+      .fill_write      (fill_write),
+      .fill_first_write(fill_first_write),
+      .fill_way        (fill_way),
+      .victim_way      (victim_way),
+      .mq_fill_line    (mq_fill_line),
+      .mq_fill_half    (mq_fill_half),
+      .mq_fill_data    (mq_fill_data),
+      .tag_out         (tag_out),
+      .data_out        (data_out)
+  );
 
   // ---------------------------------------------------------------------
   // Stage R: tag compare and way select
@@ -750,11 +595,11 @@ module af_icache #(
     r_data = {BLK{1'b0}};
     r_way  = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      r_hit_vec[i] = r_vsnap_reg[i] & (tag_rd_data[i][TAG_W-1:0] == r_ppn);
+      r_hit_vec[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == r_ppn);
     end
     for (i = WAYS - 1; i >= 0; i = i - 1) begin
       if (r_hit_vec[i]) begin
-        r_data = data_rd_data[2*i+r_par_reg];
+        r_data = r_par_reg ? data_out[(2*i+1)*BLK+:BLK] : data_out[(2*i)*BLK+:BLK];
         r_way  = i[WAY_W-1:0];
       end
     end
@@ -832,97 +677,36 @@ module af_icache #(
                                         s3_tlb_flt ? s3_status_reg : `AF_FAULT_NONE;
   wire [WAY_W-1:0] s3_out_way = s3_faulty ? {WAY_W{1'b0}} : s3_way_reg;
 
-  // The output register takes new content when it is empty, taken or dropped
-  wire out_kill = bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx);
-  wire skid_kill = bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx);
-  wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
-
-  always @* begin
-    out_valid_next  = out_valid_reg;
-    out_data_next   = out_data_reg;
-    out_pc_next     = out_pc_reg;
-    out_start_next  = out_start_reg;
-    out_end_next    = out_end_reg;
-    out_ftq_next    = out_ftq_reg;
-    out_tail_next   = out_tail_reg;
-    out_first_next  = out_first_reg;
-    out_fault_next  = out_fault_reg;
-    out_way_next    = out_way_reg;
-    skid_valid_next = skid_valid_reg;
-    skid_data_next  = skid_data_reg;
-    skid_pc_next    = skid_pc_reg;
-    skid_start_next = skid_start_reg;
-    skid_end_next   = skid_end_reg;
-    skid_ftq_next   = skid_ftq_reg;
-    skid_tail_next  = skid_tail_reg;
-    skid_first_next = skid_first_reg;
-    skid_fault_next = skid_fault_reg;
-    skid_way_next   = skid_way_reg;
-
-    if (skid_valid_reg) begin
-      // Move the skid block up
-      if (out_take) begin
-        out_valid_next  = ~skid_kill;
-        out_data_next   = skid_data_reg;
-        out_pc_next     = skid_pc_reg;
-        out_start_next  = skid_start_reg;
-        out_end_next    = skid_end_reg;
-        out_ftq_next    = skid_ftq_reg;
-        out_tail_next   = skid_tail_reg;
-        out_first_next  = skid_first_reg;
-        out_fault_next  = skid_fault_reg;
-        out_way_next    = skid_way_reg;
-        skid_valid_next = 1'b0;
-      end else if (skid_kill) begin
-        skid_valid_next = 1'b0;
-      end
-    end else begin
-      // Load stage 3 into the output register, else into the skid register
-      if (out_take) begin
-        out_valid_next = 1'b0;
-      end
-      if (s3_deq && out_take) begin
-        out_valid_next = 1'b1;
-        out_data_next  = s3_out_data;
-        out_pc_next    = s3_out_pc;
-        out_start_next = s3_out_start;
-        out_end_next   = s3_out_end;
-        out_ftq_next   = s3_out_ftq;
-        out_tail_next  = s3_out_tail;
-        out_first_next = s3_out_first;
-        out_fault_next = s3_out_fault;
-        out_way_next   = s3_out_way;
-      end
-      if (s3_deq && !out_take) begin
-        skid_valid_next = 1'b1;
-        skid_data_next  = s3_out_data;
-        skid_pc_next    = s3_out_pc;
-        skid_start_next = s3_out_start;
-        skid_end_next   = s3_out_end;
-        skid_ftq_next   = s3_out_ftq;
-        skid_tail_next  = s3_out_tail;
-        skid_first_next = s3_out_first;
-        skid_fault_next = s3_out_fault;
-        skid_way_next   = s3_out_way;
-      end
-    end
-
-    if (rs_valid) begin
-      out_valid_next  = 1'b0;
-      skid_valid_next = 1'b0;
-    end
-  end
-
-  assign ic_pd_valid     = out_valid_reg;
-  assign ic_pd_data      = out_data_reg;
-  assign ic_pd_pc        = out_pc_reg;
-  assign ic_pd_start_off = out_start_reg;
-  assign ic_pd_end_off   = out_end_reg;
-  assign ic_pd_ftq_idx   = out_ftq_reg;
-  assign ic_pd_tail      = out_tail_reg;
-  assign ic_pd_first     = out_first_reg;
-  assign ic_pd_fault     = out_fault_reg;
-  assign ic_pd_way       = out_way_reg;
+  // Hand the block to the output and skid registers
+  af_icache_out u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rs_valid       (rs_valid),
+      .bpu_ovr_valid  (bpu_ovr_valid),
+      .bpu_ovr_idx    (bpu_ovr_idx),
+      .s3_deq         (s3_deq),
+      .s3_out_data    (s3_out_data),
+      .s3_out_pc      (s3_out_pc),
+      .s3_out_start   (s3_out_start),
+      .s3_out_end     (s3_out_end),
+      .s3_out_ftq     (s3_out_ftq),
+      .s3_out_tail    (s3_out_tail),
+      .s3_out_first   (s3_out_first),
+      .s3_out_fault   (s3_out_fault),
+      .s3_out_way     (s3_out_way),
+      .skid_valid     (skid_valid),
+      .ic_pd_valid    (ic_pd_valid),
+      .pd_ic_ready    (pd_ic_ready),
+      .ic_pd_data     (ic_pd_data),
+      .ic_pd_pc       (ic_pd_pc),
+      .ic_pd_start_off(ic_pd_start_off),
+      .ic_pd_end_off  (ic_pd_end_off),
+      .ic_pd_ftq_idx  (ic_pd_ftq_idx),
+      .ic_pd_tail     (ic_pd_tail),
+      .ic_pd_first    (ic_pd_first),
+      .ic_pd_fault    (ic_pd_fault),
+      .ic_pd_way      (ic_pd_way)
+  );
 
   // ---------------------------------------------------------------------
   // Access queue update
@@ -970,89 +754,8 @@ module af_icache #(
   end
 
   // ---------------------------------------------------------------------
-  // Line state, PLRU, refill bookkeeping
+  // Refill priority window
   // ---------------------------------------------------------------------
-
-  wire              hit_touch = s3_deq & s3_hit;
-  wire [ SET_W-1:0] hit_set = s3_set;
-
-  // Read the offered line's set
-  wire [  WAYS-1:0] fill_row_valid = valid_reg[fill_set*WAYS+:WAYS];
-  wire [PLRU_W-1:0] fill_row_plru = plru_reg[fill_set*PLRU_W+:PLRU_W];
-
-  reg  [  WAYS-1:0] fill_reserved;
-  always @* begin
-    fill_reserved = {WAYS{1'b0}};
-    for (i = 0; i < MSHRS; i = i + 1) begin
-      if (fill_act_reg[i] && fill_set_reg[i*SET_W+:SET_W] == fill_set) begin
-        fill_reserved[fill_way_reg[i*WAY_W+:WAY_W]] = 1'b1;
-      end
-    end
-  end
-
-  // Choose the victim for the next cycle of a held offer. While the offer
-  // is held, only a hit can change its set, so both outcomes of this cycle's
-  // hit are computed and the hit picks one. The register then equals the
-  // choice from the line state of the write cycle.
-  wire [WAY_W-1:0] victim_stay = choose_victim(fill_row_valid, fill_row_plru, fill_reserved);
-  wire [WAY_W-1:0] victim_touched = choose_victim(
-      fill_row_valid, plru_touch(fill_row_plru, s3_way_reg), fill_reserved
-  );
-
-  always @* begin
-    victim_valid_next = mq_fill_valid & ~fill_slot & ~fence;
-    victim_way_next   = (hit_touch && hit_set == fill_set) ? victim_touched : victim_stay;
-  end
-
-  always @* begin
-    valid_next     = valid_reg;
-    plru_next      = plru_reg;
-    fill_act_next  = fill_act_reg;
-    fill_way_next  = fill_way_reg;
-    fill_set_next  = fill_set_reg;
-    fill_half_next = fill_half_reg;
-    inv_valid_next = 1'b0;
-    inv_set_next   = inv_set_reg;
-    inv_way_next   = inv_way_reg;
-
-    // Touch the way of a delivered hit, then the way of a new fill
-    for (i = 0; i < SETS; i = i + 1) begin
-      if (hit_touch && hit_set == i[SET_W-1:0]) begin
-        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], s3_way_reg);
-      end
-      if (fill_first_go && fill_set == i[SET_W-1:0]) begin
-        plru_next[i*PLRU_W+:PLRU_W] = plru_touch(plru_next[i*PLRU_W+:PLRU_W], victim_way_reg);
-      end
-    end
-
-    // Write the first half: claim the victim and drop its old line
-    if (fill_first_go) begin
-      valid_next[{fill_set, victim_way_reg}] = 1'b0;
-      fill_act_next[mq_fill_id]              = 1'b1;
-      fill_way_next[mq_fill_id*WAY_W+:WAY_W] = victim_way_reg;
-      fill_set_next[mq_fill_id*SET_W+:SET_W] = fill_set;
-      fill_half_next[mq_fill_id]             = mq_fill_half;
-      inv_valid_next                         = fill_row_valid[victim_way_reg];
-      inv_set_next                           = fill_set;
-      inv_way_next                           = victim_way_reg;
-    end
-
-    // Write the second half: the line becomes valid
-    if (fill_line_done) begin
-      valid_next[{fill_set, fill_prev_way}] = 1'b1;
-      fill_act_next[mq_fill_id]             = 1'b0;
-    end
-
-    // Clear every line on FENCE.I, and forget half-written ones
-    if (fence) begin
-      valid_next    = {SETS * WAYS{1'b0}};
-      fill_act_next = {MSHRS{1'b0}};
-    end
-  end
-
-  assign ic_uc_inv_valid = inv_valid_reg;
-  assign ic_uc_inv_set   = inv_set_reg;
-  assign ic_uc_inv_way   = inv_way_reg;
 
   // Open the first-entry window on a restart and close it at the first
   // demand read of a later entry
@@ -1088,24 +791,7 @@ module af_icache #(
       s3_way_reg       <= {WAY_W{1'b0}};
       s3_status_reg    <= `AF_ITLB_HIT;
       s3_id_reg        <= {ID_W{1'b0}};
-      out_valid_reg    <= 1'b0;
-      out_ftq_reg      <= {I{1'b0}};
-      out_fault_reg    <= `AF_FAULT_NONE;
-      skid_valid_reg   <= 1'b0;
-      skid_ftq_reg     <= {I{1'b0}};
-      skid_fault_reg   <= `AF_FAULT_NONE;
       first_window_reg <= 1'b1;
-      valid_reg        <= {SETS * WAYS{1'b0}};
-      plru_reg         <= {SETS * PLRU_W{1'b0}};
-      fill_act_reg     <= {MSHRS{1'b0}};
-      fill_way_reg     <= {MSHRS * WAY_W{1'b0}};
-      fill_set_reg     <= {MSHRS * SET_W{1'b0}};
-      fill_half_reg    <= {MSHRS{1'b0}};
-      victim_valid_reg <= 1'b0;
-      victim_way_reg   <= {WAY_W{1'b0}};
-      inv_valid_reg    <= 1'b0;
-      inv_set_reg      <= {SET_W{1'b0}};
-      inv_way_reg      <= {WAY_W{1'b0}};
     end else begin
       aq_head_reg      <= aq_head_next;
       aq_count_reg     <= aq_count_next;
@@ -1123,45 +809,14 @@ module af_icache #(
       s3_way_reg       <= s3_way_next;
       s3_status_reg    <= s3_status_next;
       s3_id_reg        <= s3_id_next;
-      out_valid_reg    <= out_valid_next;
-      out_ftq_reg      <= out_ftq_next;
-      out_fault_reg    <= out_fault_next;
-      skid_valid_reg   <= skid_valid_next;
-      skid_ftq_reg     <= skid_ftq_next;
-      skid_fault_reg   <= skid_fault_next;
       first_window_reg <= first_window_next;
-      valid_reg        <= valid_next;
-      plru_reg         <= plru_next;
-      fill_act_reg     <= fill_act_next;
-      fill_way_reg     <= fill_way_next;
-      fill_set_reg     <= fill_set_next;
-      fill_half_reg    <= fill_half_next;
-      victim_valid_reg <= victim_valid_next;
-      victim_way_reg   <= victim_way_next;
-      inv_valid_reg    <= inv_valid_next;
-      inv_set_reg      <= inv_set_next;
-      inv_way_reg      <= inv_way_next;
     end
   end
 
   // Datapath registers without reset
   always @(posedge clk) begin
-    s3_ppn_reg    <= s3_ppn_next;
-    s3_data_reg   <= s3_data_next;
-    out_data_reg  <= out_data_next;
-    out_pc_reg    <= out_pc_next;
-    out_start_reg <= out_start_next;
-    out_end_reg   <= out_end_next;
-    out_tail_reg  <= out_tail_next;
-    out_first_reg <= out_first_next;
-    out_way_reg   <= out_way_next;
-    skid_data_reg  <= skid_data_next;
-    skid_pc_reg    <= skid_pc_next;
-    skid_start_reg <= skid_start_next;
-    skid_end_reg   <= skid_end_next;
-    skid_tail_reg  <= skid_tail_next;
-    skid_first_reg <= skid_first_next;
-    skid_way_reg   <= skid_way_next;
+    s3_ppn_reg  <= s3_ppn_next;
+    s3_data_reg <= s3_data_next;
   end
 
 endmodule

@@ -8,6 +8,9 @@ rtl/af_ftq.v
 rtl/af_fetch.v
 rtl/af_icache_miss.v
 rtl/af_icache_pf.v
+rtl/af_icache_fill.v
+rtl/af_icache_array.v
+rtl/af_icache_out.v
 rtl/af_icache.v
 rtl/af_predecode.v
 rtl/af_rvc_expand.v

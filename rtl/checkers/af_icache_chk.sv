@@ -285,9 +285,9 @@ bind af_icache af_icache_chk #(
     .mq_fill_line      (mq_fill_line),
     .mq_fill_half      (mq_fill_half),
     .mq_fill_data      (mq_fill_data),
-    .data_rd_par       (data_rd_par),
-    .data_wr_par       (data_wr_par),
-    .fill_line_done    (fill_line_done),
-    .valid_bits        (valid_reg),
-    .skid_valid        (skid_valid_reg)
+    .data_rd_par       (u_array.data_rd_par),
+    .data_wr_par       (u_array.data_wr_par),
+    .fill_line_done    (u_fill.fill_line_done),
+    .valid_bits        (u_fill.valid_reg),
+    .skid_valid        (u_out.skid_valid_reg)
 );
