@@ -10,22 +10,27 @@ block count halfwords, 0 to 15.
 Units
 -----
 
-============== =============================================================
-Unit           Job
-============== =============================================================
-af_ifu         Top level. Ports, restart bus, unit wiring.
-af_regs        Register port with the CTRL, STATUS, CONFIG and ID registers.
-af_bpu         Prediction pipeline, speculative history and checkpoints.
-af_ftq         Fetch target queue, update queue, delivery read ports.
-af_fetch       Reads the FTQ, sends accesses down the decode path, tail
-               accesses, the first access after a restart, privilege level.
-af_icache      32 KB instruction cache, ITLB port, fetch-directed prefetch.
-af_icache_miss Eight MSHRs and the AXI4 read master (inside af_icache).
-af_predecode   Instruction boundaries, straddle carry, group selection.
-af_decode      RVC expansion, decode, cracking and fusion, eight lanes.
-af_uop_queue   48-entry micro-op queue, alignment and the rename lanes.
-af_ram_*       RAM wrappers with behavioural models.
-============== =============================================================
+=============== =============================================================
+Unit            Job
+=============== =============================================================
+af_ifu          Top level. Ports, restart bus, unit wiring.
+af_regs         Register port with the CTRL, STATUS, CONFIG and ID registers.
+af_bpu          Prediction pipeline, speculative history and checkpoints.
+af_ftq          Fetch target queue, update queue, delivery read ports.
+af_fetch        Reads the FTQ, sends accesses down the decode path, tail
+                accesses, the first access after a restart, privilege level.
+af_icache       32 KB instruction cache, ITLB port, fetch-directed prefetch.
+af_icache_miss  Eight MSHRs and the AXI4 read master (inside af_icache).
+af_icache_fill  Valid bits, PLRU, victim choice and refill writes (inside
+                af_icache).
+af_icache_array Tag and data RAMs with their address and write muxing.
+af_icache_out   Output and skid registers toward predecode.
+af_icache_pf    Fetch-directed prefetcher.
+af_predecode    Instruction boundaries, straddle carry, group selection.
+af_decode       RVC expansion, decode, cracking and fusion, eight lanes.
+af_uop_queue    48-entry micro-op queue, alignment and the rename lanes.
+af_ram_*        RAM wrappers with behavioural models.
+=============== =============================================================
 
 The micro-op cache, the L0 BTB, the main BTB, TAGE, the return stack and the
 indirect table are not built yet. Their interfaces to the units above are
