@@ -6,6 +6,7 @@ module tb;
 
   parameter int ENTRIES = 3000;
   parameter int WATCHDOG = 2000;
+  parameter int OVERRIDES = 800;
 
   localparam int L = `AF_DEC_LANES;
   localparam int P = `AF_PC_W;
@@ -57,6 +58,7 @@ module tb;
     bit tail;
     bit first;
     int fault;
+    int serial;
   } access_t;
 
   typedef struct {
@@ -70,6 +72,7 @@ module tb;
     logic [P-1:0] pc;
     bit done;
     bit entry_done;
+    int serial;
   } group_t;
 
   access_t stimulus[$];
@@ -88,6 +91,37 @@ module tb;
   int checked_groups;
   int errors;
   int restarts;
+
+  // Generator state
+  logic [P-1:0] run_pc;
+  int run_start;
+  bit run_first;
+  int next_idx;
+  int base_idx;
+  int access_count;
+  int model_serial;
+  int closed_owner;
+
+  // Override state
+  bit ovr_pending;
+  bit have_taken;
+  int last_taken_idx;
+  int last_taken_serial;
+  int trimmed_accesses;
+  int ovr_count;
+  int ovr_carry_dropped;
+  int ovr_carry_kept;
+  int ovr_skip_dropped;
+  int ovr_resume_dropped;
+  int ovr_groups_dropped;
+  int ovr_nothing_dropped;
+  int held_withdrawn;
+
+  function automatic bit younger(int p, int idx);
+    int distance;
+    distance = (p - idx + 64) % 64;
+    return distance >= 1 && distance <= 32;
+  endfunction
 
   // Fusion pair as the specification states it
   function automatic bit fusible(logic [31:0] head, logic [31:0] tail);
@@ -128,6 +162,7 @@ module tb;
     g.pc = pc;
     g.done = done;
     g.entry_done = entry_done;
+    g.serial = model_serial;
     for (int k = 0; k < L; k++) begin
       g.inst[k] = 0;
       g.pc_off[k] = 0;
@@ -147,6 +182,9 @@ module tb;
     bit carry;
     group_t g;
 
+    model_serial = a.serial;
+    closed_owner = -1;
+
     // A tail access of an entry without a straddler makes no group
     if (a.tail && !open_valid) return;
 
@@ -156,6 +194,7 @@ module tb;
       skip_valid = 0;
     end
     if (open_valid) begin
+      closed_owner = open_idx;
       if (a.tail && a.idx == open_idx) begin
         g = empty_group(open_idx, open_pc, 1, 1);
         g.count = 1;
@@ -303,45 +342,49 @@ module tb;
     a.first = first;
     a.fault = ($urandom_range(0, 39) == 0) ? $urandom_range(2, 3) : 0;
     if (a.fault) for (int k = 0; k < 16; k++) a.hw[k] = 0;
+    a.serial = access_count;
+    access_count++;
     return a;
   endfunction
 
-  // Build a run of entries with straddlers, tails and sequential successors
-  task automatic make_run(int entries, inout int idx);
-    logic [P-1:0] block_pc;
-    int start_off;
-    bit first;
-    block_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
-    start_off = $urandom_range(0, 15);
-    first = 1;
-    for (int n = 0; n < entries; n++) begin
-      int end_off;
-      access_t a;
-      end_off = ($urandom_range(0, 2) == 0) ? $urandom_range(start_off, 15) : 15;
-      a = make_access(block_pc, start_off, end_off, idx, 0, first);
-      stimulus.push_back(a);
-      model_access(a);
-      if (end_off == 15 && $urandom_range(0, 2) != 0) begin
-        block_pc  = block_pc + 32;
-        start_off = 0;
-      end else begin
-        if (end_off == 15) begin
-          a = make_access(block_pc + 32, 0, 0, idx, 1, first);
-          stimulus.push_back(a);
-          model_access(a);
-        end
-        // A tail access may also precede the sequential successor
-        if (end_off == 15 && $urandom_range(0, 1) == 0) begin
-          block_pc  = block_pc + 32;
-          start_off = 0;
-        end else begin
-          block_pc  = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
-          start_off = $urandom_range(0, 15);
-        end
+  // Start a run at a random block
+  task automatic start_run(bit first);
+    run_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+    run_start = $urandom_range(0, 15);
+    run_first = first;
+  endtask
+
+  // Add one entry with its tail access or sequential successor
+  task automatic add_entry();
+    int end_off;
+    access_t a;
+    end_off = ($urandom_range(0, 2) == 0) ? $urandom_range(run_start, 15) : 15;
+    a = make_access(run_pc, run_start, end_off, next_idx, 0, run_first);
+    stimulus.push_back(a);
+    if (end_off == 15 && $urandom_range(0, 2) != 0) begin
+      run_pc = run_pc + 32;
+      run_start = 0;
+    end else begin
+      if (end_off == 15) begin
+        a = make_access(run_pc + 32, 0, 0, next_idx, 1, run_first);
+        stimulus.push_back(a);
       end
-      first = 0;
-      idx   = (idx + 1) % 64;
+      // A tail access may also precede the sequential successor
+      if (end_off == 15 && $urandom_range(0, 1) == 0) begin
+        run_pc = run_pc + 32;
+        run_start = 0;
+      end else begin
+        run_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+        run_start = $urandom_range(0, 15);
+      end
     end
+    run_first = 0;
+    next_idx = (next_idx + 1) % 64;
+  endtask
+
+  task automatic make_run(int entries);
+    start_run(1);
+    repeat (entries) add_entry();
   endtask
 
   // Drive the instruction cache side
@@ -349,8 +392,49 @@ module tb;
   int ready_percent;
 
   bit offered;
+  bit head_modeled;
+  int head_closed_owner;
+  int withdraw_serial;
 
   always @(negedge clk) begin
+    bpu_ovr_valid = 0;
+
+    // Withdraw a held access of a younger entry one cycle after its override
+    if (withdraw_serial >= 0 && stimulus.size() != 0 && stimulus[0].serial == withdraw_serial) begin
+      void'(stimulus.pop_front());
+      head_modeled = 0;
+      offered = 0;
+    end
+    withdraw_serial = -1;
+
+    if (ovr_pending && rst_n && !rs_valid) begin
+      int target;
+      target = pick_override();
+
+      // Skip an override that would withdraw the access that closed an older carry, because
+      // whether predecode has already used its halfword 0 is timing, not specification.
+      if (target >= 0 && offered && stimulus.size() != 0 && younger(stimulus[0].idx, target) &&
+          head_closed_owner >= 0 && !younger(head_closed_owner, target))
+        target = -1;
+
+      if (target >= 0) begin
+        bpu_ovr_valid = 1;
+        bpu_ovr_idx = I'(target);
+        ovr_pending = 0;
+
+        // Withdraw the accesses of younger entries, a held one only after this cycle
+        while (stimulus.size() > (offered ? 1 : 0) && younger(stimulus[$].idx, target)) begin
+          void'(stimulus.pop_back());
+          trimmed_accesses++;
+        end
+        if (offered && stimulus.size() != 0 && younger(stimulus[0].idx, target)) begin
+          withdraw_serial = stimulus[0].serial;
+          trimmed_accesses++;
+          held_withdrawn++;
+        end
+      end
+    end
+
     if (!offered || stimulus.size() == 0) begin
       ic_pd_valid = 0;
       if (stimulus.size() != 0 && $urandom_range(1, 100) <= valid_percent) ic_pd_valid = 1;
@@ -371,47 +455,149 @@ module tb;
     dec_pd_ready = ($urandom_range(1, 100) <= ready_percent);
   end
 
-  // Hold the offered access until it is taken
-  always @(posedge clk) begin
-    offered <= rst_n && ic_pd_valid && !pd_ic_ready && !rs_valid;
-    if (rst_n && ic_pd_valid && pd_ic_ready && !rs_valid) void'(stimulus.pop_front());
-  end
-
-  // Compare every group that decode takes
-  always @(posedge clk) begin
-    if (rst_n && pd_dec_valid && dec_pd_ready) begin
-      group_t g;
-      int count;
-      count = $countones(pd_dec_inst_valid);
-      if (expected.size() == 0) begin
-        $error("group of entry %0d with no group expected", pd_dec_ftq_idx);
-        errors++;
-      end else begin
-        g = expected.pop_front();
-        if (count != g.count || pd_dec_ftq_idx != I'(g.idx) || pd_dec_pc != g.pc ||
-            pd_dec_done != g.done || pd_dec_entry_done != g.entry_done) begin
+  // Compare one group that decode takes
+  task automatic compare_group();
+    group_t g;
+    int count;
+    count = $countones(pd_dec_inst_valid);
+    if (expected.size() == 0) begin
+      $error("group of entry %0d with no group expected", pd_dec_ftq_idx);
+      errors++;
+      return;
+    end
+    g = expected.pop_front();
+    have_taken = 1;
+    last_taken_idx = g.idx;
+    last_taken_serial = g.serial;
+    if (count != g.count || pd_dec_ftq_idx != I'(g.idx) || pd_dec_pc != g.pc ||
+        pd_dec_done != g.done || pd_dec_entry_done != g.entry_done) begin
+      $error(
+          "group %0d: got entry %0d pc %h lanes %0d done %0d/%0d, expected entry %0d pc %h lanes %0d done %0d/%0d",
+          checked_groups, pd_dec_ftq_idx, pd_dec_pc, count, pd_dec_done, pd_dec_entry_done, g.idx,
+          g.pc, g.count, g.done, g.entry_done);
+      errors++;
+    end else begin
+      for (int k = 0; k < g.count; k++) begin
+        if (pd_dec_inst[k*32+:32] != g.inst[k] || pd_dec_pc_off[k*4+:4] != 4'(g.pc_off[k]) ||
+            pd_dec_cross[k] != g.crosses[k] || pd_dec_fault[k*2+:2] != 2'(g.fault[k]) ||
+            pd_dec_fault_hi[k] != g.fault_hi[k]) begin
           $error(
-              "group %0d: got entry %0d pc %h lanes %0d done %0d/%0d, expected entry %0d pc %h lanes %0d done %0d/%0d",
-              checked_groups, pd_dec_ftq_idx, pd_dec_pc, count, pd_dec_done, pd_dec_entry_done,
-              g.idx, g.pc, g.count, g.done, g.entry_done);
+              "group %0d lane %0d: got %h off %0d cross %0d fault %0d/%0d, expected %h off %0d cross %0d fault %0d/%0d",
+              checked_groups, k, pd_dec_inst[k*32+:32], pd_dec_pc_off[k*4+:4], pd_dec_cross[k],
+              pd_dec_fault[k*2+:2], pd_dec_fault_hi[k], g.inst[k], g.pc_off[k], g.crosses[k],
+              g.fault[k], g.fault_hi[k]);
           errors++;
-        end else begin
-          for (int k = 0; k < g.count; k++) begin
-            if (pd_dec_inst[k*32+:32] != g.inst[k] || pd_dec_pc_off[k*4+:4] != 4'(g.pc_off[k]) ||
-                pd_dec_cross[k] != g.crosses[k] || pd_dec_fault[k*2+:2] != 2'(g.fault[k]) ||
-                pd_dec_fault_hi[k] != g.fault_hi[k]) begin
-              $error(
-                  "group %0d lane %0d: got %h off %0d cross %0d fault %0d/%0d, expected %h off %0d cross %0d fault %0d/%0d",
-                  checked_groups, k, pd_dec_inst[k*32+:32], pd_dec_pc_off[k*4+:4], pd_dec_cross[k],
-                  pd_dec_fault[k*2+:2], pd_dec_fault_hi[k], g.inst[k], g.pc_off[k], g.crosses[k],
-                  g.fault[k], g.fault_hi[k]);
-              errors++;
-            end
-          end
         end
-        checked_groups++;
       end
     end
+    checked_groups++;
+  endtask
+
+  // Choose an override index between the oldest entry in flight and the newest one issued
+  function automatic int pick_override();
+    int newest;
+    int oldest;
+    int span;
+    int target;
+    newest = (next_idx + 63) % 64;
+    oldest = have_taken ? last_taken_idx : base_idx;
+    span = (newest - oldest + 64) % 64;
+    if (span > 8) begin
+      oldest = (newest + 56) % 64;
+      span = 8;
+    end
+    target = -1;
+    case ($urandom_range(0, 5))
+      0: if (open_valid) target = (open_idx + 63 - $urandom_range(0, 1)) % 64;
+      1: if (open_valid) target = open_idx;
+      2: if (skip_valid) target = (skip_idx + 63 - $urandom_range(0, 1)) % 64;
+      3:
+      if (expected.size() != 0)
+        target = (expected[$urandom_range(0, expected.size() - 1)].idx + 63) % 64;
+      4: target = newest;
+      default: target = (oldest + $urandom_range(0, span)) % 64;
+    endcase
+    if (target >= 0 && (target - oldest + 64) % 64 > span) target = -1;
+    return target;
+  endfunction
+
+  // Drop the model's work for entries younger than the override
+  task automatic apply_override(int target);
+    group_t kept[$];
+    int dropped;
+    bit resume;
+    bit work;
+    bit carry_dropped;
+    bit skip_dropped;
+    logic [P-1:0] carry_pc;
+    logic [P-1:0] skip_block;
+    int skip_owner;
+
+    work = expected.size() != 0 || open_valid || skip_valid || stimulus.size() != 0;
+    dropped = 0;
+    resume = 0;
+    foreach (expected[k]) begin
+      if (younger(expected[k].idx, target)) begin
+        dropped++;
+        if (have_taken && expected[k].serial == last_taken_serial) resume = 1;
+      end else begin
+        kept.push_back(expected[k]);
+      end
+    end
+    expected = kept;
+
+    carry_dropped = open_valid && younger(open_idx, target);
+    carry_pc = open_pc;
+    if (open_valid && open_idx == target) ovr_carry_kept++;
+    if (carry_dropped) open_valid = 0;
+
+    skip_dropped = skip_valid && younger(skip_idx, target);
+    skip_block = skip_pc & ~P'(31);
+    skip_owner = (skip_idx + 63) % 64;
+    if (skip_dropped) skip_valid = 0;
+
+    ovr_count++;
+    ovr_groups_dropped += dropped;
+    if (carry_dropped) ovr_carry_dropped++;
+    if (skip_dropped) ovr_skip_dropped++;
+    if (resume) ovr_resume_dropped++;
+    if (work && dropped == 0 && !carry_dropped && !skip_dropped && trimmed_accesses == 0)
+      ovr_nothing_dropped++;
+    trimmed_accesses = 0;
+
+    if (have_taken && younger(last_taken_idx, target)) last_taken_idx = target;
+    next_idx = (target + 1) % 64;
+
+    // Continue where the dropped state would have resumed, so that leftover state shows
+    start_run(0);
+    if (carry_dropped && $urandom_range(0, 1) == 0) begin
+      run_pc = (carry_pc & ~P'(31)) + 32;
+      run_start = 0;
+    end else if (skip_dropped && skip_owner != target && $urandom_range(0, 1) == 0) begin
+      run_pc = skip_block;
+      run_start = 0;
+    end else if (open_valid && open_idx == target && $urandom_range(0, 1) == 0) begin
+      run_pc = (open_pc & ~P'(31)) + 32;
+      run_start = 0;
+    end
+  endtask
+
+  // Model each access when first offered, compare groups, then apply an override of this cycle
+  // Predecode may complete a carry from an access that it has not yet taken, so the model steps
+  // on the offer rather than on the handshake.
+  always @(posedge clk) begin
+    offered <= rst_n && ic_pd_valid && !pd_ic_ready && !rs_valid;
+    if (rst_n && ic_pd_valid && !rs_valid && !head_modeled) begin
+      model_access(stimulus[0]);
+      head_modeled = 1;
+      head_closed_owner = closed_owner;
+    end
+    if (rst_n && ic_pd_valid && pd_ic_ready && !rs_valid) begin
+      void'(stimulus.pop_front());
+      head_modeled = 0;
+    end
+    if (rst_n && pd_dec_valid && dec_pd_ready) compare_group();
+    if (rst_n && bpu_ovr_valid) apply_override(int'(bpu_ovr_idx));
   end
 
   task automatic drain(string phase);
@@ -439,17 +625,25 @@ module tb;
     rs_valid = 0;
     stimulus.delete();
     expected.delete();
+    head_modeled = 0;
     open_valid = 0;
     skip_valid = 0;
     restarts++;
   endtask
 
   initial begin
-    int idx;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    idx = 0;
+    next_idx = 0;
+    base_idx = 0;
+    access_count = 0;
+    ovr_pending = 0;
+    head_modeled = 0;
+    withdraw_serial = -1;
+    held_withdrawn = 0;
+    have_taken = 0;
+    trimmed_accesses = 0;
     open_valid = 0;
     skip_valid = 0;
     valid_percent = 100;
@@ -458,36 +652,68 @@ module tb;
     #1 rst_n = 1;
 
     // Full rate
-    make_run(ENTRIES, idx);
+    make_run(ENTRIES);
     drain("full rate");
 
     // Gaps and backpressure
     valid_percent = 60;
     ready_percent = 50;
-    make_run(ENTRIES, idx);
+    make_run(ENTRIES);
     drain("backpressure");
 
     // Restarts under traffic
     for (int n = 0; n < 20; n++) begin
-      make_run(40, idx);
+      make_run(40);
       repeat ($urandom_range(1, 60)) @(posedge clk);
       restart();
     end
-    make_run(200, idx);
+    make_run(200);
     drain("restarts");
 
     // Reset under traffic
-    make_run(100, idx);
+    make_run(100);
     repeat (30) @(posedge clk);
     #1 rst_n = 0;
     stimulus.delete();
     expected.delete();
+    head_modeled = 0;
     open_valid = 0;
     skip_valid = 0;
     repeat (2) @(posedge clk);
     #1 rst_n = 1;
-    make_run(200, idx);
+    make_run(200);
     drain("reset");
+
+    // Overrides under traffic
+    base_idx = next_idx;
+    start_run(0);
+    for (int n = 0; n < OVERRIDES; n++) begin
+      int depth;
+      depth = $urandom_range(0, 8);
+      valid_percent = $urandom_range(0, 1) ? 100 : 70;
+      ready_percent = $urandom_range(0, 2) == 0 ? 100 : $urandom_range(10, 40);
+      repeat ($urandom_range(1, 16)) begin
+        while (stimulus.size() < depth) add_entry();
+        @(posedge clk);
+        #1;
+      end
+      ovr_pending = 1;
+      while (ovr_pending) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    make_run(100);
+    drain("overrides");
+    $display(
+        "overrides: %0d, carry dropped %0d, carry kept %0d, skip dropped %0d, resume dropped %0d, nothing dropped %0d, groups dropped %0d, held accesses withdrawn %0d",
+        ovr_count, ovr_carry_dropped, ovr_carry_kept, ovr_skip_dropped, ovr_resume_dropped,
+        ovr_nothing_dropped, ovr_groups_dropped, held_withdrawn);
+    if (ovr_carry_dropped == 0 || ovr_carry_kept == 0 || ovr_skip_dropped == 0 ||
+        ovr_resume_dropped == 0 || ovr_nothing_dropped == 0) begin
+      $error("overrides: a drop case was never reached");
+      errors++;
+    end
 
     if (errors == 0 && checked_groups > 0) $display("PASS predecode: %0d groups", checked_groups);
     else $fatal(1, "FAIL predecode: %0d errors", errors);
