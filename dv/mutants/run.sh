@@ -53,16 +53,30 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line test old ne
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
 
-killed=$(grep -c ' KILLED ' "$work/results.txt")
-survived=$(grep -c ' SURVIVED ' "$work/results.txt")
-broken=$(grep -c -E ' (NO-BUILD|LINE-GONE) ' "$work/results.txt")
-waived=$(grep -c . "$root/dv/mutants/waivers.txt" 2>/dev/null || true)
-echo "mutants: $killed killed, $survived survived, $broken not applicable, $waived waived"
-fails=$((survived + broken))
+killed=$(grep -c ' KILLED ' "$work/results.txt" || true)
+broken=$(grep -c -E ' (NO-BUILD|LINE-GONE) ' "$work/results.txt" || true)
+survived=0
+proved=0
+waived=0
+
+# A survivor passes only when it is proved equivalent or listed as a waiver
 for id in $(grep ' SURVIVED ' "$work/results.txt" | cut -d' ' -f1); do
-  if grep -q "^$id " "$root/dv/mutants/waivers.txt" 2>/dev/null; then
-    fails=$((fails - 1))
+  if grep -q "^$id " "$root/dv/mutants/equivalent.txt" && bash "$root/dv/mutants/equiv.sh" "$id" | tail -1 | grep -q EQUIVALENT; then
+    echo "$id proved equivalent"
+    proved=$((proved + 1))
+  elif grep -q "^$id " "$root/dv/mutants/waivers.txt"; then
+    echo "$id waived: $(grep "^$id " "$root/dv/mutants/waivers.txt" | cut -d' ' -f2-)"
+    waived=$((waived + 1))
+  else
+    echo "$id survived its test"
+    survived=$((survived + 1))
   fi
 done
-echo "$killed passed, $fails failed"
-[ "$fails" -eq 0 ]
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived waivers, at most 2 are allowed"
+  survived=$((survived + waived - 2))
+fi
+
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $broken not applicable"
+echo "$((killed + proved + waived)) passed, $((survived + broken)) failed"
+[ $((survived + broken)) -eq 0 ]

@@ -225,6 +225,9 @@ module tb_af_icache;
   int              notice_total = 0;
   logic      [5:0] last_notice_set = 0;
   logic      [2:0] last_notice_way = 0;
+  int              line_requests       [longint];
+  int              line_bursts         [longint];
+  int              bursts_checked = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -263,6 +266,31 @@ module tb_af_icache;
       set_error(pa_line_of(PAGE_SLVERR, s), 2'b10, s[0] ? 4'b1111 : 4'(1 << (s % 4)), 0);
       set_error(pa_line_of(PAGE_DECERR, s), 2'b11, s[0] ? 4'b1111 : 4'(1 << (s % 4)), 0);
     end
+  endfunction
+
+  // Count a request for the translated line of a PC
+  function automatic void note_request(input logic [38:0] pc);
+    longint ppn;
+    longint line;
+    if (translate(longint'(pc[38:12]), ppn) != 0) return;
+    line = (ppn << 6) | longint'(pc[11:6]);
+    line_requests[line] = (line_requests.exists(line) ? line_requests[line] : 0) + 1;
+  endfunction
+
+  // Match a burst against the requests for its line since the last reset
+  function automatic void check_burst(input logic [39:0] addr);
+    longint line;
+    int requests;
+    line = longint'(addr[39:6]);
+    requests = line_requests.exists(line) ? line_requests[line] : 0;
+    line_bursts[line] = (line_bursts.exists(line) ? line_bursts[line] : 0) + 1;
+    bursts_checked++;
+    if (requests == 0)
+      fail($sformatf("AR for line %h, which no access or prefetch entry asked for since reset",
+                     line));
+    else if (line_bursts[line] > requests)
+      fail($sformatf("AR %0d for line %h, but only %0d accesses and prefetch entries asked for it",
+                     line_bursts[line], line, requests));
   endfunction
 
   // Expected block from the memory model and the translation table
@@ -346,6 +374,8 @@ module tb_af_icache;
       last_progress <= cycle;
       for (int s = 0; s < 64; s++) notices[s] = 0;
       u_l2.clear_fills();
+      line_requests.delete();
+      line_bursts.delete();
     end else begin
       if (rs_check_ready && !ic_fetch_ready) fail("ic_fetch_ready low in cycle 1 of a restart");
       rs_check_ready <= rs_valid;
@@ -366,12 +396,18 @@ module tb_af_icache;
                           fetch_ic_first
                         }
                         ));
+        note_request(fetch_ic_pc);
         fetch_taken <= 1'b1;
         accepted++;
         last_progress <= cycle;
       end
 
-      if (ftq_pf_valid && ic_pf_take) pf_taken <= 1'b1;
+      if (ftq_pf_valid && ic_pf_take) begin
+        note_request(ftq_pf_pc);
+        pf_taken <= 1'b1;
+      end
+
+      if (m_axi_arvalid && m_axi_arready) check_burst(m_axi_araddr);
 
       if (ic_uc_inv_valid) begin
         notices[ic_uc_inv_set]++;
@@ -1103,6 +1139,8 @@ module tb_af_icache;
         if (only == "" || only == names[id]) run_case(names[id], id, count);
       end
     end
+    $display("%0d ARs matched to the accesses and prefetch entries of their lines",
+             bursts_checked);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) begin
       $display("failed cases:%s", failed_names);

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Prove a mutant equivalent to the unmutated RTL
+#
+# Usage: equiv.sh ID. The mutated file is written to a copy, and eqy compares
+# the whole unit built from the original and from the copy.
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+id=$1
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+[ -n "$row" ] || { echo "$id: not in the table"; exit 1; }
+file=$(cut -f4 <<< "$row")
+line=$(cut -f5 <<< "$row")
+old=$(cut -f7 <<< "$row")
+new=$(cut -f8 <<< "$row")
+top=$(basename "$file" .v)
+work=$root/build/equiv/$id
+rm -rf "$work"
+mkdir -p "$work/gate"
+
+# Apply the mutant to a copy
+current=$(sed -n "${line}p" "$root/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+[ "$current" = "$old" ] || { echo "$id: line $file:$line has changed"; exit 1; }
+python3 - "$root/$file" "$work/gate/$(basename "$file")" "$line" "$new" <<'PY'
+import sys
+source, target, line, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
+lines = open(source).read().split("\n")
+indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(target, "w").write("\n".join(lines))
+PY
+
+# Read every unit file, the mutated one from the copy
+gold_files=$(ls "$root"/rtl/af_*.v | grep -v '/af_ifu\.v$' | tr '\n' ' ')
+gate_files=$(ls "$root"/rtl/af_*.v | grep -v '/af_ifu\.v$' | grep -v "/$(basename "$file")\$" | tr '\n' ' ')
+gate_files="$gate_files $work/gate/$(basename "$file")"
+
+# Leave the net that the mutated line drives unmatched, so the proof runs
+# through it to the registers and ports that read it
+net=$(sed -E 's/^(assign|wire|reg)[[:space:]]+(\[[^]]*\][[:space:]]*)?//; s/[[:space:]]*(\[[^]]*\])?[[:space:]]*<?=.*//' <<< "$new")
+
+cat > "$work/$id.eqy" <<EQY
+[gold]
+read_slang -I $root/rtl/include --top $top $gold_files
+prep -top $top
+
+[gate]
+read_slang -I $root/rtl/include --top $top $gate_files
+prep -top $top
+
+[match $top]
+gold-nomatch $net
+gate-nomatch $net
+
+[strategy sat]
+use sat
+depth 5
+EQY
+
+echo "== equivalence $id ($file:$line)"
+cd "$work"
+if eqy -j "$(nproc)" -f "$id.eqy" > eqy.log 2>&1 && grep -q "PASS" eqy.log; then
+  echo "$id EQUIVALENT"
+else
+  tail -5 eqy.log
+  echo "$id NOT PROVED"
+  exit 1
+fi
