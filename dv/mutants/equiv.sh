@@ -51,9 +51,10 @@ prep -top $top
 gold-nomatch $net
 gate-nomatch $net
 
-[strategy sat]
-use sat
-depth 5
+[strategy prove]
+use sby
+engine abc pdr
+depth 2
 EQY
 
 echo "== equivalence $id ($file:$line)"
