@@ -15,10 +15,17 @@ Unit            Job
 =============== =============================================================
 af_ifu          Top level. Ports, restart bus, unit wiring.
 af_regs         Register port with the CTRL, STATUS, CONFIG and ID registers.
-af_bpu          Prediction pipeline, speculative history and checkpoints.
+af_bpu          Prediction pipeline, pair formation, L0 training,
+                speculative history and checkpoints.
+af_l0_btb       Linked L0 BTB, 64 entries, two read ports (inside af_bpu).
 af_ftq          Fetch target queue, update queue, delivery read ports.
-af_fetch        Reads the FTQ, sends accesses down the decode path, tail
+af_fetch        Reads two FTQ entries per cycle, looks them up in the
+                micro-op cache, sends each entry down one path, tail
                 accesses, the first access after a restart, privilege level.
+af_uop_cache    Micro-op cache: tags, data, lookup, fill buffer,
+                invalidation, output toward the queue.
+af_uc_replace   Fill stack, LRU and hit bits per set, victim choice and the
+                escape-point controller (inside af_uop_cache).
 af_icache       32 KB instruction cache, ITLB port, fetch-directed prefetch.
 af_icache_miss  Eight MSHRs and the AXI4 read master (inside af_icache).
 af_icache_fill  Valid bits, PLRU, victim choice and refill writes (inside
@@ -28,29 +35,21 @@ af_icache_out   Output and skid registers toward predecode.
 af_icache_pf    Fetch-directed prefetcher.
 af_predecode    Instruction boundaries, straddle carry, group selection.
 af_decode       RVC expansion, decode, cracking and fusion, eight lanes.
-af_uop_queue    48-entry micro-op queue, alignment and the rename lanes.
+af_uop_queue    48-entry micro-op queue, merge of both paths in FTQ order,
+                alignment, entry boundary check and the rename lanes.
 af_ram_*        RAM wrappers with behavioural models.
 =============== =============================================================
 
-The micro-op cache, the L0 BTB, the main BTB, TAGE, the return stack and the
-indirect table are not built yet. Their interfaces to the units above are
-given in this document where the units above already drive or receive them,
-and the rules below that concern them bind their design.
+The main BTB, TAGE, the return stack and the indirect table are not built
+yet. Until they are, P2 passes every entry that P1 writes, and the L0 is
+trained from committed update records alone.
 
-Rules for the units not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rule for the units not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The L0's second port compares the linked entry's block address with the
-  target of the first entry. On a mismatch the pair ends after the first
-  block. A link alone never names the block.
-* Predecode checks each entry's start against the instruction boundaries of
-  its path. An entry that starts inside an instruction (other than offset 1
-  after a straddle) is reported like an override of the entry before it:
-  that entry ends after its last whole instruction, every younger entry is
-  discarded, and prediction restarts at the address after that instruction.
-* A complete micro-op cache fill that has waited four cycles takes its bank
-  ahead of lookups, except for the first lookup after a restart. A loop that
-  keeps one bank busy every cycle therefore still gets its fill written.
+* When P2 lands, its decision is written into the L0 through the second
+  write port, which wins over an update write to the same block in the
+  same cycle.
 
 Micro-op format
 ---------------
@@ -269,6 +268,304 @@ with the PC of the resolving instruction. A flush restores k's checkpoint
 alone. A flush before the first FTQ write after reset restores nothing, so
 history and the return-stack checkpoint stay zero.
 
+Prediction
+----------
+
+P1 predicts up to two fetch blocks per cycle from the linked L0 BTB and
+writes them into the FTQ at the end of the cycle. A block address is PC bits
+38:5 (``AF_BLOCK_W``).
+
+L0 entries
+~~~~~~~~~~
+
+The L0 holds 64 entries, fully associative, and at most one entry per block
+address (asserted).
+
+============ ======= ==============================================================
+Field        Width   Meaning
+============ ======= ==============================================================
+valid        1       The entry holds a block.
+block        34      Block address.
+end_off      4       Exit offset. The entry covers every start offset from 0 to
+                     end_off, which is its start range.
+hw_len       3       Halfwords from the exit instruction's first halfword to the
+                     end of the exit (1 to 4). Not used for a fall-through entry.
+kind         3       Exit kind, as ``redir_kind``. 0 for a fall-through entry.
+taken        1       The block exits taken at end_off. Clear for a fall-through
+                     entry, whose end_off is 15.
+target       39      Next address after the block: the branch target, or for a
+                     fall-through entry the next block at offset 0. For a return
+                     or an indirect jump it is the last target seen.
+link_valid   1       The link names an entry.
+link         6       Index of the entry whose block is the target's block.
+============ ======= ==============================================================
+
+Return exits take their target from the last target written, because the
+return stack is not built yet. This is a temporary rule.
+
+Lookup
+~~~~~~
+
+Port 1 looks up the block of P1's PC with start offset s. It hits when an
+entry is valid, its block equals the PC's block and s is at or below its
+end_off. After a restart, and after any P1 cycle that did not end with a
+port-2 hit or a followed link, port 1 compares all 64 blocks. In steady state
+it reads the entry named by the link of the previous pair's last entry and
+applies the same compare to that entry, so the result always equals the
+all-tags compare.
+
+Port 2 reads the entry named by port 1's link. It hits when port 1 hit with a
+taken or fall-through exit, port 1's link_valid is set, the linked entry is
+valid, its block equals the block of port 1's target, and the target's
+offset is at or below its end_off. A link alone never names the block.
+
+Pair formation
+~~~~~~~~~~~~~~
+
+============================================ ==========================================
+Case                                         Entries written by P1
+============================================ ==========================================
+Port 1 misses                                One fall-through entry from the PC to
+                                             offset 15, target the next block.
+Port 1 hits, port 2 misses or is disabled    One entry from the port-1 entry.
+Both hit, blocks of different parity         Two entries, the second starting at
+                                             port 1's target.
+Both hit, the same block twice               Two entries (a one-block loop).
+Both hit, two blocks of equal parity         One entry. The second block is looked
+                                             up again next cycle.
+============================================ ==========================================
+
+An entry written from an L0 entry takes its end_off, taken, kind and target.
+The next P1 PC is the target of the last entry written. Both blocks of a pair
+are predicted with the history at the pair's start, and the FTQ checkpoint
+of the second entry is that history shifted by the first entry's exit when
+it is taken. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
+or CTRL bit 1 is set, which takes effect at the next P1 lookup.
+
+The FTQ metadata of each written entry holds the L0 hit bit
+(``AF_META_L0_HIT``) and the index of the L0 entry that predicted it
+(``AF_META_L0_IDX``, zero on a miss). Every other metadata bit is zero.
+
+Training
+~~~~~~~~
+
+The BPU takes update records from the update queue in order and turns each
+into an L0 write request:
+
+* A record whose entry exits taken writes block = the start PC's block,
+  end_off = min(15, off + hw_len - 1), hw_len, kind and taken from the
+  record, and target = the record's target.
+* A record that exits not taken and whose last instruction reaches the end
+  of the block (off + hw_len at least 16) writes a fall-through entry.
+* Any other not-taken record writes nothing, because the following record of
+  the same block trains that block's exit.
+
+A request is applied as follows. The L0 searches its blocks. The new link is
+the index of the valid entry whose block is the new target's block, found by
+the same search at write time, or none. On a hit the entry is overwritten,
+and only when one of end_off, hw_len, kind, taken, target or the link
+changes. On a miss a victim is chosen: the lowest-numbered invalid entry,
+else the entry at a round-robin pointer, which then advances by one (modulo
+64). Every link that names the victim is cleared in the same cycle. The new
+link is searched among the entries as they were before the write, and is
+none when the entry found is the victim itself.
+
+A record's write takes effect at the end of the cycle in which the BPU takes
+the record (``bpu_upd_take``). At most one update write is made per cycle,
+so the BPU takes a second record in a cycle only when the first makes no
+write. A lookup in the cycle of a write sees the entries as they were before
+it.
+
+The second write port is reserved for P2's decisions. It wins over an update
+write to the same block in the same cycle; both are applied when their
+blocks differ.
+
+Micro-op cache
+--------------
+
+The micro-op cache holds decoded micro-ops of block ranges. It has two banks,
+selected by block parity (PC bit 5), of 32 sets (PC bits 10:6) by 8 ways. A
+way holds six micro-ops, and an entry takes one way (up to six micro-ops) or
+two ways of one set (seven to twelve).
+
+Entries
+~~~~~~~
+
+============ ======= ==============================================================
+Field        Width   Meaning
+============ ======= ==============================================================
+tag          28      PC bits 38:11 of the block.
+start_off    4       Key start offset: the offset of the entry's first instruction.
+end_off      4       The range's end offset, as the FTQ end offset.
+spill        1       The last instruction continues into the next block.
+priv         2       Privilege level at fill.
+ic_way       3       Instruction cache way of the block's line (in flops).
+line_hi      1       PC bit 11, the top bit of the line's cache set (in flops).
+count        4       Micro-ops in the entry, 1 to 12.
+two_way      1       The entry takes two ways.
+second       1       This way holds micro-ops 6 to 11 of its entry.
+============ ======= ==============================================================
+
+The key is the block address and start_off. Tags sit in sixteen 32 x 46
+register files (one per way and bank), data in RAMs behind wrappers, and
+valid bits, ic_way and line_hi in flops.
+
+Lookup
+~~~~~~
+
+A lookup gives a block, a start offset s, a requested end offset e and the
+current privilege level. It hits when a valid entry, read through its first
+way, has the same tag, start_off equal to s, priv equal to the current level,
+end_off at or above e, and no micro-op that is fused with pc_off at or below
+e and pc_off + hw_len - 1 above e. The hit delivers the entry's micro-ops
+whose pc_off is at or below e, in order, and the entry's spill flag. A
+lookup reads the tags and data of all eight ways of its set and selects after
+the compare, so both ways of an entry come from one read. The two lookups of
+a cycle go to different banks, or are the same block with one read serving
+both.
+
+Fills
+~~~~~
+
+The fill buffer watches the decode path's groups that the queue accepts and
+collects the micro-ops of each FTQ entry. The fill's start_off is the pc_off
+of the entry's first micro-op, and its end_off is the entry's current FTQ end
+offset as read by the queue's decode-path alignment port. Micro-ops whose
+pc_off is above that end are left out. An entry is not filled when it has
+more than twelve micro-ops after that cut, no micro-op, a micro-op with an
+exception tag, a last micro-op that is fused and whose pc_off + hw_len - 1
+is above end_off, or a last instruction that crosses into another line (a
+block of parity 1 whose last micro-op has pc_off + hw_len above 16). A last
+instruction that crosses into the next block of the same line sets spill.
+
+A complete fill waits in the buffer and is written, tag and data in one
+cycle, in a cycle in which no lookup reads its bank. A fill that has waited
+four cycles takes its bank ahead of the lookups, except the first lookup
+after a restart, which is never delayed. The buffer holds four fills; a fill
+that finds it full is dropped. A fill of a key that is already present first
+invalidates the present entry. Every restart (``rs_valid``) and every
+override drops every fill not yet written, and no fill is written in a cycle
+with ``rs_valid``.
+
+Invalidation and clear
+~~~~~~~~~~~~~~~~~~~~~~
+
+An eviction notice from the instruction cache (set, way) invalidates, in the
+cycle after it is presented, every entry in both banks whose set is the
+notice's set bits 4:0, whose line_hi is its bit 5 and whose ic_way is its
+way. It also drops a fill waiting in the buffer for that line. A FENCE.I or
+translation-change flush invalidates every entry in the cycle in which it is
+presented, and drops every fill. A clear wins over a fill in the same cycle.
+A lookup in the cycle of an invalidation, a clear or a fill write sees the
+entries as they were before it.
+
+Replacement
+~~~~~~~~~~~
+
+Each set keeps, per way, a fill-stack position (0 is the top), an LRU rank
+(0 is the most recently used) and a hit bit. Both are permutations of 0 to
+7, set to the way number at reset and left unchanged by a clear or an
+invalidation.
+
+* Moving way w to the top of the fill stack moves every way above it down by
+  one, clears the hit bit of each way whose position changed, and puts w at
+  position 0 with its hit bit clear. Touching w moves every way with a lower
+  rank down one rank and gives w rank 0.
+* A one-way fill into way a moves a to the top and touches it. A two-way
+  fill into ways a then b moves b to the top, then a, and touches b, then a,
+  so that a is at position 0 and MRU.
+* A hit touches the entry's second way, if any, then its first way, and sets
+  the hit bit of each.
+* The victim is the lowest-numbered invalid way. Otherwise it is the valid
+  way with the lowest position at or below the escape point (position at or
+  above the escape point's number) whose hit bit is clear. Otherwise it is
+  the way with rank 7. With coarse-grain replacement off (not built, or CTRL
+  bit 2 set) the second step is skipped, which is plain LRU.
+* A two-way fill chooses its first way, then chooses its second by the same
+  rule with the first way excluded.
+* Evicting a way of a two-way entry also invalidates the entry's other way.
+
+The hits of the lookups of one cycle are applied before the fill written in
+that cycle. Updates pass through an in-order read-modify-write pipeline per
+bank, behind the lookup compare, with forwarding, so every victim is chosen
+from the state that all earlier operations left.
+
+Escape-point controller
+~~~~~~~~~~~~~~~~~~~~~~~
+
+One controller serves both banks. An epoch is ``EPOCH_FILLS`` written fills
+of either bank. The controller trains positions 0 to 7, one epoch each, then
+holds the winner for ``HOLD_EPOCHS`` epochs, then trains again. In a training
+epoch it counts the lookup hits (each hitting lookup counts one) of the
+cycles in which the epoch has already seen at least three quarters of its
+fills. At the end of a training epoch, a count strictly above the best count
+so far makes that position the best. The best count is cleared when
+training starts, and the best position is then 0. The escape point is the
+position under training, or the winner while holding. The controller runs
+whatever CTRL bit 2 says. STATUS shows the escape point (bits 2:0), the
+training phase (bit 3) and the epoch within the phase (bits 15:8). STATUS
+reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0.
+
+Path switch
+-----------
+
+Fetch control reads up to two verified entries per cycle and sends each one
+to exactly one path, in FTQ order.
+
+* With the micro-op cache built and enabled, fetch looks both entries up
+  (lookup cycle) and learns their hit or miss in the next cycle (result
+  cycle). Two entries are looked up together only when their blocks differ
+  in parity or are the same block; otherwise the second waits a cycle.
+* A hit entry goes to the micro-op cache path. Its micro-ops are registered
+  at the end of the result cycle and offered to the queue, up to two entries
+  and sixteen micro-ops per cycle, until the queue takes them.
+* A miss entry goes to the decode path, whose accesses fetch issues one per
+  cycle, with tail accesses as before. Lookups stop while the decode path
+  holds two entries that wait for their access, or the output toward the
+  queue is full.
+* The lookup key start is the FTQ start offset, except that the entry after
+  a spilling hit in the next sequential block is looked up, and on the decode
+  path accessed, with start offset 1. An entry after a decode-path entry
+  that ends at offset 15 and whose block is the next sequential block goes
+  to the decode path without a lookup, because only predecode knows whether
+  the first straddles. A decode-path access that follows a spilling hit needs
+  no tail from that hit.
+* After a restart, fetch issues the first access to the instruction cache in
+  cycle 1 as before and, in the same cycle, looks the target up with the end
+  offset that P1 writes for entry 0. On a hit in cycle 2, fetch asserts
+  ``fetch_ic_kill``, which makes the instruction cache drop every demand
+  access it holds and the one presented in that cycle, and the entry goes to
+  the micro-op cache path. On a miss the instruction cache access goes on.
+* With the micro-op cache not built, or CTRL bit 0 set, every entry takes
+  the decode path. The bit takes effect at the next lookup, and no fill is
+  collected while it is set.
+
+The queue accepts, in one cycle, either a decode-path group or up to two
+micro-op cache entries, and only the entry that it expects next in FTQ order
+(index and wrap bit). A group or entry of another FTQ entry waits. The queue
+offers ``uq_dec_ready`` while at least eight slots are free and ``uq_uc_ready``
+while at least sixteen are free, so it never overflows. Both paths' micro-ops
+are trimmed to the entry's current end as before.
+
+Entry boundary check
+~~~~~~~~~~~~~~~~~~~~
+
+The queue checks every entry that continues the previous one in FTQ order.
+The previous entry continues into this one when its taken bit is clear. Let
+b be the address after the previous entry's last micro-op (its block plus
+twice pc_off + hw_len). The entry passes when its start PC equals b, or when
+b is halfword 1 of a block and the entry starts at halfword 0 of that block
+(the successor of a straddler). The first entry after a restart is not
+checked. An entry that fails is an entry that starts inside an instruction,
+or one that skips halfwords. The queue then accepts nothing more, and in the
+next cycle raises an internal redirect for the previous entry: resolving
+instruction its last micro-op's pc_off and hw_len, kind 0, not taken, target
+b. The top level merges it into the restart bus below a port redirect or
+flush, which win in the same cycle, and drops it when a restart comes first.
+Such a redirect truncates the previous entry after its last whole
+instruction, discards every younger entry and restarts prediction at b, on
+either path.
+
 Decode path
 -----------
 
@@ -336,14 +633,16 @@ Queue order
 
 The queue accepts a group only when its six-bit FTQ index equals the entry
 that it expects next: the entry after the last one ended by ``entry_done``.
-After a restart it expects the restart entry. A group of any other entry is
-an error (assertion), except after the stop above, where it is dropped.
+After a restart it expects the restart entry. A group or micro-op cache
+entry of any other FTQ entry waits on its path (see Path switch), and after
+the stop above it is dropped.
 
 Micro-op queue
 --------------
 
 The queue holds 48 micro-ops. Decode writes a group of up to eight only when
-eight slots are free, so the queue never overflows. When the queue and the
+eight slots are free, and the micro-op cache path up to sixteen only when
+sixteen are free, so the queue never overflows. When the queue and the
 output registers are empty, an arriving group goes straight into the output
 registers. An output group holds up to eight micro-ops of at most four FTQ
 entries, in order. The per-entry fields of the output group (start PC,
@@ -354,9 +653,10 @@ of cycle 0.
 Restart bus
 -----------
 
-The top level combines the redirect and flush inputs into one restart bus
-that every unit sees in cycle 0, the cycle in which the redirect or flush is
-presented. Every unit discards its in-flight work at the end of cycle 0.
+The top level combines the redirect and flush inputs, and the queue's
+internal redirect (see Entry boundary check), into one restart bus that every
+unit sees in cycle 0, the cycle in which the redirect or flush is presented.
+A flush wins over a redirect, and a port redirect over the internal one. Every unit discards its in-flight work at the end of cycle 0.
 During reset the bus is idle.
 
 ================ ===== ===========================================================
@@ -389,6 +689,11 @@ first access waits only while the FTQ has fewer than two free entries.
 
 After a restart, demand reads win over refill writes until the first entry,
 tail included, has been read.
+
+On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
+data are read, compared and selected in cycle 2 and registered, the queue
+aligns them in cycle 3, and they are valid at the lanes in cycle 4. The limit
+is 5. Nothing on either path waits for a fill, a refill or a bank conflict.
 
 Internal interfaces
 -------------------
@@ -545,12 +850,101 @@ Queue and FTQ
 =================== ======= ====== =================================================
 Signal              Width   From   Meaning
 =================== ======= ====== =================================================
-uq_align_idx        I       uq     Entry of the arriving group.
-ftq_align_end_off   4       ftq    Its current end offset (combinational read).
-ftq_align_taken     1       ftq    Its current taken bit.
+uq_align_idx        3 x I   uq     Entries of the arriving group or groups (see
+                                   Queue, FTQ and the fill buffer).
+ftq_align_end_off   3 x 4   ftq    Their current end offsets (combinational read).
+ftq_align_taken     3       ftq    Their current taken bits.
 uq_grp_idx          4 x I   uq     Entries of the group being formed.
 ftq_grp_start_pc    4 x P   ftq    Their start PCs (combinational read).
 ftq_grp_target      4 x P   ftq    Their targets.
+=================== ======= ====== =================================================
+
+Fetch control and the micro-op cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+fetch_uc_valid      2       fetch  Lookups (bit 1 only with bit 0), in FTQ order.
+uc_fetch_ready      1       uc     The lookups are taken this cycle.
+fetch_uc_pc         2 x P   fetch  Block and key start offset (bits 4:1).
+fetch_uc_end_off    2 x 4   fetch  Requested end offset.
+fetch_uc_ftq_idx    2 x I   fetch
+fetch_uc_first      1       fetch  Lookup 0 is the first entry after a restart.
+uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previous
+                                   cycle hit.
+uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
+fetch_ic_kill       1       fetch  Drop every demand access in the instruction
+                                   cache, and the one presented in this cycle.
+=================== ======= ====== =================================================
+
+``uc_fetch_ready`` is low while the output toward the queue cannot take two
+more entries, and while a waiting fill takes the bank of a lookup. It never
+holds off a first lookup. The micro-op cache sees ``cur_priv``, the restart
+bus, the override, ``ctrl_uc_dis`` and ``ctrl_coarse_dis``.
+
+Micro-op cache and the queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+uc_uq_valid         2       uc     Entries offered (bit 1 only with bit 0), complete
+                                   and in FTQ order.
+uq_uc_take          1       uq     The offered entries are taken this cycle.
+uq_uc_ready         1       uq     At least sixteen slots are free.
+uc_uq_ftq_idx       2 x I   uc
+uc_uq_pc            2 x P   uc     Block and key start offset of each entry.
+uc_uq_uop_valid     16      uc     Micro-ops valid, contiguous from lane 0.
+uc_uq_uop_ent       16      uc     The lane's micro-op belongs to entry 1.
+uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
+=================== ======= ====== =================================================
+
+The micro-op cache offers a pair only when both entries' micro-ops fit in
+sixteen lanes; otherwise it offers the first alone.
+
+Queue, FTQ and the fill buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue's alignment read has three ports: port 0 for the decode-path group,
+ports 1 and 2 for the micro-op cache path's two entries.
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+uq_align_idx        3 x I   uq     Entries to read. Port 0 is ``dec_uq_ftq_idx``
+                                   whenever ``dec_uq_valid`` is high.
+ftq_align_end_off   3 x 4   ftq    Current end offsets (combinational read).
+ftq_align_taken     3       ftq    Current taken bits.
+uq_dec_take         1       uq     The decode-path group is accepted this cycle.
+=================== ======= ====== =================================================
+
+The fill buffer watches ``dec_uq_*`` with ``uq_dec_take`` and port 0 of the
+alignment read.
+
+Internal redirect
+~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+uq_bnd_valid        1       uq     Internal redirect from the boundary check
+                                   (registered).
+uq_bnd_ftq_idx      5       uq     Entry before the one that failed.
+uq_bnd_pc_off       4       uq     Its last micro-op's pc_off.
+uq_bnd_hw_len       3       uq     Its last micro-op's hw_len.
+uq_bnd_target       P       uq     The address after it.
+=================== ======= ====== =================================================
+
+Status
+~~~~~~
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+uc_status_escape    3       uc     Current escape point.
+uc_status_train     1       uc     Training phase.
+uc_status_epoch     8       uc     Epoch within the phase.
 =================== ======= ====== =================================================
 
 Instruction cache and miss unit
@@ -602,12 +996,45 @@ offered, and its done pulse is sent with ``mq_done_err`` clear. The cache
 writes the second half of a line into the way of its first half. The line becomes valid when both halves
 are written. A clear in the same cycle as a write wins.
 
+Trace points
+------------
+
+The transaction-level reference model follows the design through monitors
+bound to ``af_bpu`` and ``af_uop_cache``. A monitor reads only the units'
+ports and the signals below, each named as here inside its unit and valid
+in the cycle stated.
+
+============================ ======= ==========================================================
+Signal (unit)                Width   Meaning
+============================ ======= ==========================================================
+l0_wr_valid (af_bpu)         2       An L0 write takes effect at the end of this cycle. Bit 0
+                                     is the update port, bit 1 the P2 port (zero today).
+l0_wr_idx (af_bpu)           2 x 6   The entry written.
+l0_wr_alloc (af_bpu)         2       The write allocates a victim (else overwrites a hit).
+uc_lk_valid (af_uop_cache)   2       A lookup reaches its compare in this cycle (result
+                                     cycle). Its hit updates the replacement state.
+uc_lk_pc (af_uop_cache)      2 x P   Its block and key start.
+uc_lk_end_off (af_uop_cache) 2 x 4   Its requested end.
+uc_lk_priv (af_uop_cache)    2       Privilege level of the lookups.
+uc_lk_hit (af_uop_cache)     2       It hit.
+uc_lk_way (af_uop_cache)     2 x 3   First way of the hit entry.
+uc_fill_valid (af_uop_cache) 1       A fill is written at the end of this cycle.
+uc_fill_pc (af_uop_cache)    P       Its block and key start.
+uc_fill_end_off              4       Its end offset.
+uc_fill_count                4       Its micro-op count.
+uc_fill_way (af_uop_cache)   2 x 3   First and second way chosen.
+uc_fill_drop (af_uop_cache)  1       A complete fill left the buffer without being written.
+============================ ======= ==========================================================
+
+Invalidations, clears and restarts are read from the ports of
+``af_uop_cache``.
+
 Build options and registers
 ---------------------------
 
 ``UOP_CACHE_EN``, ``DUAL_TAKEN_EN`` and ``COARSE_REPLACE_EN`` remove the
-micro-op cache, the L0 second port and the escape-point controller. The
-units they concern are not built yet, so today the options change only the
-CONFIG register. The CTRL bits are decoded by ``af_regs`` and go to the
-units as ``ctrl_uc_dis``, ``ctrl_dual_dis``, ``ctrl_coarse_dis`` and
-``ctrl_pf_dis``.
+micro-op cache with its fill buffer and replacement, the L0 second port, and
+the escape-point controller (leaving plain LRU) from the RTL. The CTRL bits
+are decoded by ``af_regs`` and go to the units as ``ctrl_uc_dis``,
+``ctrl_dual_dis``, ``ctrl_coarse_dis`` and ``ctrl_pf_dis``. Each takes effect
+at the unit's next lookup.

@@ -145,6 +145,27 @@
 `define AF_AXI_DATA_W 128
 `define AF_AXI_ID_W 3
 
+// Linked L0 BTB
+`define AF_L0_ENTRIES 64
+`define AF_L0_IDX_W 6
+`define AF_BLOCK_W 34
+
+// Prediction metadata fields, the rest of the field reads zero
+`define AF_META_L0_HIT 0
+`define AF_META_L0_IDX 6:1
+
+// Micro-op cache geometry
+`define AF_UC_SETS 32
+`define AF_UC_SET_W 5
+`define AF_UC_WAYS 8
+`define AF_UC_WAY_W 3
+`define AF_UC_WAY_UOPS 6
+`define AF_UC_ENTRY_UOPS 12
+`define AF_UC_LANES 16
+`define AF_UC_TAG_W 46
+`define AF_UC_POS_W 3
+`define AF_UC_ESC_W 3
+
 // Register map (byte addresses)
 `define AF_REG_ADDR_W 4
 `define AF_REG_CTRL 4'h0
