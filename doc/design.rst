@@ -370,11 +370,12 @@ else the entry at a round-robin pointer, which then advances by one (modulo
 link is searched among the entries as they were before the write, and is
 none when the entry found is the victim itself.
 
-A record's write takes effect at the end of the cycle in which the BPU takes
-the record (``bpu_upd_take``). At most one update write is made per cycle,
-so the BPU takes a second record in a cycle only when the first makes no
-write. A lookup in the cycle of a write sees the entries as they were before
-it.
+The L0 evaluates the two records at the update queue head in each cycle. A
+record's write takes effect at the end of the cycle in which the BPU takes
+it (``bpu_upd_take``). At most one update write is made per cycle, so the
+BPU always takes record 0 and takes record 1 in the same cycle only when
+record 0 makes no write. A lookup in the cycle of a write sees the entries
+as they were before it.
 
 The second write port is reserved for P2's decisions. It wins over an update
 write to the same block in the same cycle; both are applied when their
@@ -543,8 +544,8 @@ to exactly one path, in FTQ order.
 The queue accepts, in one cycle, either a decode-path group or up to two
 micro-op cache entries, and only the entry that it expects next in FTQ order
 (index and wrap bit). A group or entry of another FTQ entry waits. The queue
-offers ``uq_dec_ready`` while at least eight slots are free and ``uq_uc_ready``
-while at least sixteen are free, so it never overflows. Both paths' micro-ops
+offers ``uq_dec_ready`` while at least eight slots are free and takes micro-op
+cache entries only while at least sixteen are free, so it never overflows. Both paths' micro-ops
 are trimmed to the entry's current end as before.
 
 Entry boundary check
@@ -704,6 +705,44 @@ port has the same name. ``bpu_verify``, ``fetch_ftq_take`` and
 offset 0. Vectors of several entries or lanes pack entry 0 in
 the lowest bits. ``P`` is ``AF_PC_W`` (39), ``I`` is ``AF_FTQ_PTR_W`` (6),
 ``U`` is ``AF_UOP_W`` (109).
+
+L0 and the prediction pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These signals are internal to ``af_bpu``. Fields of an L0 entry read out on
+port n are ``l0_eN_end_off``, ``l0_eN_hw_len``, ``l0_eN_kind``,
+``l0_eN_taken``, ``l0_eN_target``, ``l0_eN_link_valid`` and ``l0_eN_link``,
+with the widths of the L0 entry table. Write request fields are
+``l0_wr_block`` (3 x 34), ``l0_wr_end_off`` (3 x 4), ``l0_wr_hw_len``
+(3 x 3), ``l0_wr_kind`` (3 x 3), ``l0_wr_taken`` (3) and ``l0_wr_target``
+(3 x P). Request 0 and 1 are the two update records at the update queue head,
+in order, and request 2 is P2's.
+
+=================== ======= ====== =================================================
+Signal              Width   From   Meaning
+=================== ======= ====== =================================================
+l0_rd1_valid        1       bpu    Port 1 looks up this cycle.
+l0_rd1_cam          1       bpu    Compare all blocks (else read entry l0_rd1_idx).
+l0_rd1_idx          6       bpu    Entry to read when not comparing all.
+l0_rd1_block        34      bpu    Block address looked up.
+l0_rd1_off          4       bpu    Start offset looked up.
+l0_hit1             1       l0     Port 1 hit (same cycle).
+l0_hit1_idx         6       l0     Its entry.
+l0_rd2_en           1       bpu    Port 2 is enabled this cycle.
+l0_hit2             1       l0     Port 2 hit (same cycle). Not present when
+                                   ``DUAL_TAKEN_EN`` is 0.
+l0_hit2_idx         6       l0     Its entry.
+l0_wr_req           3       bpu    Write requests.
+l0_upd_change       2       l0     Update request 0 or 1 would change the L0 if
+                                   applied to the entries as they are.
+l0_wr_valid         2       l0     A write takes effect at the end of this cycle:
+                                   bit 0 from an update request, bit 1 from P2.
+l0_wr_idx           2 x 6   l0     The entries written.
+l0_wr_alloc         2       l0     The write allocates a victim.
+=================== ======= ====== =================================================
+
+Update request 1 is written only when request 0 makes no change. A
+lookup on either port sees the entries as they were before the cycle's write.
 
 BPU to FTQ
 ~~~~~~~~~~
@@ -892,7 +931,6 @@ Signal              Width   From   Meaning
 uc_uq_valid         2       uc     Entries offered (bit 1 only with bit 0), complete
                                    and in FTQ order.
 uq_uc_take          1       uq     The offered entries are taken this cycle.
-uq_uc_ready         1       uq     At least sixteen slots are free.
 uc_uq_ftq_idx       2 x I   uc
 uc_uq_pc            2 x P   uc     Block and key start offset of each entry.
 uc_uq_uop_valid     16      uc     Micro-ops valid, contiguous from lane 0.
