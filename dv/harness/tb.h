@@ -274,4 +274,20 @@ class BackEnd {
   uint32_t reg_expect(const RegOp &op, bool &err) const;
 };
 
+// A reference-model check that follows the design through bound monitors.
+// Each check registers itself once with tb_register_check, and the run loop
+// calls it at the start of a run, at every reset, after every cycle and at
+// the end of a passing run.
+class TbCheck {
+ public:
+  virtual ~TbCheck() {}
+  virtual void begin(const RunConfig &config, Memory &memory) = 0;
+  virtual void reset() = 0;
+  virtual bool failed(std::string &message) = 0;
+  virtual std::string summary() = 0;
+};
+
+std::vector<TbCheck *> &tb_checks();
+bool tb_register_check(TbCheck *check);
+
 #endif

@@ -32,6 +32,16 @@ static std::string g_trace_dir;
 static uint64_t g_trace_from = 0, g_trace_to = ~0ull;
 static bool g_restart_log = false;
 
+std::vector<TbCheck *> &tb_checks() {
+  static std::vector<TbCheck *> checks;
+  return checks;
+}
+
+bool tb_register_check(TbCheck *check) {
+  tb_checks().push_back(check);
+  return true;
+}
+
 struct RunResult {
   bool pass = false;
   std::string message;
@@ -118,6 +128,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   bool mid_reset_done = !config.mid_reset;
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
+  for (TbCheck *check : tb_checks()) check->begin(config, memory);
 
   while (true) {
     const bool in_reset = cycle < reset_until;
@@ -130,6 +141,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
         l2.reset();
         itlb.reset();
         backend.reset(cycle + 1);
+        for (TbCheck *check : tb_checks()) check->reset();
       }
       set_reset_inputs(top.get());
       top->eval();
@@ -166,6 +178,13 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       result.message = backend.error;
       return result;
     }
+    for (TbCheck *check : tb_checks()) {
+      std::string message;
+      if (check->failed(message)) {
+        result.message = message;
+        return result;
+      }
+    }
     if (backend.done()) break;
     if (!in_reset && cycle - backend.last_progress > WATCHDOG_CYCLES) {
       result.message = "watchdog: no correct-path micro-op for " + std::to_string(WATCHDOG_CYCLES) +
@@ -198,6 +217,10 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
            backend.commits, backend.reg_checks, backend.on_last_beat);
   result.on_last_beat = backend.on_last_beat;
   result.message = text;
+  for (TbCheck *check : tb_checks()) {
+    const std::string line = check->summary();
+    if (!line.empty()) result.message += "; " + line;
+  }
   result.pass = true;
   return result;
 }

@@ -50,7 +50,10 @@ TOP_RUNFAST_no_coarse := $(TOP_FAST)
 TOP_KNOWN_itlb2 := latency
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
-                dv/harness/tb_oracle.cpp dv/model/ref_decode.cpp
+                dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
+                $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
+# Reference-model monitors, bound into the design through DPI
+TOP_MONITORS := $(wildcard dv/monitor/*.sv)
 TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS))
 TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS))
 TOP_MODELS   := $(patsubst %,$(TOP_DIR)/%/obj/Vaf_ifu,$(TOP_BUILDS))
@@ -87,13 +90,13 @@ $(TOP_DIR)/progs/%.log: $(TOP_DIR)/progs/%.elf
 # Verilate one build with the port checker bound
 top-model: $(TOP_MODELS)
 
-$(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h dv/model/ref_decode.h $(TOP_CHECKERS) \
+$(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h) $(TOP_CHECKERS) $(TOP_MONITORS) \
                           $(shell grep -v '^+' $(TOP_RTL_F) 2>/dev/null)
 	@test -n "$(VERILATE)" || (echo "VERILATE is not set" && false)
 	@echo "== verilate $*"
 	@mkdir -p $(dir $@)
 	$(VERILATE) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_PARAMS_$*) \
+	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) $(TOP_PARAMS_$*) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*)" \
 	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu
 
