@@ -2,6 +2,7 @@
 rtl/af_ram_rf_64x64.v
 rtl/af_ram_sp_64x256.v
 rtl/af_regs.v
+rtl/af_l0_btb.v
 rtl/af_bpu.v
 rtl/af_ftq_updq.v
 rtl/af_ftq.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/af_l0_btb.v
 rtl/af_bpu.v
 rtl/af_fetch.v
 rtl/checkers/af_bpu_chk.sv
