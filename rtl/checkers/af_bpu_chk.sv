@@ -2,7 +2,9 @@
 
 `include "af_defines.vh"
 
-module af_bpu_chk (
+module af_bpu_chk #(
+    parameter int DUAL_TAKEN_EN = 1
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic [        `AF_PC_W-1:0] reset_pc,
@@ -28,48 +30,90 @@ module af_bpu_chk (
     input logic [                 1:0] bpu_verify,
     input logic                        bpu_ovr_valid,
     input logic [                 1:0] ftq_upd_valid,
-    input logic [                 1:0] bpu_upd_take
+    input logic [     2*`AF_UPD_W-1:0] ftq_upd_rec,
+    input logic [                 1:0] bpu_upd_take,
+    input logic                        ctrl_dual_dis,
+    input logic                        l0_rd1_valid,
+    input logic                        l0_rd1_cam,
+    input logic [    `AF_L0_IDX_W-1:0] l0_rd1_idx,
+    input logic [     `AF_BLOCK_W-1:0] l0_rd1_block,
+    input logic [       `AF_OFF_W-1:0] l0_rd1_off,
+    input logic                        l0_hit1,
+    input logic [    `AF_L0_IDX_W-1:0] l0_hit1_idx,
+    input logic [       `AF_OFF_W-1:0] l0_e1_end_off,
+    input logic [                 2:0] l0_e1_hw_len,
+    input logic [      `AF_KIND_W-1:0] l0_e1_kind,
+    input logic                        l0_e1_taken,
+    input logic [        `AF_PC_W-1:0] l0_e1_target,
+    input logic                        l0_rd2_en,
+    input logic                        l0_hit2,
+    input logic [    `AF_L0_IDX_W-1:0] l0_hit2_idx,
+    input logic [       `AF_OFF_W-1:0] l0_e2_end_off,
+    input logic [                 2:0] l0_e2_hw_len,
+    input logic [      `AF_KIND_W-1:0] l0_e2_kind,
+    input logic                        l0_e2_taken,
+    input logic [        `AF_PC_W-1:0] l0_e2_target,
+    input logic [                 2:0] l0_wr_req,
+    input logic [   3*`AF_BLOCK_W-1:0] l0_wr_block,
+    input logic [     3*`AF_OFF_W-1:0] l0_wr_end_off,
+    input logic [             3*3-1:0] l0_wr_hw_len,
+    input logic [    3*`AF_KIND_W-1:0] l0_wr_kind,
+    input logic [                 2:0] l0_wr_taken,
+    input logic [      3*`AF_PC_W-1:0] l0_wr_target,
+    input logic [                 1:0] l0_upd_change,
+    input logic [  `AF_L0_ENTRIES-1:0] l0_valid,
+    input logic [     `AF_BLOCK_W-1:0] l0_block       [`AF_L0_ENTRIES],
+    input logic [       `AF_OFF_W-1:0] l0_end_off     [`AF_L0_ENTRIES]
 );
 
-  localparam int P = `AF_PC_W;
+  localparam int PC_W = `AF_PC_W;
   localparam int HIST_W = `AF_HIST_W;
   localparam int RAS_W = `AF_RAS_CKPT_W;
   localparam int OFF_W = `AF_OFF_W;
   localparam int KIND_W = `AF_KIND_W;
-  localparam int BLOCK_LSB = 5;
+  localparam int META_W = `AF_META_W;
+  localparam int UPD_W = `AF_UPD_W;
+  localparam int BLOCK_W = `AF_BLOCK_W;
+  localparam int BLOCK_LSB = PC_W - BLOCK_W;
+  localparam int HW_LEN_W = 3;
+  localparam int IDX_W = `AF_L0_IDX_W;
+  localparam int ENTRIES = `AF_L0_ENTRIES;
 
   // Path hash, written out from the history rule
-  function automatic logic [1:0] exit_hash(input logic [P-1:0] pc);
+  function automatic logic [1:0] exit_hash(input logic [PC_W-1:0] pc);
     logic [1:0] h = 2'b00;
     for (int k = 0; k <= 18; k++) h ^= {pc[2*k+2], pc[2*k+1]};
     return h;
   endfunction
 
   function automatic logic [HIST_W-1:0] taken_exit(input logic [HIST_W-1:0] hist,
-                                                   input logic [P-1:0] pc);
+                                                   input logic [PC_W-1:0] pc);
     return (hist << 2) | HIST_W'(exit_hash(pc));
   endfunction
 
   // Entry fields
-  logic [P-1:0] start_pc[2];
+  logic [PC_W-1:0] start_pc[2];
   logic [OFF_W-1:0] end_off[2];
   logic [KIND_W-1:0] kind[2];
-  logic [P-1:0] target[2];
+  logic [PC_W-1:0] target[2];
   logic [HIST_W-1:0] hist[2];
   logic [RAS_W-1:0] ras[2];
   logic [`AF_META_W-1:0] meta[2];
-  logic [P-1:0] exit_pc[2];
+  logic [HW_LEN_W-1:0] hw_len[2];
+  logic [PC_W-1:0] exit_pc[2];
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      start_pc[e] = bpu_wr_start_pc[e*P+:P];
+      start_pc[e] = bpu_wr_start_pc[e*PC_W+:PC_W];
       end_off[e] = bpu_wr_end_off[e*OFF_W+:OFF_W];
       kind[e] = bpu_wr_kind[e*KIND_W+:KIND_W];
-      target[e] = bpu_wr_target[e*P+:P];
+      target[e] = bpu_wr_target[e*PC_W+:PC_W];
       hist[e] = bpu_wr_hist[e*HIST_W+:HIST_W];
       ras[e] = bpu_wr_ras[e*RAS_W+:RAS_W];
       meta[e] = bpu_wr_meta[e*`AF_META_W+:`AF_META_W];
-      exit_pc[e] = {start_pc[e][P-1:BLOCK_LSB], end_off[e], 1'b0};
+      // The exit instruction starts hw_len - 1 halfwords below end_off
+      hw_len[e] = e == 0 ? l0_e1_hw_len : l0_e2_hw_len;
+      exit_pc[e] = {start_pc[e][PC_W-1:BLOCK_LSB], end_off[e] + 1'b1 - OFF_W'(hw_len[e]), 1'b0};
     end
   end
 
@@ -80,7 +124,7 @@ module af_bpu_chk (
   // Expected state of the next write
   logic first_due;
   logic ckpt_live;
-  logic [P-1:0] exp_start;
+  logic [PC_W-1:0] exp_start;
   logic [HIST_W-1:0] exp_hist;
   logic [RAS_W-1:0] exp_ras;
   logic [5:0] unverified;
@@ -149,15 +193,111 @@ module af_bpu_chk (
       rst_n && bpu_wr_valid[1] |-> hist[1] == hist_after0 && ras[1] == exp_ras)
   else $error("af_bpu_chk: entry 1 checkpoint differs from the history after entry 0");
 
-  // Fall-through entries of this version
-  for (genvar e = 0; e < 2; e++) begin : g_entry
-    a_fall_through :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && bpu_wr_valid[e] |->
-        end_off[e] == '1 && !bpu_wr_taken[e] && kind[e] == `AF_KIND_NONE && meta[e] == '0 &&
-        target[e] == {start_pc[e][P-1:BLOCK_LSB] + 1'b1, 5'b00000})
-    else $error("af_bpu_chk: entry is not a fall-through block");
+  // Pair formation
+  function automatic logic [META_W-1:0] l0_meta(input logic hit, input logic [IDX_W-1:0] idx);
+    logic [META_W-1:0] m = '0;
+    m[`AF_META_L0_HIT] = hit;
+    m[`AF_META_L0_IDX] = hit ? idx : '0;
+    return m;
+  endfunction
+
+  wire [BLOCK_W-1:0] pc_block = start_pc[0][PC_W-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] second_block = l0_e1_target[PC_W-1:BLOCK_LSB];
+  wire pair_due = l0_hit2 && (second_block[0] != pc_block[0] || second_block == pc_block);
+
+  a_miss_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_wr_valid[0] && !l0_hit1 |->
+      !bpu_wr_valid[1] && end_off[0] == '1 && !bpu_wr_taken[0] && kind[0] == `AF_KIND_NONE &&
+      target[0] == {pc_block + 1'b1, 5'b00000} && meta[0] == '0)
+  else $error("af_bpu_chk: port-1 miss did not write one fall-through entry");
+
+  a_hit_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_wr_valid[0] && l0_hit1 |->
+      end_off[0] == l0_e1_end_off && bpu_wr_taken[0] == l0_e1_taken && kind[0] == l0_e1_kind &&
+      target[0] == l0_e1_target && meta[0] == l0_meta(
+      1'b1, l0_hit1_idx
+  ))
+  else $error("af_bpu_chk: entry 0 differs from the port-1 entry");
+
+  a_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_wr_valid[0] |-> bpu_wr_valid[1] == pair_due)
+  else $error("af_bpu_chk: second entry written against the pair rule");
+
+  a_pair_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_wr_valid[1] |->
+      end_off[1] == l0_e2_end_off && bpu_wr_taken[1] == l0_e2_taken && kind[1] == l0_e2_kind &&
+      target[1] == l0_e2_target && meta[1] == l0_meta(
+      1'b1, l0_hit2_idx
+  ))
+  else $error("af_bpu_chk: entry 1 differs from the port-2 entry");
+
+  a_port2_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> l0_rd2_en == (DUAL_TAKEN_EN != 0 && !ctrl_dual_dis))
+  else $error("af_bpu_chk: port 2 enable differs from the build and CTRL bit 1");
+
+  // Port 1 looks up the P1 PC, and compares all blocks after a restart
+  a_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_wr_valid[0] |->
+      l0_rd1_valid && l0_rd1_block == pc_block && l0_rd1_off == start_pc[0][BLOCK_LSB-1:1])
+  else $error("af_bpu_chk: write without a lookup of its start PC");
+
+  a_restart_cam :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rs_valid ##1 rst_n |-> l0_rd1_cam)
+  else $error("af_bpu_chk: first lookup after a restart follows a link");
+
+  // A lookup at one entry gives what the compare of all blocks would give
+  logic cam_hit;
+  logic [IDX_W-1:0] cam_idx;
+  always_comb begin
+    cam_hit = 1'b0;
+    cam_idx = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (l0_valid[e] && l0_block[e] == l0_rd1_block && l0_rd1_off <= l0_end_off[e]) begin
+        cam_hit = 1'b1;
+        cam_idx = IDX_W'(e);
+      end
+    end
   end
+
+  a_link_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_rd1_valid && !l0_rd1_cam |->
+      l0_hit1 == cam_hit && (!cam_hit || l0_hit1_idx == cam_idx))
+  else $error("af_bpu_chk: lookup at entry %0d differs from the compare of all blocks", l0_rd1_idx);
+
+  // Training requests, from the update records
+  for (genvar r = 0; r < 2; r++) begin : g_train
+    wire [UPD_W-1:0] rec = ftq_upd_rec[r*UPD_W+:UPD_W];
+    wire [PC_W-1:0] rec_start = rec[`AF_UPD_START_PC];
+    wire rec_taken = rec[`AF_UPD_TAKEN];
+    wire [4:0] rec_end = 5'(rec[`AF_UPD_OFF]) + 5'(rec[`AF_UPD_HWLEN]);
+    wire [BLOCK_W-1:0] rec_block = rec_start[PC_W-1:BLOCK_LSB];
+
+    a_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n |-> l0_wr_req[r] == (ftq_upd_valid[r] && (rec_taken || rec_end >= 5'd16)))
+    else $error("af_bpu_chk: record %0d made the wrong write request", r);
+
+    a_request_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && l0_wr_req[r] |->
+        l0_wr_block[r*BLOCK_W+:BLOCK_W] == rec_block && l0_wr_taken[r] == rec_taken &&
+        l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] == rec[`AF_UPD_HWLEN] &&
+        l0_wr_end_off[r*OFF_W+:OFF_W] == (rec_taken && rec_end < 5'd16 ? 4'(rec_end - 1'b1) : 4'd15) &&
+        l0_wr_kind[r*KIND_W+:KIND_W] == (rec_taken ? rec[`AF_UPD_KIND] : `AF_KIND_NONE) &&
+        l0_wr_target[r*PC_W+:PC_W] == (rec_taken ? rec[`AF_UPD_TARGET] : {rec_block + 1'b1, 5'b00000}))
+    else $error("af_bpu_chk: record %0d request fields differ from the training rule", r);
+  end
+
+  a_p2_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !l0_wr_req[2])
+  else $error("af_bpu_chk: P2 write request while P2 is not built");
 
   // P2 verifies what P1 wrote, one cycle later, and nothing more
   a_verify_bound :
@@ -177,15 +317,18 @@ module af_bpu_chk (
       rst_n && rs_valid |-> bpu_verify == 2'd0 && !bpu_ovr_valid)
   else $error("af_bpu_chk: verify or override in a restart cycle");
 
-  // Update records are all taken
+  // Record 0 is always taken, record 1 with it only when record 0 changes nothing
   a_upd_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> bpu_upd_take == 2'(ftq_upd_valid[0]) + 2'(ftq_upd_valid[1]))
-  else $error("af_bpu_chk: update records left untaken");
+      rst_n |-> bpu_upd_take == (!ftq_upd_valid[0] ? 2'd0 :
+                                 ftq_upd_valid[1] && !l0_upd_change[0] ? 2'd2 : 2'd1))
+  else $error("af_bpu_chk: update records taken against the one-write rule");
 
 endmodule
 
-bind af_bpu af_bpu_chk u_bpu_chk (
+bind af_bpu af_bpu_chk #(
+    .DUAL_TAKEN_EN(DUAL_TAKEN_EN)
+) u_bpu_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .reset_pc       (reset_pc),
@@ -211,5 +354,38 @@ bind af_bpu af_bpu_chk u_bpu_chk (
     .bpu_verify     (bpu_verify),
     .bpu_ovr_valid  (bpu_ovr_valid),
     .ftq_upd_valid  (ftq_upd_valid),
-    .bpu_upd_take   (bpu_upd_take)
+    .ftq_upd_rec    (ftq_upd_rec),
+    .bpu_upd_take   (bpu_upd_take),
+    .ctrl_dual_dis  (ctrl_dual_dis),
+    .l0_rd1_valid   (l0_rd1_valid),
+    .l0_rd1_cam     (l0_rd1_cam),
+    .l0_rd1_idx     (l0_rd1_idx),
+    .l0_rd1_block   (l0_rd1_block),
+    .l0_rd1_off     (l0_rd1_off),
+    .l0_hit1        (l0_hit1),
+    .l0_hit1_idx    (l0_hit1_idx),
+    .l0_e1_end_off  (l0_e1_end_off),
+    .l0_e1_hw_len   (l0_e1_hw_len),
+    .l0_e1_kind     (l0_e1_kind),
+    .l0_e1_taken    (l0_e1_taken),
+    .l0_e1_target   (l0_e1_target),
+    .l0_rd2_en      (l0_rd2_en),
+    .l0_hit2        (l0_hit2),
+    .l0_hit2_idx    (l0_hit2_idx),
+    .l0_e2_end_off  (l0_e2_end_off),
+    .l0_e2_hw_len   (l0_e2_hw_len),
+    .l0_e2_kind     (l0_e2_kind),
+    .l0_e2_taken    (l0_e2_taken),
+    .l0_e2_target   (l0_e2_target),
+    .l0_wr_req      (l0_wr_req),
+    .l0_wr_block    (l0_wr_block),
+    .l0_wr_end_off  (l0_wr_end_off),
+    .l0_wr_hw_len   (l0_wr_hw_len),
+    .l0_wr_kind     (l0_wr_kind),
+    .l0_wr_taken    (l0_wr_taken),
+    .l0_wr_target   (l0_wr_target),
+    .l0_upd_change  (l0_upd_change),
+    .l0_valid       (u_l0.valid_reg),
+    .l0_block       (u_l0.block_reg),
+    .l0_end_off     (u_l0.end_off_reg)
 );
