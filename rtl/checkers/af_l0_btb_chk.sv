@@ -1,0 +1,345 @@
+// Linked L0 BTB checker
+
+`include "af_defines.vh"
+
+module af_l0_btb_chk #(
+    parameter int DUAL_TAKEN_EN = 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      l0_rd1_valid,
+    input logic                      l0_rd1_cam,
+    input logic [   `AF_BLOCK_W-1:0] l0_rd1_block,
+    input logic [     `AF_OFF_W-1:0] l0_rd1_off,
+    input logic                      l0_hit1,
+    input logic [  `AF_L0_IDX_W-1:0] l0_hit1_idx,
+    input logic [     `AF_OFF_W-1:0] l0_e1_end_off,
+    input logic [               2:0] l0_e1_hw_len,
+    input logic [    `AF_KIND_W-1:0] l0_e1_kind,
+    input logic                      l0_e1_taken,
+    input logic [      `AF_PC_W-1:0] l0_e1_target,
+    input logic                      l0_e1_link_valid,
+    input logic [  `AF_L0_IDX_W-1:0] l0_e1_link,
+    input logic                      l0_rd2_en,
+    input logic                      l0_hit2,
+    input logic [  `AF_L0_IDX_W-1:0] l0_hit2_idx,
+    input logic [     `AF_OFF_W-1:0] l0_e2_end_off,
+    input logic [               2:0] l0_e2_hw_len,
+    input logic [    `AF_KIND_W-1:0] l0_e2_kind,
+    input logic                      l0_e2_taken,
+    input logic [      `AF_PC_W-1:0] l0_e2_target,
+    input logic                      l0_e2_link_valid,
+    input logic [  `AF_L0_IDX_W-1:0] l0_e2_link,
+    input logic [               2:0] l0_wr_req,
+    input logic [ 3*`AF_BLOCK_W-1:0] l0_wr_block,
+    input logic [   3*`AF_OFF_W-1:0] l0_wr_end_off,
+    input logic [           3*3-1:0] l0_wr_hw_len,
+    input logic [  3*`AF_KIND_W-1:0] l0_wr_kind,
+    input logic [               2:0] l0_wr_taken,
+    input logic [    3*`AF_PC_W-1:0] l0_wr_target,
+    input logic [               1:0] l0_upd_change,
+    input logic [               1:0] l0_wr_valid,
+    input logic [2*`AF_L0_IDX_W-1:0] l0_wr_idx,
+    input logic [               1:0] l0_wr_alloc,
+    input logic [`AF_L0_ENTRIES-1:0] valid,
+    input logic [   `AF_BLOCK_W-1:0] block           [`AF_L0_ENTRIES],
+    input logic [     `AF_OFF_W-1:0] end_off         [`AF_L0_ENTRIES],
+    input logic [               2:0] hw_len          [`AF_L0_ENTRIES],
+    input logic [    `AF_KIND_W-1:0] kind            [`AF_L0_ENTRIES],
+    input logic [`AF_L0_ENTRIES-1:0] taken,
+    input logic [      `AF_PC_W-1:0] target          [`AF_L0_ENTRIES],
+    input logic [`AF_L0_ENTRIES-1:0] link_valid,
+    input logic [  `AF_L0_IDX_W-1:0] link            [`AF_L0_ENTRIES],
+    input logic [  `AF_L0_IDX_W-1:0] rr_ptr
+);
+
+  localparam int PC_W = `AF_PC_W;
+  localparam int BLOCK_W = `AF_BLOCK_W;
+  localparam int BLOCK_LSB = PC_W - BLOCK_W;
+  localparam int OFF_W = `AF_OFF_W;
+  localparam int HW_LEN_W = 3;
+  localparam int KIND_W = `AF_KIND_W;
+  localparam int ENTRIES = `AF_L0_ENTRIES;
+  localparam int IDX_W = `AF_L0_IDX_W;
+  localparam int P2_REQ = 2;
+
+  // Entry contents compared as one word
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic [OFF_W-1:0] end_off;
+    logic [HW_LEN_W-1:0] hw_len;
+    logic [KIND_W-1:0] kind;
+    logic taken;
+    logic [PC_W-1:0] target;
+  } entry_t;
+
+  entry_t cur[ENTRIES];
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      cur[e] = '{block[e], end_off[e], hw_len[e], kind[e], taken[e], target[e]};
+    end
+  end
+
+  function automatic entry_t request(input int r);
+    return
+    '{
+        l0_wr_block[r*BLOCK_W+:BLOCK_W],
+        l0_wr_end_off[r*OFF_W+:OFF_W],
+        l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W],
+        l0_wr_kind[r*KIND_W+:KIND_W],
+        l0_wr_taken[r],
+        l0_wr_target[r*PC_W+:PC_W]
+    }
+    ;
+  endfunction
+
+  // Previous cycle's entries and writes
+  entry_t prev[ENTRIES];
+  logic [ENTRIES-1:0] prev_valid;
+  logic [ENTRIES-1:0] prev_link_valid;
+  logic [IDX_W-1:0] prev_link[ENTRIES];
+  logic [1:0] wrote;
+  logic [IDX_W-1:0] wrote_idx[2];
+  logic [1:0] wrote_alloc;
+  entry_t wrote_entry[2];
+  logic [1:0] changed;
+  logic [ENTRIES-1:0] prev_invalid;
+  logic live;
+
+  wire upd_sel = !l0_upd_change[0];
+
+  always_ff @(posedge clk) begin
+    live <= rst_n;
+    prev <= cur;
+    prev_valid <= valid;
+    prev_link_valid <= link_valid;
+    prev_link <= link;
+    wrote <= l0_wr_valid;
+    wrote_idx[0] <= l0_wr_idx[IDX_W-1:0];
+    wrote_idx[1] <= l0_wr_idx[2*IDX_W-1:IDX_W];
+    wrote_alloc <= l0_wr_alloc;
+    wrote_entry[0] <= request(int'(upd_sel));
+    wrote_entry[1] <= request(P2_REQ);
+    changed <= l0_upd_change;
+    prev_invalid <= ~valid;
+  end
+
+  // Full compare of port 1, written out from the lookup rule
+  logic cam_hit;
+  logic [IDX_W-1:0] cam_idx;
+  always_comb begin
+    cam_hit = 1'b0;
+    cam_idx = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid[e] && block[e] == l0_rd1_block && l0_rd1_off <= end_off[e]) begin
+        cam_hit = 1'b1;
+        cam_idx = IDX_W'(e);
+      end
+    end
+  end
+
+  // Every antecedent also samples rst_n. disable iff sees the current value of
+  // rst_n, so it misses a one-cycle reset that ends at the sampling edge.
+
+  // One entry per block, and every link names the entry of its target's block
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    logic duplicate;
+    always_comb begin
+      duplicate = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j != e && valid[j] && block[j] == block[e]) duplicate = 1'b1;
+      end
+    end
+
+    a_one_per_block :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid[e] |-> !duplicate)
+    else $error("af_l0_btb_chk: entry %0d shares its block with another entry", e);
+
+    a_link_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && link_valid[e] |->
+        valid[e] && valid[link[e]] && block[link[e]] == target[e][PC_W-1:BLOCK_LSB])
+    else $error("af_l0_btb_chk: link of entry %0d does not name its target's block", e);
+
+    // Only the written entries change, apart from links cleared for a victim
+    a_untouched :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live && !(wrote[0] && wrote_idx[0] == IDX_W'(e)) &&
+        !(wrote[1] && wrote_idx[1] == IDX_W'(e)) |->
+        valid[e] == prev_valid[e] && (!valid[e] || cur[e] == prev[e]) &&
+        (!link_valid[e] || prev_link_valid[e] && link[e] == prev_link[e]))
+    else $error("af_l0_btb_chk: entry %0d changed without a write", e);
+
+    a_link_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live && prev_link_valid[e] && !link_valid[e] &&
+        !(wrote[0] && wrote_idx[0] == IDX_W'(e)) && !(wrote[1] && wrote_idx[1] == IDX_W'(e)) |->
+        (wrote[0] && wrote_alloc[0] && wrote_idx[0] == prev_link[e]) ||
+        (wrote[1] && wrote_alloc[1] && wrote_idx[1] == prev_link[e]))
+    else $error("af_l0_btb_chk: link of entry %0d cleared without its target's eviction", e);
+  end
+
+  // Writes carry their request and happen only on a change
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    a_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live && wrote[p] |-> valid[wrote_idx[p]] && cur[wrote_idx[p]] == wrote_entry[p])
+    else $error("af_l0_btb_chk: write port %0d left entry %0d unlike its request", p, wrote_idx[p]);
+
+    a_write_on_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live && wrote[p] && !wrote_alloc[p] |->
+        prev_valid[wrote_idx[p]] && prev[wrote_idx[p]].block == wrote_entry[p].block &&
+        (prev[wrote_idx[p]] != wrote_entry[p] ||
+         prev_link_valid[wrote_idx[p]] != link_valid[wrote_idx[p]] ||
+         link_valid[wrote_idx[p]] && prev_link[wrote_idx[p]] != link[wrote_idx[p]]))
+    else
+      $error("af_l0_btb_chk: write port %0d overwrote entry %0d with no change", p, wrote_idx[p]);
+
+    // A victim is the lowest invalid entry when there is one for this port
+    // With both ports allocating, P2 takes the lowest invalid entry first.
+    a_victim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && live && wrote[p] && wrote_alloc[p] && |prev_invalid &&
+        (p == 1 || !(wrote[1] && wrote_alloc[1]) || $countones(
+        prev_invalid
+    ) > 1) |-> prev_invalid[wrote_idx[p]])
+    else $error("af_l0_btb_chk: write port %0d allocated a valid entry with one free", p);
+  end
+
+  a_victim_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_valid[0] && l0_wr_alloc[0] && !l0_wr_alloc[1] && |(~valid) |->
+      (~valid & ((ENTRIES'(1) << l0_wr_idx[IDX_W-1:0]) - 1'b1)) == '0)
+  else $error("af_l0_btb_chk: update victim is not the lowest invalid entry");
+
+  a_victim_rr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_valid[0] && l0_wr_alloc[0] && !l0_wr_valid[1] && &valid |->
+      l0_wr_idx[IDX_W-1:0] == rr_ptr ##1 rr_ptr == $past(
+      rr_ptr
+  ) + 1'b1)
+  else $error("af_l0_btb_chk: update victim is not at the round-robin pointer");
+
+  // Requests and reports agree
+  a_change_req :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> (l0_upd_change & ~l0_wr_req[1:0]) == '0)
+  else $error("af_l0_btb_chk: change reported for an idle request");
+
+  a_upd_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> l0_wr_valid[0] == (l0_upd_change != 2'b00 && !(l0_wr_valid[1] &&
+      l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W] == l0_wr_block[int'(upd_sel)*BLOCK_W+:BLOCK_W])))
+  else $error("af_l0_btb_chk: update write does not follow the change of its requests");
+
+  a_p2_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_valid[1] |-> l0_wr_req[P2_REQ])
+  else $error("af_l0_btb_chk: P2 write without its request");
+
+  a_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_valid == 2'b11 |-> l0_wr_idx[IDX_W-1:0] != l0_wr_idx[2*IDX_W-1:IDX_W])
+  else $error("af_l0_btb_chk: both write ports on one entry");
+
+  // Port 1 reads the entry it names, and a miss in compare mode is a true miss
+  a_hit1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_hit1 |->
+      l0_rd1_valid && valid[l0_hit1_idx] && block[l0_hit1_idx] == l0_rd1_block &&
+      l0_rd1_off <= end_off[l0_hit1_idx] &&
+      cur[l0_hit1_idx] == entry_t
+'{l0_rd1_block, l0_e1_end_off, l0_e1_hw_len, l0_e1_kind, l0_e1_taken, l0_e1_target}
+  && l0_e1_link_valid == link_valid[l0_hit1_idx] &&
+      (!l0_e1_link_valid || l0_e1_link == link[l0_hit1_idx]))
+  else $error("af_l0_btb_chk: port 1 hit does not match its entry");
+
+  a_miss1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_rd1_valid && l0_rd1_cam && !l0_hit1 |-> !cam_hit)
+  else $error("af_l0_btb_chk: port 1 missed a valid entry of the block");
+
+  // Port 2 follows port 1's link, with its own compare
+  if (DUAL_TAKEN_EN != 0) begin : g_port2
+    wire [IDX_W-1:0] linked = l0_e1_link;
+    wire expect_hit2 = l0_rd2_en && l0_hit1 && (l0_e1_taken || l0_e1_end_off == '1) &&
+        l0_e1_link_valid && valid[linked] && block[linked] == l0_e1_target[PC_W-1:BLOCK_LSB] &&
+        l0_e1_target[BLOCK_LSB-1:1] <= end_off[linked];
+
+    a_hit2 :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> l0_hit2 == expect_hit2)
+    else $error("af_l0_btb_chk: port 2 hit differs from the linked entry's compare");
+
+    a_hit2_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && l0_hit2 |->
+        l0_hit2_idx == linked &&
+        cur[linked] == entry_t
+'{
+        l0_e1_target[PC_W-1:BLOCK_LSB],
+        l0_e2_end_off,
+        l0_e2_hw_len,
+        l0_e2_kind,
+        l0_e2_taken,
+        l0_e2_target
+    }
+    && l0_e2_link_valid == link_valid[linked] && (!l0_e2_link_valid || l0_e2_link == link[linked]))
+    else $error("af_l0_btb_chk: port 2 fields differ from the linked entry");
+  end else begin : g_no_port2
+    a_no_hit2 :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !l0_hit2)
+    else $error("af_l0_btb_chk: port 2 hit in a build without it");
+  end
+
+endmodule
+
+bind af_l0_btb af_l0_btb_chk #(
+    .DUAL_TAKEN_EN(DUAL_TAKEN_EN)
+) u_l0_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .l0_rd1_valid    (l0_rd1_valid),
+    .l0_rd1_cam      (l0_rd1_cam),
+    .l0_rd1_block    (l0_rd1_block),
+    .l0_rd1_off      (l0_rd1_off),
+    .l0_hit1         (l0_hit1),
+    .l0_hit1_idx     (l0_hit1_idx),
+    .l0_e1_end_off   (l0_e1_end_off),
+    .l0_e1_hw_len    (l0_e1_hw_len),
+    .l0_e1_kind      (l0_e1_kind),
+    .l0_e1_taken     (l0_e1_taken),
+    .l0_e1_target    (l0_e1_target),
+    .l0_e1_link_valid(l0_e1_link_valid),
+    .l0_e1_link      (l0_e1_link),
+    .l0_rd2_en       (l0_rd2_en),
+    .l0_hit2         (l0_hit2),
+    .l0_hit2_idx     (l0_hit2_idx),
+    .l0_e2_end_off   (l0_e2_end_off),
+    .l0_e2_hw_len    (l0_e2_hw_len),
+    .l0_e2_kind      (l0_e2_kind),
+    .l0_e2_taken     (l0_e2_taken),
+    .l0_e2_target    (l0_e2_target),
+    .l0_e2_link_valid(l0_e2_link_valid),
+    .l0_e2_link      (l0_e2_link),
+    .l0_wr_req       (l0_wr_req),
+    .l0_wr_block     (l0_wr_block),
+    .l0_wr_end_off   (l0_wr_end_off),
+    .l0_wr_hw_len    (l0_wr_hw_len),
+    .l0_wr_kind      (l0_wr_kind),
+    .l0_wr_taken     (l0_wr_taken),
+    .l0_wr_target    (l0_wr_target),
+    .l0_upd_change   (l0_upd_change),
+    .l0_wr_valid     (l0_wr_valid),
+    .l0_wr_idx       (l0_wr_idx),
+    .l0_wr_alloc     (l0_wr_alloc),
+    .valid           (valid_reg),
+    .block           (block_reg),
+    .end_off         (end_off_reg),
+    .hw_len          (hw_len_reg),
+    .kind            (kind_reg),
+    .taken           (taken_reg),
+    .target          (target_reg),
+    .link_valid      (link_valid_reg),
+    .link            (link_reg),
+    .rr_ptr          (rr_ptr_reg)
+);
