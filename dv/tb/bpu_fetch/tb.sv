@@ -265,12 +265,81 @@ module tb;
   always @(posedge clk) ready_draw <= $urandom_range(99) < ready_pct;
   always @(posedge clk) room_stall <= $urandom_range(99) < stall_pct;
 
-  // Update records
+  // Program of blocks that the update records train. Every record of a block
+  // describes the same exit, so an L0 hit on a block must predict that exit.
+  localparam int PROG_BLOCKS = 48;
+  localparam logic [P-6:0] PROG_BASE = (P - 5)'(39'h00_8000_0000 >> 5);
+
+  logic prog_taken[PROG_BLOCKS];
+  logic prog_writes[PROG_BLOCKS];
+  logic [3:0] prog_off[PROG_BLOCKS];
+  logic [2:0] prog_hw_len[PROG_BLOCKS];
+  logic [2:0] prog_kind[PROG_BLOCKS];
+  logic [P-1:0] prog_target[PROG_BLOCKS];
+
+  function automatic logic [P-1:0] prog_pc(input int b, input logic [3:0] off);
+    return {PROG_BASE + (P - 5)'(b), off, 1'b0};
+  endfunction
+
+  function automatic int prog_index(input logic [P-1:0] pc);
+    logic [P-6:0] rel;
+    rel = pc[P-1:5] - PROG_BASE;
+    return rel < PROG_BLOCKS ? int'(rel) : -1;
+  endfunction
+
+  task automatic make_program();
+    for (int b = 0; b < PROG_BLOCKS; b++) begin
+      int pick;
+      pick = $urandom_range(9);
+      prog_hw_len[b] = 3'($urandom_range(1, 2));
+      prog_kind[b] = 3'($urandom_range(1, 5));
+      prog_target[b] =
+          prog_pc($urandom_range(PROG_BLOCKS - 1), 4'($urandom_range(3) == 0 ? $urandom : 0));
+      if (pick < 7) begin
+        // Taken exit, at any offset, a 4-byte one at 15 straddling
+        prog_taken[b] = 1'b1;
+        prog_off[b]   = 4'($urandom);
+      end else if (pick < 9) begin
+        // Not taken, last instruction reaching the block end
+        prog_taken[b] = 1'b0;
+        prog_off[b]   = 4'(16 - prog_hw_len[b] + $urandom_range(prog_hw_len[b] - 1));
+      end else begin
+        // Not taken inside the block, which trains nothing
+        prog_taken[b] = 1'b0;
+        prog_off[b]   = 4'($urandom_range(12));
+      end
+      prog_writes[b] = prog_taken[b] || 5'(prog_off[b]) + 5'(prog_hw_len[b]) >= 5'd16;
+    end
+  endtask
+
+  // Expected entry of a program block in the L0, from the training rule
+  function automatic logic [3:0] prog_end(input int b);
+    logic [4:0] last;
+    last = 5'(prog_off[b]) + 5'(prog_hw_len[b]) - 5'd1;
+    return prog_taken[b] ? (last > 5'd15 ? 4'd15 : last[3:0]) : 4'd15;
+  endfunction
+
+  // Update records, of program blocks only while train_on is set. The fields
+  // that training does not read stay random.
+  logic train_on;
   always @(posedge clk) begin
     int pick;
-    pick = $urandom_range(2);
+    logic [`AF_UPD_W-1:0] rec;
+    pick = train_on ? $urandom_range(2) : 0;
     ftq_upd_valid <= pick == 0 ? 2'b00 : pick == 1 ? 2'b01 : 2'b11;
-    for (int w = 0; w < 2 * `AF_UPD_W; w += 32) ftq_upd_rec[w+:32] <= $urandom;
+    for (int r = 0; r < 2; r++) begin
+      int b;
+      b = $urandom_range(PROG_BLOCKS - 1);
+      for (int w = 0; w < `AF_UPD_W; w += 32) rec[w+:32] = $urandom;
+      rec[`AF_UPD_START_PC] = prog_pc(b, 4'($urandom_range(prog_off[b])));
+      rec[`AF_UPD_TAKEN] = prog_taken[b];
+      rec[`AF_UPD_OFF] = prog_off[b];
+      rec[`AF_UPD_HWLEN] = prog_hw_len[b];
+      rec[`AF_UPD_KIND] = prog_kind[b];
+      rec[`AF_UPD_TARGET] = prog_taken[b] ? prog_target[b] :
+          prog_pc(b, prog_off[b]) + P'(2 * prog_hw_len[b]);
+      ftq_upd_rec[r*`AF_UPD_W+:`AF_UPD_W] <= rec;
+    end
   end
 
   // Expected state
@@ -287,6 +356,8 @@ module tb;
   logic [PTR_W-1:0] last_idx;
   logic [P-1:0] last_pc;
   int writes;
+  int hits;
+  int pairs;
   int accesses;
   int tails;
   int restarts;
@@ -310,8 +381,10 @@ module tb;
       exp_first_due <= 1'b0;
       last_end15 <= 1'b0;
     end else begin
-      // Update take
-      if (bpu_upd_take != 2'(ftq_upd_valid[0]) + 2'(ftq_upd_valid[1]))
+      // Update take: record 0 always, record 1 only with it. Whether record 1
+      // goes along depends on the L0 contents, which the bound checker follows.
+      if (bpu_upd_take != (ftq_upd_valid[0] ? 2'd1 : 2'd0) &&
+          !(bpu_upd_take == 2'd2 && ftq_upd_valid == 2'b11))
         fail($sformatf("bpu_upd_take %0d for records %b", bpu_upd_take, ftq_upd_valid));
 
       // Privilege
@@ -334,37 +407,77 @@ module tb;
         last_end15 <= 1'b0;
         if (bpu_wr_valid != 2'b00) fail("write in a restart cycle");
       end else begin
-        // BPU writes
+        // BPU writes. An entry that missed in the L0 is a fall-through block. A
+        // hit predicts the trained exit of its program block. A pair needs its
+        // second block on the other parity or on the same block.
         if (bpu_wr_valid == 2'b10) fail("entry 1 written without entry 0");
         if ((DUAL_TAKEN_EN == 0 || ctrl_dual_dis) && bpu_wr_valid[1])
           fail("second entry written with the second port off");
-        if (DUAL_TAKEN_EN != 0 && !ctrl_dual_dis && bpu_wr_valid == 2'b01)
-          fail("single entry written with the second port on");
+        if (bpu_wr_valid == 2'b11 && bpu_wr_start_pc[P+5] == bpu_wr_start_pc[5] &&
+            bpu_wr_start_pc[2*P-1:P+5] != bpu_wr_start_pc[P-1:5])
+          fail("pair of two different blocks of equal parity");
         if (bpu_wr_valid[0]) begin
           logic [P-1:0] s;
+          logic [HIST_W-1:0] h;
           s = exp_start;
+          h = exp_hist;
           exp_ckpt <= 1'b1;
           for (int e = 0; e < 2; e++) begin
             if (bpu_wr_valid[e]) begin
-              if (bpu_wr_start_pc[e*P+:P] !== s)
-                fail($sformatf("entry %0d start %h, expected %h", e, bpu_wr_start_pc[e*P+:P], s));
-              if (bpu_wr_end_off[e*4+:4] !== 4'd15 || bpu_wr_taken[e] !== 1'b0 ||
-                  bpu_wr_kind[e*3+:3] !== `AF_KIND_NONE || bpu_wr_target[e*P+:P] !== next_block(
-                      s
-                  ))
-                fail($sformatf("entry %0d is not a fall-through of %h", e, s));
-              if (bpu_wr_hist[e*HIST_W+:HIST_W] !== exp_hist)
-                fail($sformatf(
-                     "entry %0d hist %h, expected %h", e, bpu_wr_hist[e*HIST_W+:HIST_W], exp_hist));
+              logic [P-1:0] start;
+              logic [3:0] end_off;
+              logic taken;
+              logic [2:0] kind;
+              logic [P-1:0] target;
+              logic hit;
+              int b;
+              start = bpu_wr_start_pc[e*P+:P];
+              end_off = bpu_wr_end_off[e*4+:4];
+              taken = bpu_wr_taken[e];
+              kind = bpu_wr_kind[e*3+:3];
+              target = bpu_wr_target[e*P+:P];
+              hit = bpu_wr_meta[e*`AF_META_W+`AF_META_L0_HIT];
+              b = prog_index(start);
+              if (start !== s) fail($sformatf("entry %0d start %h, expected %h", e, start, s));
+              if (e == 1 && !hit) fail("second entry without an L0 hit");
+              if (!hit) begin
+                if (end_off !== 4'd15 || taken !== 1'b0 || kind !== `AF_KIND_NONE ||
+                    target !== next_block(
+                        s
+                    ) || bpu_wr_meta[e*`AF_META_W+:`AF_META_W] !== '0)
+                  fail($sformatf("entry %0d missed but is not a fall-through of %h", e, s));
+              end else if (b < 0 || !prog_writes[b]) begin
+                fail($sformatf("entry %0d hit on %h, which no record trains", e, s));
+              end else begin
+                if (end_off !== prog_end(
+                        b
+                    ) || taken !== prog_taken[b] ||
+                        kind !== (prog_taken[b] ? prog_kind[b] : `AF_KIND_NONE) ||
+                        target !== (prog_taken[b] ? prog_target[b] : next_block(
+                        s
+                    )))
+                  fail($sformatf("entry %0d at %h does not predict its trained exit", e, s));
+                if (s[4:1] > prog_end(b)) fail($sformatf("entry %0d hit beyond its end", e));
+                if (bpu_wr_meta[e*`AF_META_W+:`AF_META_W] & ~32'h7f)
+                  fail("metadata beyond the L0 fields");
+              end
+              if (bpu_wr_hist[e*HIST_W+:HIST_W] !== h)
+                fail($sformatf("entry %0d hist %h, expected %h", e, bpu_wr_hist[e*HIST_W+:HIST_W], h
+                     ));
               if (bpu_wr_ras[e*RAS_W+:RAS_W] !== exp_ras)
                 fail($sformatf(
                      "entry %0d ras %h, expected %h", e, bpu_wr_ras[e*RAS_W+:RAS_W], exp_ras));
-              if (bpu_wr_meta[e*`AF_META_W+:`AF_META_W] !== '0) fail("metadata not zero");
-              s = next_block(s);
+              // The exit instruction starts hw_len - 1 halfwords below end_off
+              if (hit && taken)
+                h = hist_taken(h, prog_pc(b, prog_end(b) + 4'd1 - 4'(prog_hw_len[b])));
+              s = target;
               writes <= writes + 1;
+              if (hit) hits <= hits + 1;
             end
           end
+          if (bpu_wr_valid[1]) pairs <= pairs + 1;
           exp_start <= s;
+          exp_hist  <= h;
         end
 
         // Fetch accesses
@@ -506,6 +619,10 @@ module tb;
     ready_pct = 100;
     jumble_pct = 0;
     writes = 0;
+    hits = 0;
+    pairs = 0;
+    train_on = 1'b0;
+    make_program();
     accesses = 0;
     tails = 0;
     restarts = 0;
@@ -567,6 +684,13 @@ module tb;
     wait_cycles(50);
     ctrl_dual_dis <= 1'b0;
 
+    $display("tb: train the L0 on a program of %0d blocks, then predict through it", PROG_BLOCKS);
+    train_on = 1'b1;
+    wait_cycles(300);
+    restart(1'b0, prog_pc($urandom_range(PROG_BLOCKS - 1), 4'd0), 1'b1);
+    wait_cycles(1000);
+    $display("tb: %0d L0 hits and %0d pairs so far", hits, pairs);
+
     $display("tb: random traffic, %0d cycles", RANDOM_CYCLES);
     for (int c = 0; c < RANDOM_CYCLES; c++) begin
       if (c % 500 == 0) begin
@@ -591,7 +715,7 @@ module tb;
         end
       end else if ($urandom_range(99) < 4) begin
         logic [P-1:0] t;
-        t = rand_pc();
+        t = $urandom_range(1) ? rand_pc() : prog_pc($urandom_range(PROG_BLOCKS - 1), 4'($urandom));
         if ($urandom_range(3) == 0) t[4:1] = 4'd15;
         restart($urandom_range(3) == 0, t, 1'($urandom));
       end else begin
@@ -612,9 +736,11 @@ module tb;
     commit_pct = 100;
     wait_cycles(100);
 
-    ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100;
-    $display("tb: %0d writes, %0d accesses, %0d tails, %0d restarts, %0d errors", writes, accesses,
-             tails, restarts, errors);
+    ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100 &&
+        hits > 1000 && (DUAL_TAKEN_EN == 0 || pairs > 100);
+    $display(
+        "tb: %0d writes, %0d L0 hits, %0d pairs, %0d accesses, %0d tails, %0d restarts, %0d errors",
+        writes, hits, pairs, accesses, tails, restarts, errors);
     // Checker assertions report through $error and the exit status
     if (ok) $display("tb: testbench checks passed");
     else $fatal(1, "tb: testbench checks failed");
