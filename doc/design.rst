@@ -308,14 +308,15 @@ Lookup
 
 Port 1 looks up the block of P1's PC with start offset s. It hits when an
 entry is valid, its block equals the PC's block and s is at or below its
-end_off. After a restart, and after any P1 cycle that did not end with a
-port-2 hit or a followed link, port 1 compares all 64 blocks. In steady state
-it reads the entry named by the link of the previous pair's last entry and
-applies the same compare to that entry, so the result always equals the
-all-tags compare.
+end_off. After a restart, and after any P1 cycle whose last entry written
+has no valid link (a miss among them), port 1 compares all 64 blocks. In
+steady state it reads the entry named by the link of the previous pair's
+last entry and applies the same compare to that entry, so the result always
+equals the all-tags compare.
 
 Port 2 reads the entry named by port 1's link. It hits when port 1 hit with a
-taken or fall-through exit, port 1's link_valid is set, the linked entry is
+taken exit or a fall-through exit (taken clear and end_off 15), port 1's
+link_valid is set, the linked entry is
 valid, its block equals the block of port 1's target, and the target's
 offset is at or below its end_off. A link alone never names the block.
 
@@ -339,7 +340,11 @@ An entry written from an L0 entry takes its end_off, taken, kind and target.
 The next P1 PC is the target of the last entry written. Both blocks of a pair
 are predicted with the history at the pair's start, and the FTQ checkpoint
 of the second entry is that history shifted by the first entry's exit when
-it is taken. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
+it is taken. The exit PC of an L0 entry is its block plus end_off + 1 -
+hw_len halfwords. For an exit that straddles into the next block this is
+below the exit's own offset, because end_off is capped at 15, so the
+history then differs from the one that a redirect on that exit restores.
+The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
 or CTRL bit 1 is set, which takes effect at the next P1 lookup.
 
 The FTQ metadata of each written entry holds the L0 hit bit
@@ -356,7 +361,9 @@ into an L0 write request:
   end_off = min(15, off + hw_len - 1), hw_len, kind and taken from the
   record, and target = the record's target.
 * A record that exits not taken and whose last instruction reaches the end
-  of the block (off + hw_len at least 16) writes a fall-through entry.
+  of the block (off + hw_len at least 16) writes a fall-through entry
+  (end_off 15, taken clear, kind 0, target the next block at offset 0) with
+  the record's hw_len.
 * Any other not-taken record writes nothing, because the following record of
   the same block trains that block's exit.
 
@@ -374,12 +381,18 @@ The L0 evaluates the two records at the update queue head in each cycle. A
 record's write takes effect at the end of the cycle in which the BPU takes
 it (``bpu_upd_take``). At most one update write is made per cycle, so the
 BPU always takes record 0 and takes record 1 in the same cycle only when
-record 0 makes no write. A lookup in the cycle of a write sees the entries
+record 0 would change nothing (``l0_upd_change`` bit 0 clear). A lookup in the cycle of a write sees the entries
 as they were before it.
 
 The second write port is reserved for P2's decisions. It wins over an update
 write to the same block in the same cycle; both are applied when their
-blocks differ.
+blocks differ. P2's victim is then chosen first, and when it would come from
+the round-robin pointer it skips the entry that the update write hits. The
+update write's victim skips P2's entry: it is the lowest invalid entry other
+than P2's, else the pointer, or the pointer plus one when the pointer names
+P2's entry, or P2's victim plus one when P2 took the pointer. The pointer
+ends one past the last victim that it supplied. Links that name either
+victim are cleared, and a new link that names either victim is none.
 
 Micro-op cache
 --------------
@@ -729,8 +742,9 @@ l0_rd1_off          4       bpu    Start offset looked up.
 l0_hit1             1       l0     Port 1 hit (same cycle).
 l0_hit1_idx         6       l0     Its entry.
 l0_rd2_en           1       bpu    Port 2 is enabled this cycle.
-l0_hit2             1       l0     Port 2 hit (same cycle). Not present when
-                                   ``DUAL_TAKEN_EN`` is 0.
+l0_hit2             1       l0     Port 2 hit (same cycle). With
+                                   ``DUAL_TAKEN_EN`` 0 the port-2 logic is not
+                                   built and its outputs read zero.
 l0_hit2_idx         6       l0     Its entry.
 l0_wr_req           3       bpu    Write requests.
 l0_upd_change       2       l0     Update request 0 or 1 would change the L0 if
