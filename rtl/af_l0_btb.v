@@ -203,67 +203,50 @@ module af_l0_btb #(
     end
   endgenerate
 
-  // Search each request's block and link, and compare with the entry it hits
+  // Search each request's block and link
   reg [REQS-1:0] req_hit;
   reg [REQS*IDX_W-1:0] req_hit_idx;
   reg [REQS-1:0] req_link_found;
   reg [REQS*IDX_W-1:0] req_link_idx;
-  reg [REQS-1:0] req_change;
-
-  reg [ENTRIES-1:0] hit_vec;
-  reg [ENTRIES-1:0] link_vec;
-  reg [OFF_W-1:0] old_end_off;
-  reg [HW_LEN_W-1:0] old_hw_len;
-  reg [KIND_W-1:0] old_kind;
-  reg old_taken;
-  reg [PC_W-1:0] old_target;
-  reg old_link_valid;
-  reg [IDX_W-1:0] old_link;
-  reg fields_differ;
-  reg link_differs;
 
   integer q;
-  integer n;
   always @* begin
-    req_hit = {REQS{1'b0}};
-    req_hit_idx = {REQS * IDX_W{1'b0}};
-    req_link_found = {REQS{1'b0}};
-    req_link_idx = {REQS * IDX_W{1'b0}};
-    req_change = {REQS{1'b0}};
     for (q = 0; q < REQS; q = q + 1) begin
-      hit_vec = req_hit_vec[q*ENTRIES+:ENTRIES];
-      link_vec = req_link_vec[q*ENTRIES+:ENTRIES];
-      old_end_off = {OFF_W{1'b0}};
-      old_hw_len = {HW_LEN_W{1'b0}};
-      old_kind = {KIND_W{1'b0}};
-      old_taken = 1'b0;
-      old_target = {PC_W{1'b0}};
-      old_link_valid = 1'b0;
-      old_link = {IDX_W{1'b0}};
-      for (n = 0; n < ENTRIES; n = n + 1) begin
-        if (hit_vec[n]) begin
-          old_end_off = old_end_off | end_off_reg[n];
-          old_hw_len = old_hw_len | hw_len_reg[n];
-          old_kind = old_kind | kind_reg[n];
-          old_taken = old_taken | taken_reg[n];
-          old_target = old_target | target_reg[n];
-          old_link_valid = old_link_valid | link_valid_reg[n];
-          old_link = old_link | link_reg[n];
-        end
-      end
-      req_hit[q] = |hit_vec;
-      req_hit_idx[q*IDX_W+:IDX_W] = encode(hit_vec);
-      req_link_found[q] = |link_vec;
-      req_link_idx[q*IDX_W+:IDX_W] = encode(link_vec);
-      fields_differ = old_end_off != l0_wr_end_off[q*OFF_W+:OFF_W] ||
-          old_hw_len != l0_wr_hw_len[q*HW_LEN_W+:HW_LEN_W] ||
-          old_kind != l0_wr_kind[q*KIND_W+:KIND_W] || old_taken != l0_wr_taken[q] ||
-          old_target != l0_wr_target[q*PC_W+:PC_W];
-      link_differs = old_link_valid != req_link_found[q] ||
-          (old_link_valid && old_link != req_link_idx[q*IDX_W+:IDX_W]);
-      req_change[q] = l0_wr_req[q] && (!req_hit[q] || fields_differ || link_differs);
+      req_hit[q] = |req_hit_vec[q*ENTRIES+:ENTRIES];
+      req_hit_idx[q*IDX_W+:IDX_W] = encode(req_hit_vec[q*ENTRIES+:ENTRIES]);
+      req_link_found[q] = |req_link_vec[q*ENTRIES+:ENTRIES];
+      req_link_idx[q*IDX_W+:IDX_W] = encode(req_link_vec[q*ENTRIES+:ENTRIES]);
     end
   end
+
+  // Compare every entry with every request, so that the change decision does
+  // not wait for the hit entry's fields to be selected. A valid link always
+  // names the entry of its target's block (asserted), so an entry whose target
+  // stays the same keeps its link, and only a link that is missing can change.
+  wire [REQS*ENTRIES-1:0] req_same_vec;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_same
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        wire same_fields = end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
+            hw_len_reg[e] == l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] &&
+            kind_reg[e] == l0_wr_kind[r*KIND_W+:KIND_W] && taken_reg[e] == l0_wr_taken[r] &&
+            target_reg[e] == l0_wr_target[r*PC_W+:PC_W];
+        assign req_same_vec[r*ENTRIES+e] = same_fields &&
+            (link_valid_reg[e] || !req_link_found[r]);
+      end
+    end
+  endgenerate
+
+  // Decide which requests change the L0
+  wire [REQS-1:0] req_change;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_change
+      assign req_change[r] = l0_wr_req[r] &&
+          !(|(req_hit_vec[r*ENTRIES+:ENTRIES] & req_same_vec[r*ENTRIES+:ENTRIES]));
+    end
+  endgenerate
 
   // Pick the update write: request 1 only when request 0 changes nothing
   wire upd_sel = !req_change[0];
@@ -318,18 +301,30 @@ module af_l0_btb #(
   wire p2_link_valid = req_link_found[P2_REQ] && !(p2_alloc && p2_link_idx == p2_victim) &&
       !(upd_alloc && p2_link_idx == upd_victim);
 
+  // Select the entries written, one-hot, so that the late change decision
+  // only gates them
+  wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+  wire [ENTRIES-1:0] p2_victim_vec = one << p2_victim;
+  wire [ENTRIES-1:0] upd_victim_vec = one << upd_victim;
+  wire [ENTRIES-1:0] p2_target_vec = p2_hit ? req_hit_vec[P2_REQ*ENTRIES+:ENTRIES] : p2_victim_vec;
+  wire [ENTRIES-1:0] req0_target_vec = req_hit[0] ? req_hit_vec[0+:ENTRIES] : upd_victim_vec;
+  wire [ENTRIES-1:0] req1_target_vec = req_hit[1] ? req_hit_vec[ENTRIES+:ENTRIES] : upd_victim_vec;
+  wire [ENTRIES-1:0] p2_write_vec = {ENTRIES{p2_go}} & p2_target_vec;
+  wire [ENTRIES-1:0] upd_write_vec = {ENTRIES{upd_apply}} &
+      (upd_sel ? req1_target_vec : req0_target_vec);
+
   // Write the entries
   integer w;
   always @(posedge clk) begin
     for (w = 0; w < ENTRIES; w = w + 1) begin
-      if (p2_go && p2_idx == w[IDX_W-1:0]) begin
+      if (p2_write_vec[w]) begin
         block_reg[w] <= p2_block;
         end_off_reg[w] <= l0_wr_end_off[P2_REQ*OFF_W+:OFF_W];
         hw_len_reg[w] <= l0_wr_hw_len[P2_REQ*HW_LEN_W+:HW_LEN_W];
         kind_reg[w] <= l0_wr_kind[P2_REQ*KIND_W+:KIND_W];
         target_reg[w] <= l0_wr_target[P2_REQ*PC_W+:PC_W];
         link_reg[w] <= p2_link_idx;
-      end else if (upd_apply && upd_idx == w[IDX_W-1:0]) begin
+      end else if (upd_write_vec[w]) begin
         block_reg[w] <= upd_block;
         end_off_reg[w] <= l0_wr_end_off[upd_sel*OFF_W+:OFF_W];
         hw_len_reg[w] <= l0_wr_hw_len[upd_sel*HW_LEN_W+:HW_LEN_W];
@@ -356,11 +351,11 @@ module af_l0_btb #(
                                 (p2_alloc && link_reg[b] == p2_victim))) begin
         link_valid_next[b] = 1'b0;
       end
-      if (p2_go && p2_idx == b[IDX_W-1:0]) begin
+      if (p2_write_vec[b]) begin
         valid_next[b] = 1'b1;
         taken_next[b] = l0_wr_taken[P2_REQ];
         link_valid_next[b] = p2_link_valid;
-      end else if (upd_apply && upd_idx == b[IDX_W-1:0]) begin
+      end else if (upd_write_vec[b]) begin
         valid_next[b] = 1'b1;
         taken_next[b] = upd_sel ? l0_wr_taken[1] : l0_wr_taken[0];
         link_valid_next[b] = upd_link_valid;

@@ -232,6 +232,37 @@ module af_l0_btb_chk #(
       l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W] == l0_wr_block[int'(upd_sel)*BLOCK_W+:BLOCK_W])))
   else $error("af_l0_btb_chk: update write does not follow the change of its requests");
 
+  // A request without a change finds its entry already as the write would
+  // leave it, link included
+  function automatic logic unchanged(input int r);
+    entry_t want = request(r);
+    logic found = 1'b0;
+    logic [IDX_W-1:0] found_idx = '0;
+    logic same = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid[e] && block[e] == want.target[PC_W-1:BLOCK_LSB]) begin
+        found = 1'b1;
+        found_idx = IDX_W'(e);
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid[e] && cur[e] == want &&
+          (link_valid[e] ? found && link[e] == found_idx : !found)) begin
+        same = 1'b1;
+      end
+    end
+    return same;
+  endfunction
+
+  for (genvar r = 0; r < 2; r++) begin : g_request
+    a_no_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && l0_wr_req[r] && !l0_upd_change[r] |-> unchanged(
+        r
+    ))
+    else $error("af_l0_btb_chk: request %0d reported no change but would change the L0", r);
+  end
+
   a_p2_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && l0_wr_valid[1] |-> l0_wr_req[P2_REQ])
