@@ -308,10 +308,12 @@ Lookup
 
 Port 1 looks up the block of P1's PC with start offset s. It hits when an
 entry is valid, its block equals the PC's block and s is at or below its
-end_off. After a restart, and after any P1 cycle that did not end with a
-port-2 hit or a followed link, port 1 compares all 64 blocks. In steady state
-it reads the entry named by the link of the previous pair's last entry and
-applies the same compare to that entry, so the result always equals the
+end_off. P1's PC, history and link state advance only when P1 writes its
+pair into the FTQ. Port 1 reads the entry named by the link of the last entry
+that P1 wrote, and applies the same compare to it, when that entry came from
+an L0 hit with link_valid set and nothing has been written into the L0 since.
+In every other case (after a restart, after an L0 write, or when the last
+entry had no link) port 1 compares all 64 blocks. The result always equals the
 all-tags compare.
 
 Port 2 reads the entry named by port 1's link. It hits when port 1 hit with a
@@ -353,8 +355,10 @@ The BPU takes update records from the update queue in order and turns each
 into an L0 write request:
 
 * A record whose entry exits taken writes block = the start PC's block,
-  end_off = min(15, off + hw_len - 1), hw_len, kind and taken from the
-  record, and target = the record's target.
+  end_off = min(15, off + hw_len - 1), hw_len = end_off - off + 1, kind and
+  taken from the record, and target = the record's target. The exit
+  instruction's first halfword is then end_off - hw_len + 1 also for a
+  straddling exit.
 * A record that exits not taken and whose last instruction reaches the end
   of the block (off + hw_len at least 16) writes a fall-through entry.
 * Any other not-taken record writes nothing, because the following record of
@@ -423,7 +427,11 @@ whose pc_off is at or below e, in order, and the entry's spill flag. A
 lookup reads the tags and data of all eight ways of its set and selects after
 the compare, so both ways of an entry come from one read. The two lookups of
 a cycle go to different banks, or are the same block with one read serving
-both.
+both. The hit reports spill only when the requested end is 15, because only
+then does it deliver the straddling instruction. When lookup 1's block is the
+block after lookup 0's and lookup 1's key start is 0, lookup 1 is compared
+with key start 1 if lookup 0 hits with spill, and with key start 0
+otherwise.
 
 Fills
 ~~~~~
@@ -454,19 +462,27 @@ Invalidation and clear
 An eviction notice from the instruction cache (set, way) invalidates, in the
 cycle after it is presented, every entry in both banks whose set is the
 notice's set bits 4:0, whose line_hi is its bit 5 and whose ic_way is its
-way. It also drops a fill waiting in the buffer for that line. A FENCE.I or
+way. In the cycle in which it is presented it also drops every fill of that
+line, complete or still being collected, and no fill of that line is
+written in that cycle. Groups that arrive later for a dropped fill's entry
+are ignored. A FENCE.I or
 translation-change flush invalidates every entry in the cycle in which it is
 presented, and drops every fill. A clear wins over a fill in the same cycle.
-A lookup in the cycle of an invalidation, a clear or a fill write sees the
-entries as they were before it.
+
+Timing is stated against a lookup's result cycle (``uc_lk_valid``). A fill
+takes effect at the end of the cycle in which it is written, a clear at the
+end of the cycle in which its flush is presented, and an invalidation at the
+end of the cycle after its notice. A lookup sees exactly the effects that
+took place before its result cycle. No fill is written in a cycle in which a
+lookup of its bank is taken.
 
 Replacement
 ~~~~~~~~~~~
 
 Each set keeps, per way, a fill-stack position (0 is the top), an LRU rank
-(0 is the most recently used) and a hit bit. Both are permutations of 0 to
-7, set to the way number at reset and left unchanged by a clear or an
-invalidation.
+(0 is the most recently used) and a hit bit. Positions and ranks are
+permutations of 0 to 7, set to the way number at reset, and hit bits are
+clear at reset. A clear or an invalidation leaves all three unchanged.
 
 * Moving way w to the top of the fill stack moves every way above it down by
   one, clears the hit bit of each way whose position changed, and puts w at
@@ -485,6 +501,11 @@ invalidation.
 * A two-way fill chooses its first way, then chooses its second by the same
   rule with the first way excluded.
 * Evicting a way of a two-way entry also invalidates the entry's other way.
+  Ways freed by the fill itself (the other way of an evicted two-way entry,
+  or the ways of a present entry with the same key) count as invalid for the
+  choices that follow within the same fill.
+* Two hits in one bank and one cycle are applied in lookup order (lookup 0
+  first). Two lookups of the same block hit the same set twice.
 
 The hits of the lookups of one cycle are applied before the fill written in
 that cycle. Updates pass through an in-order read-modify-write pipeline per
@@ -499,8 +520,9 @@ of either bank. The controller trains positions 0 to 7, one epoch each, then
 holds the winner for ``HOLD_EPOCHS`` epochs, then trains again. In a training
 epoch it counts the lookup hits (each hitting lookup counts one) of the
 cycles in which the epoch has already seen at least three quarters of its
-fills. At the end of a training epoch, a count strictly above the best count
-so far makes that position the best. The best count is cleared when
+fills. The current and best counts are 16 bits and saturate. At the end of a
+training epoch, a count strictly above the best count so far makes that
+position the best. The best count is cleared when
 training starts, and the best position is then 0. The escape point is the
 position under training, or the winner while holding. The controller runs
 whatever CTRL bit 2 says. STATUS shows the escape point (bits 2:0), the
@@ -524,22 +546,31 @@ to exactly one path, in FTQ order.
   cycle, with tail accesses as before. Lookups stop while the decode path
   holds two entries that wait for their access, or the output toward the
   queue is full.
-* The lookup key start is the FTQ start offset, except that the entry after
-  a spilling hit in the next sequential block is looked up, and on the decode
-  path accessed, with start offset 1. An entry after a decode-path entry
+* The lookup key start is the FTQ start offset, except that an entry whose
+  FTQ start offset is 0, in the block after a spilling hit, is looked up, and
+  on the decode path accessed, with start offset 1 (see the Lookup rule for
+  two lookups of one cycle). An entry after a decode-path entry
   that ends at offset 15 and whose block is the next sequential block goes
   to the decode path without a lookup, because only predecode knows whether
   the first straddles. A decode-path access that follows a spilling hit needs
   no tail from that hit.
 * After a restart, fetch issues the first access to the instruction cache in
   cycle 1 as before and, in the same cycle, looks the target up with the end
-  offset that P1 writes for entry 0. On a hit in cycle 2, fetch asserts
-  ``fetch_ic_kill``, which makes the instruction cache drop every demand
-  access it holds and the one presented in that cycle, and the entry goes to
-  the micro-op cache path. On a miss the instruction cache access goes on.
+  offset that P1 writes for entry 0. No later entry is sent to either path
+  before entry 0's result in cycle 2. On a hit in cycle 2, fetch asserts
+  ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
+  accesses (those with ``fetch_ic_first``, its tail included), and the entry
+  goes to the micro-op cache path. On a miss the instruction cache access
+  goes on.
+* Fetch registers the end offset that P1 writes for entry 0 by the end of
+  cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
+  instead of 15 as the end of the first entry's access. The first entry's
+  straddler and fusion therefore follow its real end, as for any other
+  entry.
 * With the micro-op cache not built, or CTRL bit 0 set, every entry takes
-  the decode path. The bit takes effect at the next lookup, and no fill is
-  collected while it is set.
+  the decode path. The bit takes effect at the next lookup. No fill is
+  collected while it is set, and a fill whose entry lost a group to it is
+  dropped.
 
 The queue accepts, in one cycle, either a decode-path group or up to two
 micro-op cache entries, and only the entry that it expects next in FTQ order
@@ -557,15 +588,18 @@ b be the address after the previous entry's last micro-op (its block plus
 twice pc_off + hw_len). The entry passes when its start PC equals b, or when
 b is halfword 1 of a block and the entry starts at halfword 0 of that block
 (the successor of a straddler). The first entry after a restart is not
-checked. An entry that fails is an entry that starts inside an instruction,
+checked, and no entry is checked while the queue is stopped after an
+exception. An entry that fails is an entry that starts inside an instruction,
 or one that skips halfwords. The queue then accepts nothing more, and in the
-next cycle raises an internal redirect for the previous entry: resolving
-instruction its last micro-op's pc_off and hw_len, kind 0, not taken, target
-b. The top level merges it into the restart bus below a port redirect or
-flush, which win in the same cycle, and drops it when a restart comes first.
-Such a redirect truncates the previous entry after its last whole
-instruction, discards every younger entry and restarts prediction at b, on
-either path.
+next cycle raises an internal restart for the failing entry, which is still
+live because none of its micro-ops has been delivered. It acts as a trap
+flush of that entry with target b and the current privilege level: the entry
+and every younger one are discarded, history and the return stack are
+restored from the failing entry's checkpoint (the previous entry exits not
+taken, so that is the history after it), and prediction restarts at b with
+that entry, on either path. The top level merges it into the restart bus
+below a port redirect or flush, which win in the same cycle, and drops it
+when a restart comes first.
 
 Decode path
 -----------
@@ -585,9 +619,9 @@ It belongs to the entry where it starts. Predecode keeps its low half as a
 carry and completes it from halfword 0 of the next access on the decode
 path, which must be either a tail access for the same entry or the first
 access of the next entry when that entry's block is the sequential next
-block. Either way the next entry's instructions start at offset 1 when it
-is on the sequential next block, whatever its start offset, because halfword 0
-holds the straddler's second half. In the second case predecode first
+block. Either way the next entry's instructions start at the larger of its
+start offset and 1 when it is on the sequential next block, because halfword
+0 holds the straddler's second half. In the second case predecode first
 delivers the straddling instruction as a group of its own entry, because a
 group never mixes entries. Fetch control issues a tail access after every access whose range
 ends at offset 15, unless the next access that it issues is of the next
@@ -655,9 +689,10 @@ Restart bus
 -----------
 
 The top level combines the redirect and flush inputs, and the queue's
-internal redirect (see Entry boundary check), into one restart bus that every
+internal restart (see Entry boundary check), into one restart bus that every
 unit sees in cycle 0, the cycle in which the redirect or flush is presented.
-A flush wins over a redirect, and a port redirect over the internal one. Every unit discards its in-flight work at the end of cycle 0.
+A flush wins over a redirect, and both over the internal restart, which
+appears on the bus as a trap flush with ``cur_priv`` as its privilege level. Every unit discards its in-flight work at the end of cycle 0.
 During reset the bus is idle.
 
 ================ ===== ===========================================================
@@ -939,7 +974,9 @@ uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 =================== ======= ====== =================================================
 
 The micro-op cache offers a pair only when both entries' micro-ops fit in
-sixteen lanes; otherwise it offers the first alone.
+sixteen lanes and the second entry's index is the first's plus one (a miss
+between them goes to the decode path, so the queue must take it in between);
+otherwise it offers the first alone.
 
 Queue, FTQ and the fill buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -960,18 +997,17 @@ uq_dec_take         1       uq     The decode-path group is accepted this cycle.
 The fill buffer watches ``dec_uq_*`` with ``uq_dec_take`` and port 0 of the
 alignment read.
 
-Internal redirect
-~~~~~~~~~~~~~~~~~
+Internal restart
+~~~~~~~~~~~~~~~~
 
 =================== ======= ====== =================================================
 Signal              Width   From   Meaning
 =================== ======= ====== =================================================
-uq_bnd_valid        1       uq     Internal redirect from the boundary check
+uq_bnd_valid        1       uq     Internal restart from the boundary check
                                    (registered).
-uq_bnd_ftq_idx      5       uq     Entry before the one that failed.
-uq_bnd_pc_off       4       uq     Its last micro-op's pc_off.
-uq_bnd_hw_len       3       uq     Its last micro-op's hw_len.
-uq_bnd_target       P       uq     The address after it.
+uq_bnd_ftq_idx      5       uq     The entry that failed the check.
+uq_bnd_target       P       uq     The address after the previous entry's last
+                                   micro-op.
 =================== ======= ====== =================================================
 
 Status
@@ -1042,27 +1078,30 @@ bound to ``af_bpu`` and ``af_uop_cache``. A monitor reads only the units'
 ports and the signals below, each named as here inside its unit and valid
 in the cycle stated.
 
-============================ ======= ==========================================================
-Signal (unit)                Width   Meaning
-============================ ======= ==========================================================
-l0_wr_valid (af_bpu)         2       An L0 write takes effect at the end of this cycle. Bit 0
-                                     is the update port, bit 1 the P2 port (zero today).
-l0_wr_idx (af_bpu)           2 x 6   The entry written.
-l0_wr_alloc (af_bpu)         2       The write allocates a victim (else overwrites a hit).
-uc_lk_valid (af_uop_cache)   2       A lookup reaches its compare in this cycle (result
-                                     cycle). Its hit updates the replacement state.
-uc_lk_pc (af_uop_cache)      2 x P   Its block and key start.
-uc_lk_end_off (af_uop_cache) 2 x 4   Its requested end.
-uc_lk_priv (af_uop_cache)    2       Privilege level of the lookups.
-uc_lk_hit (af_uop_cache)     2       It hit.
-uc_lk_way (af_uop_cache)     2 x 3   First way of the hit entry.
-uc_fill_valid (af_uop_cache) 1       A fill is written at the end of this cycle.
-uc_fill_pc (af_uop_cache)    P       Its block and key start.
-uc_fill_end_off              4       Its end offset.
-uc_fill_count                4       Its micro-op count.
-uc_fill_way (af_uop_cache)   2 x 3   First and second way chosen.
-uc_fill_drop (af_uop_cache)  1       A complete fill left the buffer without being written.
-============================ ======= ==========================================================
+=============================== ======= ==========================================================
+Signal (unit)                   Width   Meaning
+=============================== ======= ==========================================================
+l0_wr_valid (af_bpu)            2       An L0 write takes effect at the end of this cycle. Bit 0
+                                        is the update port, bit 1 the P2 port (zero today).
+l0_wr_idx (af_bpu)              2 x 6   The entry written.
+l0_wr_alloc (af_bpu)            2       The write allocates a victim (else overwrites a hit).
+uc_lk_valid (af_uop_cache)      2       A lookup reaches its compare in this cycle (result
+                                        cycle). Its hit updates the replacement state.
+uc_lk_pc (af_uop_cache)         2 x P   Its block and key start (after the spill rule).
+uc_lk_end_off (af_uop_cache)    2 x 4   Its requested end.
+uc_lk_priv (af_uop_cache)       2       Privilege level of the lookups.
+uc_lk_hit (af_uop_cache)        2       It hit.
+uc_lk_way (af_uop_cache)        2 x 3   First way of the hit entry.
+uc_fill_valid (af_uop_cache)    1       A fill is written at the end of this cycle.
+uc_fill_pc (af_uop_cache)       P       Its block and key start.
+uc_fill_end_off (af_uop_cache)  4       Its end offset.
+uc_fill_count (af_uop_cache)    4       Its micro-op count, 1 to 12.
+uc_fill_priv (af_uop_cache)     2       Its privilege level.
+uc_fill_ic_way (af_uop_cache)   3       Its instruction cache way.
+uc_fill_way (af_uop_cache)      2 x 3   First and second way chosen (the second is valid for
+                                        a fill of more than six micro-ops).
+uc_fill_drop (af_uop_cache)     1       A complete fill left the buffer without being written.
+=============================== ======= ==========================================================
 
 Invalidations, clears and restarts are read from the ports of
 ``af_uop_cache``.

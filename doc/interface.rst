@@ -37,7 +37,7 @@ Parameter              Default Meaning
 ``COARSE_REPLACE_EN``  1       Build the escape-point controller (else plain LRU).
 ``EPOCH_FILLS``        256     Micro-op cache fills per epoch, a power of two.
 ``HOLD_EPOCHS``        8       Epochs for which a chosen escape point is held,
-                               a power of two.
+                               a power of two, at most 256.
 ``ITLB_LATENCY``       1       Cycles from an ITLB request to its response, 1 to 3.
 ====================== ======= ===================================================
 
