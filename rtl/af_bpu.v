@@ -174,11 +174,11 @@ module af_bpu #(
   wire [3*KIND_W-1:0] l0_wr_kind;
   wire [2:0] l0_wr_taken;
   wire [3*PC_W-1:0] l0_wr_target;
-  // Change of request 1 and the write report are read by the checker and the
-  // reference-model monitor alone
+  wire [1:0] l0_wr_valid;
+  // Change of request 1 and the written entries are read by the checker and
+  // the reference-model monitor alone
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] l0_upd_change;
-  wire [1:0] l0_wr_valid;
   wire [2*IDX_W-1:0] l0_wr_idx;
   wire [1:0] l0_wr_alloc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -273,7 +273,9 @@ module af_bpu #(
   wire [1:0] wr_valid = {p1_fire && pair, p1_fire};
   wire [1:0] wr_count = {wr_valid[1], wr_valid[0] && !wr_valid[1]};
 
-  // Follow the last entry's link in the next lookup, else compare all blocks
+  // Follow the last entry's link in the next lookup, else compare all blocks.
+  // Any L0 write since that entry was read also falls back to the compare.
+  wire l0_written = |l0_wr_valid;
   wire last_link_valid = pair ? l0_e2_link_valid : l0_hit1 && l0_e1_link_valid;
   wire [IDX_W-1:0] last_link = pair ? l0_e2_link : l0_e1_link;
 
@@ -295,7 +297,7 @@ module af_bpu #(
     pc_next = pc_reg;
     hist_next = hist_reg;
     ras_next = ras_reg;
-    cam_next = cam_reg;
+    cam_next = cam_reg || l0_written;
     link_next = link_reg;
     p2_count_next = wr_count;
     p2_idx_next = p2_idx_reg;
@@ -321,7 +323,7 @@ module af_bpu #(
       ckpt_live_next = 1'b1;
       pc_next = pair ? target1 : target0;
       hist_next = pair ? hist2 : hist1;
-      cam_next = !last_link_valid;
+      cam_next = !last_link_valid || l0_written;
       link_next = last_link;
       p2_idx_next = ftq_tail;
       p2_end_off_next = end0;
@@ -404,11 +406,19 @@ module af_bpu #(
       wire [OFF_W:0] exit_end = {1'b0, off} + {{(OFF_W + 1 - HW_LEN_W) {1'b0}}, hw_len};
       wire reaches_end = exit_end[OFF_W];
       wire [OFF_W-1:0] last_hw = exit_end[OFF_W-1:0] - 1'b1;
+      wire [OFF_W-1:0] taken_end = reaches_end ? LAST_OFF : last_hw;
+
+      // Count a taken exit's halfwords up to end_off alone, so that the exit
+      // PC that P1 derives from end_off and hw_len is the exit's own also for
+      // a straddling exit. The count is at most four, so bit 3 stays clear.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [OFF_W-1:0] in_block = taken_end - off + 1'b1;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign l0_wr_req[u] = ftq_upd_valid[u] && (taken || reaches_end);
       assign l0_wr_block[u*BLOCK_W+:BLOCK_W] = block;
-      assign l0_wr_end_off[u*OFF_W+:OFF_W] = (taken && !reaches_end) ? last_hw : LAST_OFF;
-      assign l0_wr_hw_len[u*HW_LEN_W+:HW_LEN_W] = hw_len;
+      assign l0_wr_end_off[u*OFF_W+:OFF_W] = taken ? taken_end : LAST_OFF;
+      assign l0_wr_hw_len[u*HW_LEN_W+:HW_LEN_W] = taken ? in_block[HW_LEN_W-1:0] : hw_len;
       assign l0_wr_kind[u*KIND_W+:KIND_W] = taken ? rec[`AF_UPD_KIND] : `AF_KIND_NONE;
       assign l0_wr_taken[u] = taken;
       assign l0_wr_target[u*PC_W+:PC_W] = taken ? rec[`AF_UPD_TARGET] :
