@@ -45,6 +45,8 @@ module af_bpu_chk #(
     input logic [      `AF_KIND_W-1:0] l0_e1_kind,
     input logic                        l0_e1_taken,
     input logic [        `AF_PC_W-1:0] l0_e1_target,
+    input logic                        l0_e1_link_valid,
+    input logic [    `AF_L0_IDX_W-1:0] l0_e1_link,
     input logic                        l0_rd2_en,
     input logic                        l0_hit2,
     input logic [    `AF_L0_IDX_W-1:0] l0_hit2_idx,
@@ -53,6 +55,8 @@ module af_bpu_chk #(
     input logic [      `AF_KIND_W-1:0] l0_e2_kind,
     input logic                        l0_e2_taken,
     input logic [        `AF_PC_W-1:0] l0_e2_target,
+    input logic                        l0_e2_link_valid,
+    input logic [    `AF_L0_IDX_W-1:0] l0_e2_link,
     input logic [                 2:0] l0_wr_req,
     input logic [   3*`AF_BLOCK_W-1:0] l0_wr_block,
     input logic [     3*`AF_OFF_W-1:0] l0_wr_end_off,
@@ -61,9 +65,10 @@ module af_bpu_chk #(
     input logic [                 2:0] l0_wr_taken,
     input logic [      3*`AF_PC_W-1:0] l0_wr_target,
     input logic [                 1:0] l0_upd_change,
+    input logic [                 1:0] l0_wr_valid,
     input logic [  `AF_L0_ENTRIES-1:0] l0_valid,
-    input logic [     `AF_BLOCK_W-1:0] l0_block       [`AF_L0_ENTRIES],
-    input logic [       `AF_OFF_W-1:0] l0_end_off     [`AF_L0_ENTRIES]
+    input logic [     `AF_BLOCK_W-1:0] l0_block        [`AF_L0_ENTRIES],
+    input logic [       `AF_OFF_W-1:0] l0_end_off      [`AF_L0_ENTRIES]
 );
 
   localparam int PC_W = `AF_PC_W;
@@ -247,9 +252,28 @@ module af_bpu_chk #(
       l0_rd1_valid && l0_rd1_block == pc_block && l0_rd1_off == start_pc[0][BLOCK_LSB-1:1])
   else $error("af_bpu_chk: write without a lookup of its start PC");
 
-  a_restart_cam :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rs_valid ##1 rst_n |-> l0_rd1_cam)
-  else $error("af_bpu_chk: first lookup after a restart follows a link");
+  // Port 1 follows the link of the last entry written when that entry came
+  // from a hit with a link and the L0 has not been written since, and
+  // compares all blocks otherwise
+  logic follow_ok;
+  logic [IDX_W-1:0] follow_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      follow_ok <= 1'b0;
+    end else if (bpu_wr_valid[0]) begin
+      follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid : l0_hit1 && l0_e1_link_valid) &&
+          l0_wr_valid == 2'b00;
+      follow_idx <= bpu_wr_valid[1] ? l0_e2_link : l0_e1_link;
+    end else if (l0_wr_valid != 2'b00) begin
+      follow_ok <= 1'b0;
+    end
+  end
+
+  a_lookup_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_rd1_valid |-> l0_rd1_cam == !follow_ok && (!follow_ok || l0_rd1_idx == follow_idx))
+  else $error("af_bpu_chk: port 1 mode differs from the link rule");
 
   // A lookup at one entry gives what the compare of all blocks would give
   logic cam_hit;
@@ -278,6 +302,7 @@ module af_bpu_chk #(
     wire rec_taken = rec[`AF_UPD_TAKEN];
     wire [4:0] rec_end = 5'(rec[`AF_UPD_OFF]) + 5'(rec[`AF_UPD_HWLEN]);
     wire [BLOCK_W-1:0] rec_block = rec_start[PC_W-1:BLOCK_LSB];
+    wire [OFF_W-1:0] rec_end_off = rec_taken && rec_end < 5'd16 ? 4'(rec_end - 1'b1) : 4'd15;
 
     a_request :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,8 +313,9 @@ module af_bpu_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && l0_wr_req[r] |->
         l0_wr_block[r*BLOCK_W+:BLOCK_W] == rec_block && l0_wr_taken[r] == rec_taken &&
-        l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] == rec[`AF_UPD_HWLEN] &&
-        l0_wr_end_off[r*OFF_W+:OFF_W] == (rec_taken && rec_end < 5'd16 ? 4'(rec_end - 1'b1) : 4'd15) &&
+        l0_wr_end_off[r*OFF_W+:OFF_W] == rec_end_off &&
+        l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] ==
+        (rec_taken ? 3'(rec_end_off - rec[`AF_UPD_OFF] + 1'b1) : rec[`AF_UPD_HWLEN]) &&
         l0_wr_kind[r*KIND_W+:KIND_W] == (rec_taken ? rec[`AF_UPD_KIND] : `AF_KIND_NONE) &&
         l0_wr_target[r*PC_W+:PC_W] == (rec_taken ? rec[`AF_UPD_TARGET] : {rec_block + 1'b1, 5'b00000}))
     else $error("af_bpu_chk: record %0d request fields differ from the training rule", r);
@@ -329,63 +355,68 @@ endmodule
 bind af_bpu af_bpu_chk #(
     .DUAL_TAKEN_EN(DUAL_TAKEN_EN)
 ) u_bpu_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .reset_pc       (reset_pc),
-    .rs_valid       (rs_valid),
-    .rs_flush       (rs_flush),
-    .rs_pc_off      (rs_pc_off),
-    .rs_taken       (rs_taken),
-    .rs_target      (rs_target),
-    .ftq_alloc_ok   (ftq_alloc_ok),
-    .ftq_restart_ok (ftq_restart_ok),
-    .ftq_rs_block   (ftq_rs_start_pc[`AF_PC_W-1:5]),
-    .ftq_rs_hist    (ftq_rs_hist),
-    .ftq_rs_ras     (ftq_rs_ras),
-    .bpu_wr_valid   (bpu_wr_valid),
-    .bpu_wr_start_pc(bpu_wr_start_pc),
-    .bpu_wr_end_off (bpu_wr_end_off),
-    .bpu_wr_taken   (bpu_wr_taken),
-    .bpu_wr_kind    (bpu_wr_kind),
-    .bpu_wr_target  (bpu_wr_target),
-    .bpu_wr_meta    (bpu_wr_meta),
-    .bpu_wr_hist    (bpu_wr_hist),
-    .bpu_wr_ras     (bpu_wr_ras),
-    .bpu_verify     (bpu_verify),
-    .bpu_ovr_valid  (bpu_ovr_valid),
-    .ftq_upd_valid  (ftq_upd_valid),
-    .ftq_upd_rec    (ftq_upd_rec),
-    .bpu_upd_take   (bpu_upd_take),
-    .ctrl_dual_dis  (ctrl_dual_dis),
-    .l0_rd1_valid   (l0_rd1_valid),
-    .l0_rd1_cam     (l0_rd1_cam),
-    .l0_rd1_idx     (l0_rd1_idx),
-    .l0_rd1_block   (l0_rd1_block),
-    .l0_rd1_off     (l0_rd1_off),
-    .l0_hit1        (l0_hit1),
-    .l0_hit1_idx    (l0_hit1_idx),
-    .l0_e1_end_off  (l0_e1_end_off),
-    .l0_e1_hw_len   (l0_e1_hw_len),
-    .l0_e1_kind     (l0_e1_kind),
-    .l0_e1_taken    (l0_e1_taken),
-    .l0_e1_target   (l0_e1_target),
-    .l0_rd2_en      (l0_rd2_en),
-    .l0_hit2        (l0_hit2),
-    .l0_hit2_idx    (l0_hit2_idx),
-    .l0_e2_end_off  (l0_e2_end_off),
-    .l0_e2_hw_len   (l0_e2_hw_len),
-    .l0_e2_kind     (l0_e2_kind),
-    .l0_e2_taken    (l0_e2_taken),
-    .l0_e2_target   (l0_e2_target),
-    .l0_wr_req      (l0_wr_req),
-    .l0_wr_block    (l0_wr_block),
-    .l0_wr_end_off  (l0_wr_end_off),
-    .l0_wr_hw_len   (l0_wr_hw_len),
-    .l0_wr_kind     (l0_wr_kind),
-    .l0_wr_taken    (l0_wr_taken),
-    .l0_wr_target   (l0_wr_target),
-    .l0_upd_change  (l0_upd_change),
-    .l0_valid       (u_l0.valid_reg),
-    .l0_block       (u_l0.block_reg),
-    .l0_end_off     (u_l0.end_off_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reset_pc        (reset_pc),
+    .rs_valid        (rs_valid),
+    .rs_flush        (rs_flush),
+    .rs_pc_off       (rs_pc_off),
+    .rs_taken        (rs_taken),
+    .rs_target       (rs_target),
+    .ftq_alloc_ok    (ftq_alloc_ok),
+    .ftq_restart_ok  (ftq_restart_ok),
+    .ftq_rs_block    (ftq_rs_start_pc[`AF_PC_W-1:5]),
+    .ftq_rs_hist     (ftq_rs_hist),
+    .ftq_rs_ras      (ftq_rs_ras),
+    .bpu_wr_valid    (bpu_wr_valid),
+    .bpu_wr_start_pc (bpu_wr_start_pc),
+    .bpu_wr_end_off  (bpu_wr_end_off),
+    .bpu_wr_taken    (bpu_wr_taken),
+    .bpu_wr_kind     (bpu_wr_kind),
+    .bpu_wr_target   (bpu_wr_target),
+    .bpu_wr_meta     (bpu_wr_meta),
+    .bpu_wr_hist     (bpu_wr_hist),
+    .bpu_wr_ras      (bpu_wr_ras),
+    .bpu_verify      (bpu_verify),
+    .bpu_ovr_valid   (bpu_ovr_valid),
+    .ftq_upd_valid   (ftq_upd_valid),
+    .ftq_upd_rec     (ftq_upd_rec),
+    .bpu_upd_take    (bpu_upd_take),
+    .ctrl_dual_dis   (ctrl_dual_dis),
+    .l0_rd1_valid    (l0_rd1_valid),
+    .l0_rd1_cam      (l0_rd1_cam),
+    .l0_rd1_idx      (l0_rd1_idx),
+    .l0_rd1_block    (l0_rd1_block),
+    .l0_rd1_off      (l0_rd1_off),
+    .l0_hit1         (l0_hit1),
+    .l0_hit1_idx     (l0_hit1_idx),
+    .l0_e1_end_off   (l0_e1_end_off),
+    .l0_e1_hw_len    (l0_e1_hw_len),
+    .l0_e1_kind      (l0_e1_kind),
+    .l0_e1_taken     (l0_e1_taken),
+    .l0_e1_target    (l0_e1_target),
+    .l0_e1_link_valid(l0_e1_link_valid),
+    .l0_e1_link      (l0_e1_link),
+    .l0_rd2_en       (l0_rd2_en),
+    .l0_hit2         (l0_hit2),
+    .l0_hit2_idx     (l0_hit2_idx),
+    .l0_e2_end_off   (l0_e2_end_off),
+    .l0_e2_hw_len    (l0_e2_hw_len),
+    .l0_e2_kind      (l0_e2_kind),
+    .l0_e2_taken     (l0_e2_taken),
+    .l0_e2_target    (l0_e2_target),
+    .l0_e2_link_valid(l0_e2_link_valid),
+    .l0_e2_link      (l0_e2_link),
+    .l0_wr_req       (l0_wr_req),
+    .l0_wr_block     (l0_wr_block),
+    .l0_wr_end_off   (l0_wr_end_off),
+    .l0_wr_hw_len    (l0_wr_hw_len),
+    .l0_wr_kind      (l0_wr_kind),
+    .l0_wr_taken     (l0_wr_taken),
+    .l0_wr_target    (l0_wr_target),
+    .l0_upd_change   (l0_upd_change),
+    .l0_wr_valid     (l0_wr_valid),
+    .l0_valid        (u_l0.valid_reg),
+    .l0_block        (u_l0.block_reg),
+    .l0_end_off      (u_l0.end_off_reg)
 );
