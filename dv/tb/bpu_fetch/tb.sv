@@ -467,9 +467,8 @@ module tb;
               if (bpu_wr_ras[e*RAS_W+:RAS_W] !== exp_ras)
                 fail($sformatf(
                      "entry %0d ras %h, expected %h", e, bpu_wr_ras[e*RAS_W+:RAS_W], exp_ras));
-              // The exit instruction starts hw_len - 1 halfwords below end_off
-              if (hit && taken)
-                h = hist_taken(h, prog_pc(b, prog_end(b) + 4'd1 - 4'(prog_hw_len[b])));
+              // A taken exit shifts in the hash of its own first halfword
+              if (hit && taken) h = hist_taken(h, prog_pc(b, prog_off[b]));
               s = target;
               writes <= writes + 1;
               if (hit) hits <= hits + 1;
