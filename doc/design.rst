@@ -343,10 +343,7 @@ The next P1 PC is the target of the last entry written. Both blocks of a pair
 are predicted with the history at the pair's start, and the FTQ checkpoint
 of the second entry is that history shifted by the first entry's exit when
 it is taken. The exit PC of an L0 entry is its block plus end_off + 1 -
-hw_len halfwords. For an exit that straddles into the next block this is
-below the exit's own offset, because end_off is capped at 15, so the
-history then differs from the one that a redirect on that exit restores.
-The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
+hw_len halfwords. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
 or CTRL bit 1 is set, which takes effect at the next P1 lookup.
 
 The FTQ metadata of each written entry holds the L0 hit bit
