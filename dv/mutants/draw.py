@@ -26,6 +26,9 @@ UNITS = [
     ("af_bpu", "bpu_fetch"),
     ("af_fetch", "bpu_fetch"),
     ("af_regs", "top"),
+    ("af_l0_btb", "l0"),
+    ("af_uop_cache", "uop_cache"),
+    ("af_uc_", "uop_cache"),
 ]
 TESTS = {
     "ftq": "test-ftq",
@@ -35,6 +38,8 @@ TESTS = {
     "predecode": "test-predecode",
     "bpu_fetch": "test-bpu-fetch",
     "top": "top-test-default",
+    "l0": "test-l0",
+    "uop_cache": "test-uc",
 }
 
 # Fault operators, tried in this order on each drawn line
@@ -108,9 +113,11 @@ def shuffle(lines, count, salt):
 def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     salt = sys.argv[2] if len(sys.argv) > 2 else "anoa"
+    units = set(sys.argv[3].split(",")) if len(sys.argv) > 3 else None
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(r.split("\t")[3:5]) for r in rows[1:]}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken
+            and (units is None or c[2] in units)]
     keyed = {f"{c[0]}:{c[1]}": c for c in pool}
     control = [k for k, c in keyed.items() if CONTROL.search(c[5])]
     data = [k for k, c in keyed.items() if not CONTROL.search(c[5])]
