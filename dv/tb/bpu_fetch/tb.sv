@@ -267,7 +267,8 @@ module tb;
 
   // Program of blocks that the update records train. Every record of a block
   // describes the same exit, so an L0 hit on a block must predict that exit.
-  localparam int PROG_BLOCKS = 48;
+  // It holds more blocks than the L0, so that entries are replaced.
+  localparam int PROG_BLOCKS = 80;
   localparam logic [P-6:0] PROG_BASE = (P - 5)'(39'h00_8000_0000 >> 5);
 
   logic prog_taken[PROG_BLOCKS];
