@@ -27,15 +27,17 @@ does not exist yet says so.
        queue and frees its entry at once. Predictor writes only on change and
        in idle bank cycles. Two entries are kept free for a restart.
      - FTQ unit testbench (``make test-ftq``: full FTQ, redirect on the
-       youngest entry). The 1.8 taken-per-cycle test needs the L0, which is
-       not built yet.
+       youngest entry). The 1.8 taken-per-cycle test needs the micro-op cache
+       path, not built yet.
    * - R2
      - A loop of one block makes pairs of equal parity, so a split rule gives
        only one taken prediction and six micro-ops per cycle.
      - high
      - A pair of the same block twice is kept. Both blocks use the history at
        the pair's start, so every banked table serves both with one read.
-     - Not built yet (L0 and throughput tests).
+     - The prediction checker asserts the pair rule, one-block loops
+       included, in every run of ``make test``. The throughput test needs the
+       micro-op cache, not built yet.
    * - R3
      - Output groups limited to two FTQ entries give 6.75 micro-ops per cycle
        on a nine-instruction loop that starts at byte 24.
@@ -63,8 +65,9 @@ does not exist yet says so.
      - P2 compares every candidate target with the L0 in parallel and ends in
        a register read by P1. Links are cleared when their target entry is
        replaced, and in steady state port 1 follows the previous link.
-     - Not built yet. ``make synth`` runs, but P1 and P2 have no
-       predictor tables yet.
+     - ``make synth``: the P1 loop back into the prediction registers has
+       128 ps of slack through the compare of all blocks and 441 ps from the
+       link register, before layout. P2 has no predictor tables yet.
    * - R6
      - An override of entry k while block k+1 of the old pair is fetched: the
        stale block is accepted under the reused index, so micro-ops are
@@ -141,7 +144,9 @@ does not exist yet says so.
        checks entry starts against instruction boundaries and restarts after
        the last whole instruction on a mismatch (design specification, rules
        for the units not built yet).
-     - Not built yet (L0). Case in the test plan.
+     - The L0 checker asserts port 2's compare and the block of every link
+       in every run of ``make test``. The entry boundary check is the
+       queue's.
    * - S2
      - An illegal instruction beyond an overridden block end stops the decode
        path although the queue trims it away. The back end sees no exception
