@@ -186,17 +186,7 @@ module af_l0_btb_chk #(
         rst_n && live && wrote[p] |-> valid[wrote_idx[p]] && cur[wrote_idx[p]] == wrote_entry[p])
     else $error("af_l0_btb_chk: write port %0d left entry %0d unlike its request", p, wrote_idx[p]);
 
-    a_write_on_change :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && live && wrote[p] && !wrote_alloc[p] |->
-        prev_valid[wrote_idx[p]] && prev[wrote_idx[p]].block == wrote_entry[p].block &&
-        (prev[wrote_idx[p]] != wrote_entry[p] ||
-         prev_link_valid[wrote_idx[p]] != link_valid[wrote_idx[p]] ||
-         link_valid[wrote_idx[p]] && prev_link[wrote_idx[p]] != link[wrote_idx[p]]))
-    else
-      $error("af_l0_btb_chk: write port %0d overwrote entry %0d with no change", p, wrote_idx[p]);
-
-    // A victim is the lowest invalid entry when there is one for this port
+    // A victim is the lowest invalid entry when there is one for this port.
     // With both ports allocating, P2 takes the lowest invalid entry first.
     a_victim :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,8 +222,8 @@ module af_l0_btb_chk #(
       l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W] == l0_wr_block[int'(upd_sel)*BLOCK_W+:BLOCK_W])))
   else $error("af_l0_btb_chk: update write does not follow the change of its requests");
 
-  // A request without a change finds its entry already as the write would
-  // leave it, link included
+  // Whether a request finds its entry already as the write would leave it,
+  // link included
   function automatic logic unchanged(input int r);
     entry_t want = request(r);
     logic found = 1'b0;
@@ -254,19 +244,28 @@ module af_l0_btb_chk #(
     return same;
   endfunction
 
-  for (genvar r = 0; r < 2; r++) begin : g_request
-    a_no_change :
+  logic [2:0] req_unchanged;
+  always_comb for (int r = 0; r < 3; r++) req_unchanged[r] = unchanged(r);
+
+  // Writes happen exactly on a change, judged on the entries as they are
+  // before this cycle's victims. A write whose new link is dropped for naming
+  // the other port's victim may therefore leave its entry as it was.
+  for (genvar r = 0; r < 2; r++) begin : g_change
+    a_change :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && l0_wr_req[r] && !l0_upd_change[r] |-> unchanged(
-        r
-    ))
-    else $error("af_l0_btb_chk: request %0d reported no change but would change the L0", r);
+        rst_n && l0_wr_req[r] |-> l0_upd_change[r] == !req_unchanged[r])
+    else $error("af_l0_btb_chk: request %0d change report differs from the entries", r);
   end
+
+  a_upd_hit_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_valid[0] && !l0_wr_alloc[0] |-> !req_unchanged[upd_sel])
+  else $error("af_l0_btb_chk: update port overwrote an entry its request leaves unchanged");
 
   a_p2_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && l0_wr_valid[1] |-> l0_wr_req[P2_REQ])
-  else $error("af_l0_btb_chk: P2 write without its request");
+      rst_n |-> l0_wr_valid[1] == (l0_wr_req[P2_REQ] && !req_unchanged[P2_REQ]))
+  else $error("af_l0_btb_chk: P2 write differs from its request's change");
 
   a_ports_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,14 +273,22 @@ module af_l0_btb_chk #(
   else $error("af_l0_btb_chk: both write ports on one entry");
 
   // Port 1 reads the entry it names, and a miss in compare mode is a true miss
+  entry_t port1_entry;
+  assign port1_entry = '{
+          l0_rd1_block,
+          l0_e1_end_off,
+          l0_e1_hw_len,
+          l0_e1_kind,
+          l0_e1_taken,
+          l0_e1_target
+      };
+
   a_hit1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && l0_hit1 |->
       l0_rd1_valid && valid[l0_hit1_idx] && block[l0_hit1_idx] == l0_rd1_block &&
       l0_rd1_off <= end_off[l0_hit1_idx] &&
-      cur[l0_hit1_idx] == entry_t
-'{l0_rd1_block, l0_e1_end_off, l0_e1_hw_len, l0_e1_kind, l0_e1_taken, l0_e1_target}
-  && l0_e1_link_valid == link_valid[l0_hit1_idx] &&
+      cur[l0_hit1_idx] == port1_entry && l0_e1_link_valid == link_valid[l0_hit1_idx] &&
       (!l0_e1_link_valid || l0_e1_link == link[l0_hit1_idx]))
   else $error("af_l0_btb_chk: port 1 hit does not match its entry");
 
@@ -293,6 +300,15 @@ module af_l0_btb_chk #(
   // Port 2 follows port 1's link, with its own compare
   if (DUAL_TAKEN_EN != 0) begin : g_port2
     wire [IDX_W-1:0] linked = l0_e1_link;
+    entry_t port2_entry;
+    assign port2_entry = '{
+            l0_e1_target[PC_W-1:BLOCK_LSB],
+            l0_e2_end_off,
+            l0_e2_hw_len,
+            l0_e2_kind,
+            l0_e2_taken,
+            l0_e2_target
+        };
     wire expect_hit2 = l0_rd2_en && l0_hit1 && (l0_e1_taken || l0_e1_end_off == '1) &&
         l0_e1_link_valid && valid[linked] && block[linked] == l0_e1_target[PC_W-1:BLOCK_LSB] &&
         l0_e1_target[BLOCK_LSB-1:1] <= end_off[linked];
@@ -305,16 +321,8 @@ module af_l0_btb_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && l0_hit2 |->
         l0_hit2_idx == linked &&
-        cur[linked] == entry_t
-'{
-        l0_e1_target[PC_W-1:BLOCK_LSB],
-        l0_e2_end_off,
-        l0_e2_hw_len,
-        l0_e2_kind,
-        l0_e2_taken,
-        l0_e2_target
-    }
-    && l0_e2_link_valid == link_valid[linked] && (!l0_e2_link_valid || l0_e2_link == link[linked]))
+        cur[linked] == port2_entry && l0_e2_link_valid == link_valid[linked] &&
+        (!l0_e2_link_valid || l0_e2_link == link[linked]))
     else $error("af_l0_btb_chk: port 2 fields differ from the linked entry");
   end else begin : g_no_port2
     a_no_hit2 :
