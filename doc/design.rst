@@ -394,6 +394,10 @@ than P2's, else the pointer, or the pointer plus one when the pointer names
 P2's entry, or P2's victim plus one when P2 took the pointer. The pointer
 ends one past the last victim that it supplied. Links that name either
 victim are cleared, and a new link that names either victim is none.
+Whether a request changes the L0 is judged on the entries as they are,
+before the cycle's victims, as ``l0_upd_change`` reports it. A write whose
+only change was a link to the other port's victim is therefore still made,
+and leaves its entry as it was.
 
 Micro-op cache
 --------------
