@@ -689,7 +689,7 @@ data in cycle 2, compare and way select in cycle 3, predecode in 4, decode in
 first access waits only while the FTQ has fewer than two free entries.
 
 After a restart, demand reads win over refill writes until the first entry,
-tail included, has been read.
+tail included, has been read, or until ``fetch_ic_kill`` ends the window.
 
 On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
 data are read, compared and selected in cycle 2 and registered, the queue
@@ -1018,10 +1018,18 @@ an error, and the offer is held until ``mq_fill_ready`` or until a FENCE.I
 withdraws it. ``mq_fill_wait4`` counts from the first cycle of the offer. A
 request that joins an MSHR in the cycle of its done pulse gets a second done
 pulse in the next cycle. A prefetch request may be withdrawn before it is
-accepted; a demand request is held until accepted, except that a restart or
-an override of its access withdraws it. ``ic_uc_inv_valid`` reports
+accepted; a demand request is held until accepted, except that a restart, a
+kill or an override of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
+
+In a cycle with ``fetch_ic_kill`` the cache drops every demand access that it
+holds (queued accesses, waiting ITLB lookups and replays, the pipeline
+stages, the output and skid registers) and the access presented in that
+cycle, as a restart does. A kill has no FENCE.I effect and does not open a
+demand-priority window. It ends the window of the current restart. MSHRs and
+refills go on, and a waiting demand MSHR request is withdrawn. The kill is
+asserted only in cycle 2 of a restart.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of

@@ -26,6 +26,7 @@ module af_icache #(
     input  wire [`AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
     input  wire                     fetch_ic_tail,
     input  wire                     fetch_ic_first,
+    input  wire                     fetch_ic_kill,
 
     // Prefetch entries from the FTQ
     input  wire                     ftq_pf_valid,
@@ -192,6 +193,9 @@ module af_icache #(
   reg first_window_reg;
   reg first_window_next;
 
+  // A restart or a kill drops every demand access
+  wire demand_drop = rs_valid | fetch_ic_kill;
+
   // ---------------------------------------------------------------------
   // Miss unit
   // ---------------------------------------------------------------------
@@ -283,7 +287,7 @@ module af_icache #(
 
   wire acc_fire = fetch_ic_valid & ic_fetch_ready;
   wire acc_kill = bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx);
-  wire acc_keep = acc_fire & ~rs_valid & ~acc_kill;
+  wire acc_keep = acc_fire & ~demand_drop & ~acc_kill;
   wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
 
   // Pick the next access to issue: the oldest unissued queue entry, else
@@ -319,7 +323,7 @@ module af_icache #(
 
   // Request an MSHR for a demand miss
   wire s3_want = (s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ))) & ~s3_kill;
-  wire s3_req = s3_want & ~rs_valid;
+  wire s3_req = s3_want & ~demand_drop;
   wire s3_req_fire = s3_req & mq_req_ready;
 
   wire s3_done_wait = s3_valid_reg & (s3_mode_reg == S3_WAIT) & mq_done_valid &
@@ -332,18 +336,18 @@ module af_icache #(
   // at pd_ic_ready, so the restart and predecode stay off the RAM read, the
   // refill choice and the line state.
   wire s3_out_go = s3_deliver & ~skid_valid & ~s3_kill;
-  wire s3_deq = s3_out_go & ~rs_valid;
+  wire s3_deq = s3_out_go & ~demand_drop;
 
   // Stage 3 frees without the restart term, which only the registers see.
   // This keeps rs_valid off the RAM read and the refill choice.
   wire s3_pass = ~s3_valid_reg | s3_out_go | s3_replay | s3_kill;
-  wire s3_free = s3_pass | rs_valid;
+  wire s3_free = s3_pass | demand_drop;
 
   // ---------------------------------------------------------------------
   // Issue, delay stages and RAM read stage A
   // ---------------------------------------------------------------------
 
-  wire issue_block = ~rst_n | rs_valid | s3_stuck;
+  wire issue_block = ~rst_n | demand_drop | s3_stuck;
 
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
@@ -398,7 +402,7 @@ module af_icache #(
             d_slot_next[j*AQ_PTR_W+:AQ_PTR_W] = d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W];
           end
         end
-        if (rs_valid || s3_stuck) begin
+        if (demand_drop || s3_stuck) begin
           d_valid_next = {D{1'b0}};
         end
       end
@@ -549,7 +553,7 @@ module af_icache #(
       tlb_pend_next[i] = tlb_pend_reg[i-1] & ~aq_kill[tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W]];
       tlb_slot_next[i*AQ_PTR_W+:AQ_PTR_W] = tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W];
     end
-    if (rs_valid || s3_stuck) begin
+    if (demand_drop || s3_stuck) begin
       tlb_pend_next = {LAT{1'b0}};
     end
   end
@@ -605,7 +609,7 @@ module af_icache #(
     end
   end
 
-  wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~rs_valid;
+  wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~demand_drop;
 
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
@@ -618,7 +622,7 @@ module af_icache #(
       r_par_next   = a_par;
       r_vsnap_next = a_vsnap;
     end
-    if (rs_valid || s3_stuck) begin
+    if (demand_drop || s3_stuck) begin
       r_valid_next = 1'b0;
     end
   end
@@ -682,6 +686,7 @@ module af_icache #(
       .clk            (clk),
       .rst_n          (rst_n),
       .rs_valid       (rs_valid),
+      .fetch_ic_kill  (fetch_ic_kill),
       .bpu_ovr_valid  (bpu_ovr_valid),
       .bpu_ovr_idx    (bpu_ovr_idx),
       .s3_deq         (s3_deq),
@@ -730,7 +735,7 @@ module af_icache #(
       aq_issued_tmp = aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued};
     end
     aq_issued_next = aq_issued_tmp - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
-    if (rs_valid) begin
+    if (demand_drop) begin
       aq_count_next  = {AQ_CNT_W{1'b0}};
       aq_issued_next = {AQ_CNT_W{1'b0}};
     end
@@ -758,10 +763,10 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   // Open the first-entry window on a restart and close it at the first
-  // demand read of a later entry
+  // demand read of a later entry or at a kill
   always @* begin
     first_window_next = first_window_reg;
-    if (a_read && !a_first) begin
+    if ((a_read && !a_first) || fetch_ic_kill) begin
       first_window_next = 1'b0;
     end
     if (rs_valid) begin

@@ -8,6 +8,7 @@ module af_icache_out (
 
     // Restart bus and override
     input wire                     rs_valid,
+    input wire                     fetch_ic_kill,
     input wire                     bpu_ovr_valid,
     input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
 
@@ -176,7 +177,7 @@ module af_icache_out (
       end
     end
 
-    if (rs_valid) begin
+    if (rs_valid || fetch_ic_kill) begin
       out_valid_next  = 1'b0;
       skid_valid_next = 1'b0;
     end

@@ -404,6 +404,7 @@ module af_ifu #(
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
       .fetch_ic_tail     (fetch_ic_tail),
       .fetch_ic_first    (fetch_ic_first),
+      .fetch_ic_kill     (1'b0),
       .ftq_pf_valid      (ftq_pf_valid),
       .ftq_pf_idx        (ftq_pf_idx),
       .ftq_pf_pc         (ftq_pf_pc),

@@ -20,6 +20,7 @@ module af_icache_chk #(
     input logic [          `AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
     input logic                               fetch_ic_tail,
     input logic                               fetch_ic_first,
+    input logic                               fetch_ic_kill,
     input logic                               ftq_pf_valid,
     input logic                               ic_pf_take,
     input logic                               ic_pd_valid,
@@ -64,6 +65,9 @@ module af_icache_chk #(
   logic fence;
   assign fence = rs_valid && rs_flush && rs_flush_kind == `AF_FLUSH_FENCEI;
 
+  logic demand_drop;
+  assign demand_drop = rs_valid || fetch_ic_kill;
+
   function automatic logic younger(input logic [I-1:0] idx, input logic [I-1:0] ovr);
     logic [I-1:0] distance;
     distance = idx - ovr;
@@ -83,7 +87,7 @@ module af_icache_chk #(
   // Handshakes hold until taken, unless a restart or override drops them
   a_pd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_pd_valid && !pd_ic_ready && !rs_valid && !(bpu_ovr_valid && younger(
+      ic_pd_valid && !pd_ic_ready && !demand_drop && !(bpu_ovr_valid && younger(
       ic_pd_ftq_idx, bpu_ovr_idx
   )) |=> ic_pd_valid && $stable(
       ic_pd_data
@@ -107,8 +111,8 @@ module af_icache_chk #(
 
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !rs_valid && !bpu_ovr_valid
-      |=> rs_valid || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
+      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !demand_drop && !bpu_ovr_valid
+      |=> demand_drop || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
       mq_req_line
   ) && $stable(
       mq_req_priv
@@ -138,6 +142,16 @@ module af_icache_chk #(
   a_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_pd_valid && ic_pd_fault != `AF_FAULT_NONE |-> ic_pd_data == '0 && ic_pd_way == '0);
+
+  // A kill comes only in cycle 2 of a restart
+  a_kill_cycle2 :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> $past(
+      rs_valid, 2
+  ));
+
+  // Nothing accepted up to a kill reaches predecode
+  a_kill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |=> !ic_pd_valid);
 
   a_ready_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> ic_fetch_ready);
@@ -202,8 +216,8 @@ module af_icache_chk #(
           if (younger(order_q[k][I+1:2], bpu_ovr_idx)) order_q.delete(k);
         end
       end
-      if (rs_valid) order_q.delete();
-      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(bpu_ovr_valid && younger(
+      if (demand_drop) order_q.delete();
+      if (fetch_ic_valid && ic_fetch_ready && !demand_drop && !(bpu_ovr_valid && younger(
               fetch_ic_ftq_idx, bpu_ovr_idx
           ))) begin
         order_q.push_back({
@@ -255,6 +269,7 @@ bind af_icache af_icache_chk #(
     .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
     .fetch_ic_tail     (fetch_ic_tail),
     .fetch_ic_first    (fetch_ic_first),
+    .fetch_ic_kill     (fetch_ic_kill),
     .ftq_pf_valid      (ftq_pf_valid),
     .ic_pf_take        (ic_pf_take),
     .ic_pd_valid       (ic_pd_valid),

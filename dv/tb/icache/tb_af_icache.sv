@@ -55,6 +55,7 @@ module tb_af_icache;
   logic [  5:0] fetch_ic_ftq_idx = 0;
   logic         fetch_ic_tail = 0;
   logic         fetch_ic_first = 0;
+  logic         fetch_ic_kill = 0;
   logic         ftq_pf_valid = 0;
   logic [  5:0] ftq_pf_idx = 0;
   logic [ 38:0] ftq_pf_pc = 0;
@@ -118,6 +119,7 @@ module tb_af_icache;
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
       .fetch_ic_tail     (fetch_ic_tail),
       .fetch_ic_first    (fetch_ic_first),
+      .fetch_ic_kill     (fetch_ic_kill),
       .ftq_pf_valid      (ftq_pf_valid),
       .ftq_pf_idx        (ftq_pf_idx),
       .ftq_pf_pc         (ftq_pf_pc),
@@ -214,6 +216,7 @@ module tb_af_icache;
   logic      [5:0] next_pf_idx = 0;
   bit              rs_check_ready = 0;
   int              restarts = 0;
+  int              kills = 0;
   int              delivered = 0;
   int              accepted = 0;
   int              faults_seen = 0;
@@ -434,6 +437,11 @@ module tb_af_icache;
         exp_q = kept;
       end
 
+      if (fetch_ic_kill) begin
+        exp_q.delete();
+        kills++;
+      end
+
       if (rs_valid) begin
         exp_q.delete();
         restarts++;
@@ -613,6 +621,18 @@ module tb_af_icache;
       present(src_q.pop_front());
       if (src_q.size() != 0) src_q[0].first = 1;
     end
+  endtask
+
+  // Kill the demand accesses in cycle 2 of the restart just presented, with
+  // the tail of the first access presented in that cycle when there is one
+  task automatic kill_after_restart();
+    step();
+    fetch_ic_kill = 1;
+    step();
+    fetch_ic_kill = 0;
+    fetch_ic_valid = 0;
+    fetch_taken = 0;
+    src_q.delete();
   endtask
 
   function automatic void set_knobs(input int fetch, input int pd, input int pf, input int lat_min,
@@ -993,6 +1013,63 @@ module tb_af_icache;
     drain();
   endtask
 
+  task automatic case_kill();
+    logic [38:0] pc;
+    logic [38:0] next_pc;
+    longint line;
+    int ars;
+    set_knobs(100, 100, 100, 4, 12, 100, 100, 0);
+    do_reset(4, 0, 0);
+    for (int variant = 0; variant < 8 && !wd_fired; variant++) begin
+      bit with_tail;
+      bit resident;
+      bit late_next;
+      with_tail = variant[0];
+      resident = variant[1];
+      late_next = variant[2];
+      pc = make_pc(PAGE_DIRECTED + 17, 2 * variant, 1, 9);
+      line = pa_line_of(PAGE_DIRECTED + 17, 2 * variant);
+      if (resident) begin
+        push_demand(pc, 0, 0);
+        wait_delivered();
+      end
+      wait_cycles(4);
+      u_l2.clear_stats();
+
+      // Restart, first access in cycle 1, kill in cycle 2
+      restart(0, 0, 0);
+      src_q.push_back(new_access(pc, 15, 1));
+      if (with_tail) begin
+        access_t t;
+        t = src_q[0];
+        t.pc = {pc[38:5] + 34'd1, 5'd0};
+        t.start_off = 0;
+        t.end_off = 0;
+        t.tail = 1;
+        src_q.push_back(t);
+      end
+      present(src_q.pop_front());
+      kill_after_restart();
+      expect_true(exp_q.size() == 0, "kill left an access expected");
+
+      // Nothing of the killed accesses may be delivered while nothing is expected
+      if (late_next) wait_cycles(80);
+
+      // The next access reads the same line and must not fetch it again
+      push_demand(make_pc(PAGE_DIRECTED + 17, 2 * variant, 0, 3), 0, 0);
+      wait_delivered();
+      ars = u_l2.ar_count_of(line);
+      expect_true(ars <= 1, $sformatf(
+                  "kill variant %0d: %0d ARs for the killed line, expected at most one", variant,
+                  ars));
+      expect_true(resident ? ars == 0 : 1'b1, $sformatf(
+                  "kill variant %0d: resident line fetched again", variant));
+      wait_cycles(6);
+    end
+    expect_true(kills == 8, $sformatf("%0d kills presented, expected 8", kills));
+    drain();
+  endtask
+
   // Random traffic on the seed
   task automatic case_random(input int count, input logic [1:0] priv);
     int sets[16];
@@ -1037,6 +1114,7 @@ module tb_af_icache;
         restart(kind, 1, make_pc(
                 urange(0, POOL_PAGES - 1), sets[urange(0, set_count-1)], urange(0, 1), urange(0, 15)
                 ));
+        if (chance(25)) kill_after_restart();
       end
       if (chance(2)) begin
         int stall;
@@ -1068,6 +1146,7 @@ module tb_af_icache;
     accepted = 0;
     delivered = 0;
     restarts = 0;
+    kills = 0;
     faults_seen = 0;
     notice_total = 0;
     wd_fired = 0;
@@ -1090,6 +1169,7 @@ module tb_af_icache;
       14: case_override();
       15: case_back_to_back_restarts();
       16: case_prefetch_disabled();
+      17: case_kill();
       default: fail("unknown case");
     endcase
     if (total_errors() == err_start && !wd_fired) begin
@@ -1115,7 +1195,7 @@ module tb_af_icache;
     $display("tb_af_icache: seed %0d, ITLB latency %0d, %0d random accesses", seed, ITLB_LATENCY,
              count);
     begin
-      string names[17];
+      string names[18];
       names = '{
           "hit_latency",
           "eight_mshrs",
@@ -1133,9 +1213,10 @@ module tb_af_icache;
           "random_s",
           "override",
           "back_to_back_restarts",
-          "prefetch_disabled"
+          "prefetch_disabled",
+          "kill"
       };
-      for (int id = 0; id < 17; id++) begin
+      for (int id = 0; id < 18; id++) begin
         if (only == "" || only == names[id]) run_case(names[id], id, count);
       end
     end

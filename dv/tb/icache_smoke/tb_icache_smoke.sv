@@ -81,6 +81,7 @@ module tb_icache_smoke;
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
       .fetch_ic_tail     (1'b0),
       .fetch_ic_first    (1'b0),
+      .fetch_ic_kill     (1'b0),
       .ftq_pf_valid      (1'b0),
       .ftq_pf_idx        (6'd0),
       .ftq_pf_pc         (39'd0),
