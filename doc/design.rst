@@ -50,6 +50,10 @@ Rule for the units not built yet
 * When P2 lands, its decision is written into the L0 through the second
   write port, which wins over an update write to the same block in the
   same cycle.
+* P2 overrides an entry before the back end can redirect it. An override in
+  the cycle of a restart therefore names an entry that the restart discards
+  (asserted), and the FTQ writes the override's fields without looking at
+  the restart.
 
 Micro-op format
 ---------------
@@ -255,6 +259,13 @@ pointer is set to the new tail, and the fetch and prefetch pointers to the
 new tail plus one, because fetch control starts the first entry itself (see
 Latency plan). Fetch reads an entry only below the verified pointer. An
 override of entry j sets the tail and the verified pointer to j+1.
+
+Only the slots from the head up to the tail hold defined entries. P1's pair
+is written into the two slots at the tail in every cycle in which they are
+free, whether or not P1 writes, a restart or an override comes. Only the
+pointers follow ``bpu_wr_valid`` and the restart, so the late restart
+signals stay off the entry write enables. A slot becomes live only when a
+P1 write moves the tail over it in the same cycle.
 
 Global history
 ~~~~~~~~~~~~~~

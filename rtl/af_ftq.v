@@ -160,6 +160,14 @@ module af_ftq (
   wire truncate = rs_valid & ~rs_flush;
   wire override = bpu_ovr_valid & ~rs_valid;
   wire [1:0] write = bpu_wr_valid & {2{~rs_valid & ~bpu_ovr_valid}};
+
+  // Write P1's pair into the two slots at the tail whenever they are free,
+  // whatever the restart, the override or P1 say. Only the pointers take the
+  // late signals. A slot at or beyond the tail is dead and becomes live only
+  // through a P1 write that moves the tail over it in the same cycle, so its
+  // content is never seen before that write.
+  wire slot0_free = ~tail_off[I-1];
+  wire slot1_free = (tail_off <= RESTART_MAX_LIVE);
   wire [I-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
 
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
@@ -371,7 +379,9 @@ module af_ftq (
 
   // Write entries, from one source per cycle. No write or override can reach
   // the held entry in cycle 1, because it is live and the verified pointer
-  // sits above it.
+  // sits above it. An override in the cycle of a restart is written too,
+  // because its entry lies at or above the verified pointer and so beyond the
+  // restart's new tail.
   integer s;
   always @(posedge clk) begin
     for (s = 0; s < DEPTH; s = s + 1) begin
@@ -380,7 +390,7 @@ module af_ftq (
         taken_reg[s]   <= redir_taken_reg;
         kind_reg[s]    <= redir_kind_reg;
         target_reg[s]  <= redir_target_reg;
-      end else if (write[0] && wr_slot0 == s[X-1:0]) begin
+      end else if (slot0_free && wr_slot0 == s[X-1:0]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[P-1:0];
         end_off_reg[s]  <= bpu_wr_end_off[O-1:0];
         taken_reg[s]    <= bpu_wr_taken[0];
@@ -389,7 +399,7 @@ module af_ftq (
         meta_reg[s]     <= bpu_wr_meta[M-1:0];
         hist_reg[s]     <= bpu_wr_hist[H-1:0];
         ras_reg[s]      <= bpu_wr_ras[R-1:0];
-      end else if (write[1] && wr_slot1 == s[X-1:0]) begin
+      end else if (slot1_free && wr_slot1 == s[X-1:0]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[2*P-1:P];
         end_off_reg[s]  <= bpu_wr_end_off[2*O-1:O];
         taken_reg[s]    <= bpu_wr_taken[1];
@@ -398,7 +408,7 @@ module af_ftq (
         meta_reg[s]     <= bpu_wr_meta[2*M-1:M];
         hist_reg[s]     <= bpu_wr_hist[2*H-1:H];
         ras_reg[s]      <= bpu_wr_ras[2*R-1:R];
-      end else if (override && ovr_slot == s[X-1:0]) begin
+      end else if (bpu_ovr_valid && ovr_slot == s[X-1:0]) begin
         end_off_reg[s] <= bpu_ovr_end_off;
         taken_reg[s]   <= bpu_ovr_taken;
         kind_reg[s]    <= bpu_ovr_kind;

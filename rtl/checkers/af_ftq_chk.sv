@@ -140,6 +140,13 @@ module af_ftq_chk (
     bpu_ovr_valid && !rs_valid |-> ovr_off >= verified_off && ovr_off < tail_off)
   else $error("af_ftq_chk: override of an entry that is verified or not written");
 
+  // An override in the cycle of a restart names an entry that the restart
+  // discards, so the FTQ may write its fields without looking at the restart
+  a_ovr_dead_on_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_valid && bpu_ovr_valid |-> ovr_off >= I'(rs_off) + I'(!rs_flush))
+  else $error("af_ftq_chk: override of an entry that stays live across a restart");
+
   // Consumers take only what is offered
   a_fetch_take :
   assert property (@(posedge clk) disable iff (!rst_n)

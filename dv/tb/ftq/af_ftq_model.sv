@@ -101,6 +101,13 @@ package af_ftq_model_pkg;
       return int'(tail - head);
     endfunction
 
+    // Only slots from the head up to the tail hold defined entries
+    function bit live_slot(int s);
+      int rel;
+      rel = (s - int'(head % DEPTH) + DEPTH) % DEPTH;
+      return known[s] && rel < live();
+    endfunction
+
     function bit alloc_ok();
       return (DEPTH - live() >= 4) && (updq.size() + live() + 2 <= UPDQ_DEPTH);
     endfunction

@@ -333,6 +333,9 @@ module tb_af_ftq;
           else n_redirect_cmt++;
           if (!s.rs_flush && model.head + s.cmt_valid[0] + s.cmt_valid[1] > k) n_redirect_same++;
         end
+        // P2 overrides an entry before the back end can redirect it, so an
+        // override meeting a restart names an entry that the restart discards
+        if (s.ovr_valid && model.pos_of_ptr(s.ovr_idx) < k + (s.rs_flush ? 0 : 1)) s.ovr_valid = 0;
       end
     end
     return s;
@@ -396,7 +399,7 @@ module tb_af_ftq;
 
     // Restart checkpoint read
     slot = int'(s.rs_idx);
-    if (model.known[slot]) begin
+    if (model.live_slot(slot)) begin
       check(
           ftq_rs_start_pc === model.slot[slot].start_pc && ftq_rs_hist === model.slot[slot].hist
             && ftq_rs_ras === model.slot[slot].ras,
@@ -443,14 +446,14 @@ module tb_af_ftq;
 
     // Queue read ports
     slot = int'(s.align_idx[X-1:0]);
-    if (model.known[slot]) begin
+    if (model.live_slot(slot)) begin
       check(
           ftq_align_end_off === model.slot[slot].end_off && ftq_align_taken === model.slot[slot].taken,
           $sformatf("align read of slot %0d", slot));
     end
     for (int g = 0; g < G; g++) begin
       slot = int'(s.grp_idx[g][X-1:0]);
-      if (model.known[slot]) begin
+      if (model.live_slot(slot)) begin
         check(
             ftq_grp_start_pc[g*P+:P] === model.slot[slot].start_pc && ftq_grp_target[g*P+:P] === model.slot[slot].target,
             $sformatf("group read %0d of slot %0d", g, slot));
