@@ -699,8 +699,18 @@ data in cycle 2, compare and way select in cycle 3, predecode in 4, decode in
 15 issues its tail access in cycle 2 and reaches the lanes in cycle 8. The
 first access waits only while the FTQ has fewer than two free entries.
 
+These cycles hold for ``ITLB_LATENCY`` 1. Each further cycle of ITLB latency
+moves the tag compare, and everything after it, one cycle later. A tail
+access in the page of its entry takes the entry's translation and makes no
+lookup, but predecode still takes its block one cycle after the entry's, so
+the tail does not catch up. A restart on an instruction cache hit therefore
+reaches the lanes in cycle 6 + ``ITLB_LATENCY``, and one cycle later for a
+target at offset 15 (9 and 10 cycles with ``ITLB_LATENCY`` 3).
+
 After a restart, demand reads win over refill writes until the first entry,
 tail included, has been read, or until ``fetch_ic_kill`` ends the window.
+The window closes when an access of a later entry passes the tag compare, so
+an ITLB miss or a replay of the first entry keeps it open.
 
 On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
 data are read, compared and selected in cycle 2 and registered, the queue
@@ -1041,6 +1051,18 @@ cycle, as a restart does. A kill has no FENCE.I effect and does not open a
 demand-priority window. It ends the window of the current restart. MSHRs and
 refills go on, and a waiting demand MSHR request is withdrawn. The kill is
 asserted only in cycle 2 of a restart.
+
+A tail access whose block lies in the page of its entry's access makes no
+ITLB lookup. It takes that access's translation, or its fault. A tail in the
+next page makes its own lookup.
+
+A line is never held in two ways of its set (asserted). A miss that asks for
+an MSHR joins the MSHR that holds its line, which stays busy until the done
+pulse after the line's last write. A lookup or prefetch probe whose snapshot
+of the valid bits was taken before a refill of its set finished may miss on
+a line that has just become valid, and by the time it asks, that MSHR can be
+gone. Such a demand miss is read again instead of asking, and such a prefetch
+probe or request of the same line is dropped.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of

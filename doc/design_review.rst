@@ -55,7 +55,10 @@ does not exist yet says so.
        leaves that parity idle. The tail access is issued in cycle 2.
      - Top-level programs ``straddle`` and ``redirect_refill`` and every
        harsh run, which holds restarts until a refill's last beat. The suite
-       prints the worst restart latency (``make top-test``).
+       prints the worst restart latency (``make top-test``). The instruction
+       cache unit testbench (``make test-icache``, case ``first_window``)
+       checks that the window stays open across an ITLB miss on the first
+       access, tail included.
    * - R5
      - P2 (about 3.2 ns) and the P1 loop (about 2.55 ns) miss the 2.5 ns
        clock.

@@ -142,6 +142,12 @@ module af_icache #(
   reg [`AF_ITLB_W-1:0] aq_tlb_status_reg[0:AQ_DEPTH-1];
   reg [TAG_W-1:0] aq_tlb_ppn_reg[0:AQ_DEPTH-1];
 
+  // A tail in the page of its entry makes no ITLB lookup. It reads the
+  // entry's translation from the slot before it until it passes stage R,
+  // which copies the translation into its own slot for any replay.
+  reg aq_no_lookup_reg[0:AQ_DEPTH-1];
+  reg aq_shared_reg[0:AQ_DEPTH-1];
+
   // Access queue pointers: head slot, entries, entries already issued
   reg [AQ_PTR_W-1:0] aq_head_reg;
   reg [AQ_PTR_W-1:0] aq_head_next;
@@ -166,6 +172,10 @@ module af_icache #(
   reg [WAYS-1:0] r_vsnap_reg;
   reg [WAYS-1:0] r_vsnap_next;
 
+  // A line of the access's set finished its refill after the valid snapshot
+  reg r_stale_reg;
+  reg r_stale_next;
+
   // Stage 3: hit or miss, MSHR wait
   reg s3_valid_reg;
   reg s3_valid_next;
@@ -185,6 +195,8 @@ module af_icache #(
   reg [ID_W-1:0] s3_id_next;
   reg [BLK-1:0] s3_data_reg;
   reg [BLK-1:0] s3_data_next;
+  reg s3_stale_reg;
+  reg s3_stale_next;
 
   // Block held in the skid register
   wire skid_valid;
@@ -286,6 +298,13 @@ module af_icache #(
   assign ic_fetch_ready = rst_n & (aq_count_reg != AQ_FULL);
 
   wire acc_fire = fetch_ic_valid & ic_fetch_ready;
+
+  // Share the translation of the entry's own access, the last one queued
+  wire [AQ_PTR_W-1:0] aq_last_slot = aq_head_reg + aq_count_reg[AQ_PTR_W-1:0] - 1'b1;
+  wire acc_share = fetch_ic_tail & (aq_count_reg != {AQ_CNT_W{1'b0}}) &
+                   ~aq_tail_reg[aq_last_slot] & (aq_ftq_reg[aq_last_slot] == fetch_ic_ftq_idx) &
+                   (aq_pc_reg[aq_last_slot][PAGE_LO+:`AF_VPN_W] ==
+                    fetch_ic_pc[PAGE_LO+:`AF_VPN_W]);
   wire acc_kill = bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx);
   wire acc_keep = acc_fire & ~demand_drop & ~acc_kill;
   wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
@@ -300,6 +319,7 @@ module af_icache #(
   wire [`AF_VPN_W-1:0] cand_vpn = aq_unissued ? aq_pc_reg[iss_slot_q][PAGE_LO+:`AF_VPN_W] :
                                    fetch_ic_pc[PAGE_LO+:`AF_VPN_W];
   wire [PRIV_W-1:0] cand_priv = aq_unissued ? aq_priv_reg[iss_slot_q] : cur_priv;
+  wire cand_no_lookup = aq_unissued ? aq_no_lookup_reg[iss_slot_q] : acc_share;
 
   // ---------------------------------------------------------------------
   // Stage 3 decisions (registered state only)
@@ -317,12 +337,18 @@ module af_icache #(
   wire s3_miss = s3_tlb_hit & ~s3_hit_reg;
   wire s3_err = s3_valid_reg & (s3_mode_reg == S3_ERR);
 
+  // A miss whose set finished a refill after its snapshot reads again rather
+  // than ask for an MSHR, because the finished line may be its own and its
+  // MSHR may be gone. This keeps a line out of a second way.
+  wire s3_asking = s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ));
+  wire s3_stale_miss = s3_asking & s3_stale_reg;
+
   // A stuck access blocks issue and squashes every younger one in flight
   wire s3_deliver = s3_hit | s3_tlb_flt | s3_err;
   wire s3_stuck = s3_valid_reg & ~s3_deliver;
 
   // Request an MSHR for a demand miss
-  wire s3_want = (s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ))) & ~s3_kill;
+  wire s3_want = s3_asking & ~s3_stale_reg & ~s3_kill;
   wire s3_req = s3_want & ~demand_drop;
   wire s3_req_fire = s3_req & mq_req_ready;
 
@@ -330,7 +356,7 @@ module af_icache #(
                       (mq_done_id == s3_id_reg);
   wire s3_done_now = s3_want & mq_req_ready & mq_done_valid & (mq_done_id == mq_req_id);
   wire s3_done = s3_done_wait | s3_done_now;
-  wire s3_replay = s3_tlb_miss | (s3_done & ~mq_done_err);
+  wire s3_replay = s3_tlb_miss | (s3_done & ~mq_done_err) | s3_stale_miss;
 
   // Hand the block on while the skid register is empty. Stage 3 never looks
   // at pd_ic_ready, so the restart and predecode stay off the RAM read, the
@@ -358,7 +384,6 @@ module af_icache #(
   wire a_valid;
   wire [AQ_PTR_W-1:0] a_slot;
   wire [P-1:0] a_pc;
-  wire a_first;
   wire a_grant = ~(fill_prio & (a_pc[PAR_BIT] == mq_fill_half));
   wire front_adv = r_free & (~a_valid | a_grant);
   wire issue = cand_valid & ~issue_block & front_adv;
@@ -374,7 +399,6 @@ module af_icache #(
                        rst_n & ~s3_stuck;
       assign a_slot = cand_slot;
       assign a_pc = aq_unissued ? aq_pc_reg[iss_slot_q] : fetch_ic_pc;
-      assign a_first = aq_unissued ? aq_first_reg[iss_slot_q] : fetch_ic_first;
     end else begin : g_delay
       // Delay the RAM read until the cycle before the ITLB response
       localparam D = LAT - 1;
@@ -420,7 +444,6 @@ module af_icache #(
       assign a_slot  = d_slot_reg[(D-1)*AQ_PTR_W+:AQ_PTR_W];
       assign a_valid = d_valid_reg[D-1] & ~aq_kill[a_slot] & ~s3_stuck;
       assign a_pc    = aq_pc_reg[a_slot];
-      assign a_first = aq_first_reg[a_slot];
     end
   endgenerate
 
@@ -444,6 +467,7 @@ module af_icache #(
   wire pf_req_valid;
   wire [LINE_W-1:0] pf_req_line;
   wire [PRIV_W-1:0] pf_req_priv;
+  wire fill_line_done;
 
   // The tag read port is free when demand neither reads nor holds it
   wire tag_free = ~a_want & ~r_hold;
@@ -477,7 +501,9 @@ module af_icache #(
       .pf_req_valid    (pf_req_valid),
       .pf_req_ready    (mq_req_ready & ~s3_req),
       .pf_req_line     (pf_req_line),
-      .pf_req_priv     (pf_req_priv)
+      .pf_req_priv     (pf_req_priv),
+      .fill_line_done  (fill_line_done),
+      .mq_fill_line    (mq_fill_line)
   );
 
   // ---------------------------------------------------------------------
@@ -517,6 +543,7 @@ module af_icache #(
       .pf_probe_vsnap  (pf_probe_vsnap),
       .fill_write      (fill_write),
       .fill_first_write(fill_first_write),
+      .fill_line_done  (fill_line_done),
       .fill_way        (fill_way),
       .victim_way      (victim_way),
       .ic_uc_inv_valid (ic_uc_inv_valid),
@@ -528,7 +555,9 @@ module af_icache #(
   // ITLB port and MSHR requests
   // ---------------------------------------------------------------------
 
-  assign itlb_req_valid  = issue | pf_tlb_valid;
+  wire issue_lookup = issue & ~cand_no_lookup;
+
+  assign itlb_req_valid  = issue_lookup | pf_tlb_valid;
   assign itlb_req_vpn    = issue ? cand_vpn : pf_tlb_vpn;
   assign itlb_req_priv   = issue ? cand_priv : pf_tlb_priv;
 
@@ -547,7 +576,7 @@ module af_icache #(
   always @* begin
     tlb_pend_next              = {LAT{1'b0}};
     tlb_slot_next              = tlb_slot_reg;
-    tlb_pend_next[0]           = issue;
+    tlb_pend_next[0]           = issue_lookup;
     tlb_slot_next[0+:AQ_PTR_W] = cand_slot;
     for (i = 1; i < LAT; i = i + 1) begin
       tlb_pend_next[i] = tlb_pend_reg[i-1] & ~aq_kill[tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W]];
@@ -587,9 +616,12 @@ module af_icache #(
   // Stage R: tag compare and way select
   // ---------------------------------------------------------------------
 
+  wire                  r_shared = aq_shared_reg[r_slot_reg];
+  wire [  AQ_PTR_W-1:0] r_xlat_slot = r_shared ? r_slot_reg - 1'b1 : r_slot_reg;
   wire                  r_tlb_live = tlb_resp_demand & (tlb_resp_slot == r_slot_reg);
-  wire [`AF_ITLB_W-1:0] r_status = r_tlb_live ? itlb_resp_status : aq_tlb_status_reg[r_slot_reg];
-  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : aq_tlb_ppn_reg[r_slot_reg];
+  wire [`AF_ITLB_W-1:0] r_status = r_tlb_live ? itlb_resp_status : aq_tlb_status_reg[r_xlat_slot];
+  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : aq_tlb_ppn_reg[r_xlat_slot];
+  wire [     SET_W-1:0] r_set = aq_pc_reg[r_slot_reg][SET_LO+:SET_W];
   wire                  r_kill = aq_kill[r_slot_reg];
 
   reg  [      WAYS-1:0] r_hit_vec;
@@ -616,11 +648,13 @@ module af_icache #(
     r_slot_next  = r_slot_reg;
     r_par_next   = r_par_reg;
     r_vsnap_next = r_vsnap_reg;
+    r_stale_next = r_stale_reg | (fill_line_done & (fill_set == r_set));
     if (r_free) begin
       r_valid_next = a_read;
       r_slot_next  = a_slot;
       r_par_next   = a_par;
       r_vsnap_next = a_vsnap;
+      r_stale_next = fill_line_done & (fill_set == a_set);
     end
     if (demand_drop || s3_stuck) begin
       r_valid_next = 1'b0;
@@ -641,6 +675,7 @@ module af_icache #(
     s3_ppn_next    = s3_ppn_reg;
     s3_id_next     = s3_id_reg;
     s3_data_next   = s3_data_reg;
+    s3_stale_next  = s3_stale_reg | (fill_line_done & (fill_set == s3_set));
 
     // Track the MSHR of a demand miss
     if (s3_req_fire) begin
@@ -665,6 +700,7 @@ module af_icache #(
       s3_status_next = r_status;
       s3_ppn_next    = r_ppn;
       s3_data_next   = r_data;
+      s3_stale_next  = r_stale_reg | (fill_line_done & (fill_set == r_set));
     end
   end
 
@@ -751,10 +787,17 @@ module af_icache #(
       aq_tail_reg[acc_slot]  <= fetch_ic_tail;
       aq_first_reg[acc_slot] <= fetch_ic_first;
       aq_priv_reg[acc_slot]  <= cur_priv;
+      aq_no_lookup_reg[acc_slot] <= acc_share;
+      aq_shared_reg[acc_slot]    <= acc_share;
     end
     if (tlb_resp_demand) begin
       aq_tlb_status_reg[tlb_resp_slot] <= itlb_resp_status;
       aq_tlb_ppn_reg[tlb_resp_slot]    <= itlb_resp_ppn;
+    end
+    if (r_go && r_shared) begin
+      aq_tlb_status_reg[r_slot_reg] <= r_status;
+      aq_tlb_ppn_reg[r_slot_reg]    <= r_ppn;
+      aq_shared_reg[r_slot_reg]     <= 1'b0;
     end
   end
 
@@ -762,11 +805,16 @@ module af_icache #(
   // Refill priority window
   // ---------------------------------------------------------------------
 
-  // Open the first-entry window on a restart and close it at the first
-  // demand read of a later entry or at a kill
+  // Open the first-entry window on a restart. Close it when an access of a
+  // later entry passes stage R, which needs every access of the first entry
+  // to have left stage 3 or to be leaving it, or at a kill. A read alone does
+  // not close it, because an ITLB miss or a refill can still replay the first
+  // entry behind that read.
+  wire r_first = aq_first_reg[r_slot_reg];
+
   always @* begin
     first_window_next = first_window_reg;
-    if ((a_read && !a_first) || fetch_ic_kill) begin
+    if ((r_go && !r_first) || fetch_ic_kill) begin
       first_window_next = 1'b0;
     end
     if (rs_valid) begin
@@ -789,6 +837,7 @@ module af_icache #(
       r_slot_reg       <= {AQ_PTR_W{1'b0}};
       r_par_reg        <= 1'b0;
       r_vsnap_reg      <= {WAYS{1'b0}};
+      r_stale_reg      <= 1'b0;
       s3_valid_reg     <= 1'b0;
       s3_mode_reg      <= S3_LOOKUP;
       s3_slot_reg      <= {AQ_PTR_W{1'b0}};
@@ -796,6 +845,7 @@ module af_icache #(
       s3_way_reg       <= {WAY_W{1'b0}};
       s3_status_reg    <= `AF_ITLB_HIT;
       s3_id_reg        <= {ID_W{1'b0}};
+      s3_stale_reg     <= 1'b0;
       first_window_reg <= 1'b1;
     end else begin
       aq_head_reg      <= aq_head_next;
@@ -807,6 +857,7 @@ module af_icache #(
       r_slot_reg       <= r_slot_next;
       r_par_reg        <= r_par_next;
       r_vsnap_reg      <= r_vsnap_next;
+      r_stale_reg      <= r_stale_next;
       s3_valid_reg     <= s3_valid_next;
       s3_mode_reg      <= s3_mode_next;
       s3_slot_reg      <= s3_slot_next;
@@ -814,6 +865,7 @@ module af_icache #(
       s3_way_reg       <= s3_way_next;
       s3_status_reg    <= s3_status_next;
       s3_id_reg        <= s3_id_next;
+      s3_stale_reg     <= s3_stale_next;
       first_window_reg <= first_window_next;
     end
   end

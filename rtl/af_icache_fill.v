@@ -38,6 +38,7 @@ module af_icache_fill (
     // RAM write control
     output wire                    fill_write,
     output wire                    fill_first_write,
+    output wire                    fill_line_done,
     output wire [`AF_IC_WAY_W-1:0] fill_way,
     output wire [`AF_IC_WAY_W-1:0] victim_way,
 
@@ -175,7 +176,7 @@ module af_icache_fill (
   assign fill_first_write = fill_write & ~fill_second;
   wire fill_go = fill_write & ~fence;
   wire fill_first_go = fill_go & ~fill_second;
-  wire fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
+  assign fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
   assign fill_way   = fill_second ? fill_prev_way : victim_way_reg;
   assign victim_way = victim_way_reg;
 

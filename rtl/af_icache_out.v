@@ -183,7 +183,8 @@ module af_icache_out (
     end
   end
 
-  assign ic_pd_valid     = out_valid_reg;
+  // Gate the valid with reset, because the register clears only at the edge
+  assign ic_pd_valid     = rst_n & out_valid_reg;
   assign ic_pd_data      = out_data_reg;
   assign ic_pd_pc        = out_pc_reg;
   assign ic_pd_start_off = out_start_reg;

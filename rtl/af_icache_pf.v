@@ -42,7 +42,11 @@ module af_icache_pf #(
     output wire                  pf_req_valid,
     input  wire                  pf_req_ready,
     output wire [`AF_LINE_W-1:0] pf_req_line,
-    output wire [`AF_PRIV_W-1:0] pf_req_priv
+    output wire [`AF_PRIV_W-1:0] pf_req_priv,
+
+    // Refill that makes a line valid this cycle
+    input wire                  fill_line_done,
+    input wire [`AF_LINE_W-1:0] mq_fill_line
 );
 
   localparam I = `AF_FTQ_PTR_W;
@@ -110,6 +114,8 @@ module af_icache_pf #(
   reg [PRIV_W-1:0] pr_priv_next;
   reg [WAYS-1:0] pr_vsnap_reg;
   reg [WAYS-1:0] pr_vsnap_next;
+  reg pr_stale_reg;
+  reg pr_stale_next;
 
   // Request to the miss unit
   reg rq_valid_reg;
@@ -228,19 +234,27 @@ module af_icache_pf #(
   wire pr_miss = pr_valid_reg & (pr_hit_vec == {WAYS{1'b0}});
   wire rq_fire = rq_valid_reg & pf_req_ready;
 
+  // Drop a probe or request whose line finishes a refill after the probe's
+  // valid snapshot. Its MSHR may be gone by the time the request is taken,
+  // and a new one would place the line in a second way.
+  wire probe_done = fill_line_done & (mq_fill_line == {pq_ppn_reg[pq_head_reg], pf_probe_set});
+  wire pr_done = fill_line_done & (mq_fill_line == {pr_ppn_reg, pr_set_reg});
+  wire rq_done = fill_line_done & (mq_fill_line == {rq_ppn_reg, rq_set_reg});
+
   always @* begin
     pr_valid_next = pf_probe_valid;
     pr_ppn_next   = pq_ppn_reg[pq_head_reg];
     pr_set_next   = pf_probe_set;
     pr_priv_next  = pq_priv_reg[pq_head_reg];
     pr_vsnap_next = pf_probe_vsnap;
+    pr_stale_next = probe_done;
 
     // A miss that finds the request stage still busy is dropped
-    rq_valid_next = rq_valid_reg & ~rq_fire;
+    rq_valid_next = rq_valid_reg & ~rq_fire & ~rq_done;
     rq_ppn_next   = rq_ppn_reg;
     rq_set_next   = rq_set_reg;
     rq_priv_next  = rq_priv_reg;
-    if (pr_miss && !rq_valid_next) begin
+    if (pr_miss && !pr_stale_reg && !pr_done && !rq_valid_next) begin
       rq_valid_next = 1'b1;
       rq_ppn_next   = pr_ppn_reg;
       rq_set_next   = pr_set_reg;
@@ -290,6 +304,7 @@ module af_icache_pf #(
     pr_set_reg    <= pr_set_next;
     pr_priv_reg   <= pr_priv_next;
     pr_vsnap_reg  <= pr_vsnap_next;
+    pr_stale_reg  <= pr_stale_next;
     rq_ppn_reg    <= rq_ppn_next;
     rq_set_reg    <= rq_set_next;
     rq_priv_reg   <= rq_priv_next;

@@ -54,6 +54,9 @@ module af_icache_chk #(
     input logic [                        1:0] data_rd_par,
     input logic [                        1:0] data_wr_par,
     input logic                               fill_line_done,
+    input logic                               tag_write,
+    input logic [           `AF_IC_WAY_W-1:0] tag_write_way,
+    input logic [           `AF_IC_WAY_W-1:0] fill_way,
     input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits,
     input logic                               skid_valid
 );
@@ -195,6 +198,32 @@ module af_icache_chk #(
   a_no_barred_line :
   assert property (@(posedge clk) disable iff (!rst_n) fill_line_done |-> !barred_reg[mq_fill_id]);
 
+  // Mirror the tags as the tag RAMs hold them
+  localparam int WAYS = `AF_IC_WAYS;
+  localparam int SET_W = `AF_IC_SET_W;
+  localparam int TAG_W = `AF_IC_TAG_W;
+
+  logic [TAG_W-1:0] tag_mirror[`AF_IC_SETS][WAYS];
+
+  always_ff @(posedge clk) begin
+    if (tag_write) tag_mirror[mq_fill_line[SET_W-1:0]][tag_write_way] <= mq_fill_line[SET_W+:TAG_W];
+  end
+
+  // A line that becomes valid is in no other valid way of its set
+  always_ff @(posedge clk) begin
+    if (rst_n && fill_line_done) begin
+      logic [SET_W-1:0] set;
+      set = mq_fill_line[SET_W-1:0];
+      for (int way = 0; way < WAYS; way++) begin
+        a_no_duplicate_line :
+        assert (way == int'(fill_way) || !valid_bits[int'(set)*WAYS+way]
+                || tag_mirror[set][way] != mq_fill_line[SET_W+:TAG_W])
+        else $error("af_icache_chk: line %h made valid in way %0d while way %0d of its set holds it",
+                    mq_fill_line, fill_way, way);
+      end
+    end
+  end
+
   // Blocks leave in the order accesses were accepted, less those dropped
   logic [ACC_W-1:0] order_q[$];
   logic [ACC_W-1:0] seen;
@@ -303,6 +332,9 @@ bind af_icache af_icache_chk #(
     .data_rd_par       (u_array.data_rd_par),
     .data_wr_par       (u_array.data_wr_par),
     .fill_line_done    (u_fill.fill_line_done),
+    .tag_write         (fill_first_write),
+    .tag_write_way     (victim_way),
+    .fill_way          (fill_way),
     .valid_bits        (u_fill.valid_reg),
     .skid_valid        (u_out.skid_valid_reg)
 );

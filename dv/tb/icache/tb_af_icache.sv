@@ -217,6 +217,9 @@ module tb_af_icache;
   bit              rs_check_ready = 0;
   int              restarts = 0;
   int              kills = 0;
+  bit              window_watch = 0;
+  longint          window_closed_at = -1;
+  longint          first_done_at = -1;
   int              delivered = 0;
   int              accepted = 0;
   int              faults_seen = 0;
@@ -384,9 +387,14 @@ module tb_af_icache;
       rs_check_ready <= rs_valid;
 
       if (ic_pd_valid && pd_ic_ready) begin
+        if (ic_pd_first) first_done_at = cycle;
         check_delivery();
         last_progress <= cycle;
       end
+
+      // Watch the refill-priority window of the cache after a restart
+      if (window_watch && window_closed_at < 0 && !u_dut.first_window_reg)
+        window_closed_at = cycle;
 
       if (fetch_ic_valid && ic_fetch_ready) begin
         exp_q.push_back(expect_of(
@@ -1070,6 +1078,195 @@ module tb_af_icache;
     drain();
   endtask
 
+  // Present an entry that ends at offset 15 and its tail access
+  function automatic void push_straddle(input logic [38:0] pc, input bit first);
+    access_t a;
+    access_t t;
+    a = new_access(pc, 15, first);
+    t = a;
+    t.pc = {pc[38:5] + 34'd1, 5'd0};
+    t.start_off = 0;
+    t.end_off = 0;
+    t.tail = 1;
+    src_q.push_back(a);
+    src_q.push_back(t);
+  endfunction
+
+  task automatic case_tail_translation();
+    logic [38:0] pc;
+    longint cross_vpn;
+    int lookups;
+    int expected;
+    set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+    do_reset(4, 0, 0);
+
+    // Map the page after the directed page, for a tail that crosses a page
+    cross_vpn = vpn_of(PAGE_DIRECTED + 18) + 1;
+    page_ppn[cross_vpn] = 64'h9000 + longint'(PAGE_DIRECTED);
+
+    // Variants: tail in the same line, in the next line of the page, in the next page
+    for (int variant = 0; variant < 3 && !wd_fired; variant++) begin
+      for (int restarted = 0; restarted < 2; restarted++) begin
+        for (int itlb_miss = 0; itlb_miss < 2; itlb_miss++) begin
+          case (variant)
+            0: pc = make_pc(PAGE_DIRECTED + 18, 10, 0, 15);
+            1: pc = make_pc(PAGE_DIRECTED + 18, 11, 1, 15);
+            default: pc = make_pc(PAGE_DIRECTED + 18, 63, 1, 15);
+          endcase
+          expected = variant == 2 ? 2 : 1;
+
+          // Warm both blocks, then fetch the entry and its tail
+          push_straddle(pc, 0);
+          wait_delivered();
+          wait_cycles(6);
+          if (restarted != 0) begin
+            restart(0, 0, 0);
+            push_straddle(pc, 1);
+            present(src_q.pop_front());
+          end else begin
+            push_straddle(pc, 0);
+          end
+          if (itlb_miss != 0) u_itlb.miss_until[longint'(pc[38:12])] = u_itlb.cycle + 3;
+          lookups = u_itlb.requests;
+          wait_delivered();
+          lookups = u_itlb.requests - lookups;
+          if (itlb_miss == 0)
+            expect_true(lookups == expected, $sformatf(
+                        "tail variant %0d (restart %0d): %0d ITLB lookups for an entry and its tail, expected %0d",
+                        variant,
+                        restarted,
+                        lookups,
+                        expected
+                        ));
+          if (restarted != 0 && itlb_miss == 0)
+            $display("  tail variant %0d after a restart: tail delivered %0d cycles after the first access was accepted",
+                     variant, first_latency + 1 + last_latency - first_latency);
+          wait_cycles(4);
+        end
+      end
+    end
+    page_ppn.delete(cross_vpn);
+    drain();
+  endtask
+
+  // The refill-priority window outlasts an ITLB miss on the first access. It
+  // may close only once the first entry, tail included, has been read, two
+  // cycles before its last block reaches predecode. With refills waiting, the
+  // first entry is also delivered as early as without.
+  task automatic case_first_window();
+    logic [38:0] pc;
+    int latency[2];
+    set_knobs(100, 100, 100, 3, 3, 100, 100, 0);
+    do_reset(4, 0, 0);
+    for (int variant = 0; variant < 12 && !wd_fired; variant++) begin
+      int delay;
+      bit with_tail;
+      delay = variant / 2;
+      with_tail = variant[0];
+      pc = make_pc(PAGE_DIRECTED + 21, 3 + delay, delay % 2, with_tail ? 15 : 2);
+      if (with_tail) push_straddle(pc, 0);
+      else push_demand(pc, 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED + 22, 3 + delay, 0, 0), 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED + 22, 3 + delay, 1, 0), 0, 0);
+      wait_delivered();
+      for (int pending = 0; pending < 2; pending++) begin
+        if (pending != 0) begin
+          // Four lines whose halves wait to be written across the restart
+          u_l2.freeze = 1;
+          for (int s = 0; s < 4; s++)
+            push_prefetch(make_pc(PAGE_DIRECTED + 23, 8 * delay + s, 0, 0));
+          for (int s = 0; s < 4; s++) wait_ar(pa_line_of(PAGE_DIRECTED + 23, 8 * delay + s), 1);
+          u_l2.freeze = 0;
+          for (int s = 0; s < 4; s++)
+            wait_burst_done(pa_line_of(PAGE_DIRECTED + 23, 8 * delay + s), 1);
+          wait_cycles(delay);
+        end
+
+        // First access misses in the ITLB, later entries of another page follow
+        restart(0, 0, 0);
+        if (with_tail) push_straddle(pc, 1);
+        else src_q.push_back(new_access(pc, int'(pc[4:1]) + 2, 1));
+        src_q.push_back(new_access(make_pc(PAGE_DIRECTED + 22, 3 + delay, 0, 0), 15, 0));
+        src_q.push_back(new_access(make_pc(PAGE_DIRECTED + 22, 3 + delay, 1, 0), 7, 0));
+        present(src_q.pop_front());
+        u_itlb.miss_until[longint'(pc[38:12])] = u_itlb.cycle + 2;
+        window_watch = 1;
+        window_closed_at = -1;
+        first_done_at = -1;
+        wait_delivered();
+        window_watch = 0;
+        latency[pending] = first_latency;
+        expect_true(first_done_at >= 0 && window_closed_at >= first_done_at - 2, $sformatf(
+                    "variant %0d: refill priority window closed in cycle %0d, first entry delivered in cycle %0d",
+                    variant,
+                    window_closed_at,
+                    first_done_at
+                    ));
+        wait_cycles(30);
+      end
+      $display("  first entry after an ITLB miss (tail %0d): %0d cycles, %0d with refills waiting",
+               with_tail, latency[0], latency[1]);
+      expect_true(latency[1] == latency[0], $sformatf(
+                  "first entry after an ITLB miss took %0d cycles with refills waiting, %0d without",
+                  latency[1],
+                  latency[0]
+                  ));
+    end
+    drain();
+  endtask
+
+  // A lookup or probe that races a finishing refill of its line joins it or
+  // reads again, so no line takes a second way and no second burst goes out.
+  // Half 1 of a line is written last, so the first lookup reads half 0.
+  task automatic case_refill_race();
+    logic [38:0] pc;
+    longint line;
+    int set;
+    set_knobs(100, 100, 100, 10, 10, 100, 100, 0);
+    for (int part = 0; part < 3 && !wd_fired; part++) begin
+      do_reset(4, 0, 0);
+      for (int delay = 0; delay < 28 && !wd_fired; delay++) begin
+        set = (delay * 9 + part * 21) % 64;
+        pc = make_pc(PAGE_DIRECTED + 24 + part, set, 0, 0);
+        line = pa_line_of(PAGE_DIRECTED + 24 + part, set);
+        u_l2.clear_stats();
+        if (part == 0) begin
+          // Demand lookups against a prefetch refill
+          push_prefetch(pc);
+          wait_ar(line, 1);
+          wait_cycles(delay);
+          push_demand(pc, 0, 0);
+          push_demand(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 3), 0, 0);
+        end else begin
+          // A demand refill whose access a restart dropped
+          push_demand(pc, 0, 0);
+          wait_ar(line, 1);
+          restart(0, 0, 0);
+          wait_cycles(delay);
+          if (part == 1) begin
+            // Prefetch probes against it
+            push_prefetch(pc);
+            push_prefetch(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 0));
+          end else begin
+            // Demand lookups against it
+            push_demand(pc, 0, 0);
+            push_demand(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 3), 0, 0);
+          end
+        end
+        drain();
+        expect_true(u_l2.ar_count_of(line) == 1, $sformatf(
+                    "race part %0d delay %0d: %0d ARs for line %h, expected one",
+                    part,
+                    delay,
+                    u_l2.ar_count_of(
+                        line
+                    ),
+                    line
+                    ));
+      end
+    end
+  endtask
+
   // Random traffic on the seed
   task automatic case_random(input int count, input logic [1:0] priv);
     int sets[16];
@@ -1170,6 +1367,9 @@ module tb_af_icache;
       15: case_back_to_back_restarts();
       16: case_prefetch_disabled();
       17: case_kill();
+      18: case_tail_translation();
+      19: case_first_window();
+      20: case_refill_race();
       default: fail("unknown case");
     endcase
     if (total_errors() == err_start && !wd_fired) begin
@@ -1195,7 +1395,7 @@ module tb_af_icache;
     $display("tb_af_icache: seed %0d, ITLB latency %0d, %0d random accesses", seed, ITLB_LATENCY,
              count);
     begin
-      string names[18];
+      string names[21];
       names = '{
           "hit_latency",
           "eight_mshrs",
@@ -1214,9 +1414,12 @@ module tb_af_icache;
           "override",
           "back_to_back_restarts",
           "prefetch_disabled",
-          "kill"
+          "kill",
+          "tail_translation",
+          "first_window",
+          "refill_race"
       };
-      for (int id = 0; id < 18; id++) begin
+      for (int id = 0; id < 21; id++) begin
         if (only == "" || only == names[id]) run_case(names[id], id, count);
       end
     end
