@@ -109,6 +109,7 @@ test-bpu-fetch:
 test-icache:
 	$(call sim_runs,icache,dv/tb/icache/tb_af_icache.f,tb_af_icache,)
 	$(call sim_runs,icache_l2,dv/tb/icache/tb_af_icache.f,tb_af_icache,-G ITLB_LATENCY=2)
+	$(call sim_runs,icache_l3,dv/tb/icache/tb_af_icache.f,tb_af_icache,-G ITLB_LATENCY=3)
 	$(call sim_runs,icache_miss,dv/tb/icache/tb_af_icache_miss.f,tb_af_icache_miss,)
 	@set -e; for seed in 1 2 3; do \
 	  echo "== icache override seed $$seed"; \

@@ -17,37 +17,45 @@ SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(risc
 
 # Builds of the suite. Every build runs every program and every fast run: the
 # three reduced builds because each must pass the suite, and the ITLB_LATENCY=2
-# build because its longer lookup moves every restart. From an empty build
+# and 3 builds because their longer lookups move every restart. From an empty build
 # folder, make top-test took 1 min 23 s on two cores, oracle logs and the five
 # verilations included, so no program is left out. If the five-minute budget is
 # ever exceeded, trim TOP_RUN_itlb2 first.
-TOP_BUILDS         := default itlb2 no_uc no_dual no_coarse
+TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
+TOP_PARAMS_itlb3   := -GITLB_LATENCY=3
 TOP_PARAMS_no_uc   := -GUOP_CACHE_EN=0
 TOP_PARAMS_no_dual := -GDUAL_TAKEN_EN=0
 TOP_PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
 TOP_DEFS_default   :=
 TOP_DEFS_itlb2     := -DTB_ITLB_LATENCY=2
+TOP_DEFS_itlb3     := -DTB_ITLB_LATENCY=3
 TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
 TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
 TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
 TOP_RUN_itlb2      := $(TOP_PROGS)
+TOP_RUN_itlb3      := $(TOP_PROGS)
 TOP_RUN_no_uc      := $(TOP_PROGS)
 TOP_RUN_no_dual    := $(TOP_PROGS)
 TOP_RUN_no_coarse  := $(TOP_PROGS)
 TOP_RUNFAST_default   := $(TOP_FAST)
 TOP_RUNFAST_itlb2     := $(TOP_FAST)
+TOP_RUNFAST_itlb3     := $(TOP_FAST)
 TOP_RUNFAST_no_uc     := $(TOP_FAST)
 TOP_RUNFAST_no_dual   := $(TOP_FAST)
 TOP_RUNFAST_no_coarse := $(TOP_FAST)
 
 # Known issues, reported by the suite but not counted as failures. Each is
 # listed with its reason in the README's known issues.
-#   itlb2 latency: a target at halfword 15 needs its tail's own ITLB lookup,
-#   so with a two-cycle ITLB it reaches the lanes in cycle 9
+#   itlb2 latency: a target at halfword 15 reaches the lanes in cycle 9,
+#   because its first block reaches predecode in cycle 5 and the tail follows
+#   one cycle later, also when the tail shares its entry's translation
+#   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
+#   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
+TOP_KNOWN_itlb3 := latency
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
