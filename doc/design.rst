@@ -983,8 +983,9 @@ fetch_uc_first      1       fetch  Lookup 0 is the first entry after a restart.
 uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previous
                                    cycle hit.
 uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
-fetch_ic_kill       1       fetch  Drop every demand access in the instruction
-                                   cache, and the one presented in this cycle.
+fetch_ic_kill       1       fetch  Drop the first entry's demand accesses in the
+                                   instruction cache, the one presented in this
+                                   cycle included.
 =================== ======= ====== =================================================
 
 ``uc_fetch_ready`` is low while the output toward the queue cannot take two
@@ -1094,13 +1095,14 @@ kill or an override of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
 
-In a cycle with ``fetch_ic_kill`` the cache drops every demand access that it
-holds (queued accesses, waiting ITLB lookups and replays, the pipeline
-stages, the output and skid registers) and the access presented in that
-cycle, as a restart does. A kill has no FENCE.I effect and does not open a
-demand-priority window. It ends the window of the current restart. MSHRs and
-refills go on, and a waiting demand MSHR request is withdrawn. The kill is
-asserted only in cycle 2 of a restart.
+In a cycle with ``fetch_ic_kill`` the cache drops every demand access of the
+first entry (``fetch_ic_first`` set, its tail included) that it holds, in the
+queue, in a waiting ITLB lookup or replay, in the pipeline stages or in the
+output and skid registers, and such an access presented in that cycle. A
+waiting demand MSHR request of such an access is withdrawn. Every other
+access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
+effect and opens no demand-priority window, but it ends the window of the
+current restart. The kill is asserted only in cycle 2 of a restart.
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the

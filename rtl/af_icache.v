@@ -205,9 +205,6 @@ module af_icache #(
   reg first_window_reg;
   reg first_window_next;
 
-  // A restart or a kill drops every demand access
-  wire demand_drop = rs_valid | fetch_ic_kill;
-
   // ---------------------------------------------------------------------
   // Miss unit
   // ---------------------------------------------------------------------
@@ -274,25 +271,47 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   // Mark queue slots of entries younger than the override
-  reg [AQ_DEPTH-1:0] aq_kill;
+  reg [AQ_DEPTH-1:0] ovr_kill;
   always @* begin
     for (i = 0; i < AQ_DEPTH; i = i + 1) begin
-      aq_kill[i] = bpu_ovr_valid & younger(aq_ftq_reg[i], bpu_ovr_idx);
+      ovr_kill[i] = bpu_ovr_valid & younger(aq_ftq_reg[i], bpu_ovr_idx);
     end
   end
 
-  // Keep the queue up to its first killed entry
+  // Keep the queue up to its first entry killed by the override
   reg [AQ_CNT_W-1:0] aq_keep;
   reg [AQ_PTR_W-1:0] aq_pos_slot;
   always @* begin
     aq_keep = aq_count_reg;
     for (i = AQ_DEPTH - 1; i >= 0; i = i - 1) begin
       aq_pos_slot = aq_head_reg + i[AQ_PTR_W-1:0];
-      if ((i < aq_count_reg) && aq_kill[aq_pos_slot]) begin
+      if ((i < aq_count_reg) && ovr_kill[aq_pos_slot]) begin
         aq_keep = i[AQ_CNT_W-1:0];
       end
     end
   end
+
+  // A kill drops the first entry's accesses, which lead the queue after the
+  // restart. Count the leading run of them and mark their slots.
+  reg [AQ_DEPTH-1:0] first_kill;
+  reg [AQ_CNT_W-1:0] first_run;
+  reg first_lead;
+  reg [AQ_PTR_W-1:0] run_slot;
+  always @* begin
+    first_kill = {AQ_DEPTH{1'b0}};
+    first_run  = {AQ_CNT_W{1'b0}};
+    first_lead = fetch_ic_kill;
+    for (i = 0; i < AQ_DEPTH; i = i + 1) begin
+      run_slot   = aq_head_reg + i[AQ_PTR_W-1:0];
+      first_lead = first_lead & (i < aq_keep) & aq_first_reg[run_slot];
+      if (first_lead) begin
+        first_kill[run_slot] = 1'b1;
+        first_run = first_run + 1'b1;
+      end
+    end
+  end
+
+  wire [AQ_DEPTH-1:0] aq_kill = ovr_kill | first_kill;
 
   // Accept an access into the queue
   assign ic_fetch_ready = rst_n & (aq_count_reg != AQ_FULL);
@@ -305,8 +324,9 @@ module af_icache #(
                    ~aq_tail_reg[aq_last_slot] & (aq_ftq_reg[aq_last_slot] == fetch_ic_ftq_idx) &
                    (aq_pc_reg[aq_last_slot][PAGE_LO+:`AF_VPN_W] ==
                     fetch_ic_pc[PAGE_LO+:`AF_VPN_W]);
-  wire acc_kill = bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx);
-  wire acc_keep = acc_fire & ~demand_drop & ~acc_kill;
+  wire acc_kill = (bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx)) |
+                  (fetch_ic_kill & fetch_ic_first);
+  wire acc_keep = acc_fire & ~rs_valid & ~acc_kill;
   wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
 
   // Pick the next access to issue: the oldest unissued queue entry, else
@@ -349,7 +369,7 @@ module af_icache #(
 
   // Request an MSHR for a demand miss
   wire s3_want = s3_asking & ~s3_stale_reg & ~s3_kill;
-  wire s3_req = s3_want & ~demand_drop;
+  wire s3_req = s3_want & ~rs_valid;
   wire s3_req_fire = s3_req & mq_req_ready;
 
   wire s3_done_wait = s3_valid_reg & (s3_mode_reg == S3_WAIT) & mq_done_valid &
@@ -362,18 +382,18 @@ module af_icache #(
   // at pd_ic_ready, so the restart and predecode stay off the RAM read, the
   // refill choice and the line state.
   wire s3_out_go = s3_deliver & ~skid_valid & ~s3_kill;
-  wire s3_deq = s3_out_go & ~demand_drop;
+  wire s3_deq = s3_out_go & ~rs_valid;
 
   // Stage 3 frees without the restart term, which only the registers see.
   // This keeps rs_valid off the RAM read and the refill choice.
   wire s3_pass = ~s3_valid_reg | s3_out_go | s3_replay | s3_kill;
-  wire s3_free = s3_pass | demand_drop;
+  wire s3_free = s3_pass | rs_valid;
 
   // ---------------------------------------------------------------------
   // Issue, delay stages and RAM read stage A
   // ---------------------------------------------------------------------
 
-  wire issue_block = ~rst_n | demand_drop | s3_stuck;
+  wire issue_block = ~rst_n | rs_valid | s3_stuck;
 
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
@@ -426,7 +446,7 @@ module af_icache #(
             d_slot_next[j*AQ_PTR_W+:AQ_PTR_W] = d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W];
           end
         end
-        if (demand_drop || s3_stuck) begin
+        if (rs_valid || s3_stuck) begin
           d_valid_next = {D{1'b0}};
         end
       end
@@ -582,7 +602,7 @@ module af_icache #(
       tlb_pend_next[i] = tlb_pend_reg[i-1] & ~aq_kill[tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W]];
       tlb_slot_next[i*AQ_PTR_W+:AQ_PTR_W] = tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W];
     end
-    if (demand_drop || s3_stuck) begin
+    if (rs_valid || s3_stuck) begin
       tlb_pend_next = {LAT{1'b0}};
     end
   end
@@ -641,7 +661,7 @@ module af_icache #(
     end
   end
 
-  wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~demand_drop;
+  wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~rs_valid;
 
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
@@ -656,7 +676,7 @@ module af_icache #(
       r_vsnap_next = a_vsnap;
       r_stale_next = fill_line_done & (fill_set == a_set);
     end
-    if (demand_drop || s3_stuck) begin
+    if (rs_valid || s3_stuck) begin
       r_valid_next = 1'b0;
     end
   end
@@ -755,8 +775,9 @@ module af_icache #(
 
   reg [AQ_CNT_W-1:0] aq_issued_tmp;
   always @* begin
-    aq_head_next  = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq};
-    aq_count_next = aq_keep + {{AQ_CNT_W - 1{1'b0}}, acc_keep} - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
+    aq_head_next  = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq} + first_run[AQ_PTR_W-1:0];
+    aq_count_next = aq_keep + {{AQ_CNT_W - 1{1'b0}}, acc_keep} - {{AQ_CNT_W - 1{1'b0}}, s3_deq} -
+                    first_run;
     aq_issued_tmp = aq_issued_reg + {{AQ_CNT_W - 1{1'b0}}, issue};
 
     // Reissue from the head after a miss; an access that ended with a bus
@@ -771,7 +792,8 @@ module af_icache #(
       aq_issued_tmp = aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued};
     end
     aq_issued_next = aq_issued_tmp - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
-    if (demand_drop) begin
+    aq_issued_next = (aq_issued_next > first_run) ? aq_issued_next - first_run : {AQ_CNT_W{1'b0}};
+    if (rs_valid) begin
       aq_count_next  = {AQ_CNT_W{1'b0}};
       aq_issued_next = {AQ_CNT_W{1'b0}};
     end

@@ -103,8 +103,11 @@ module af_icache_out (
   reg [WAY_W-1:0] skid_way_next;
 
   // The output register takes new content when it is empty, taken or dropped
-  wire out_kill = bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx);
-  wire skid_kill = bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx);
+  // A kill drops the first entry's blocks
+  wire out_kill = (bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx)) |
+                  (fetch_ic_kill & out_first_reg);
+  wire skid_kill = (bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx)) |
+                   (fetch_ic_kill & skid_first_reg);
   wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
@@ -177,7 +180,7 @@ module af_icache_out (
       end
     end
 
-    if (rs_valid || fetch_ic_kill) begin
+    if (rs_valid) begin
       out_valid_next  = 1'b0;
       skid_valid_next = 1'b0;
     end

@@ -68,6 +68,7 @@ module af_icache_chk #(
   logic fence;
   assign fence = rs_valid && rs_flush && rs_flush_kind == `AF_FLUSH_FENCEI;
 
+  // A kill may withdraw a demand MSHR request of the first entry
   logic demand_drop;
   assign demand_drop = rs_valid || fetch_ic_kill;
 
@@ -90,7 +91,7 @@ module af_icache_chk #(
   // Handshakes hold until taken, unless a restart or override drops them
   a_pd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_pd_valid && !pd_ic_ready && !demand_drop && !(bpu_ovr_valid && younger(
+      ic_pd_valid && !pd_ic_ready && !rs_valid && !(fetch_ic_kill && ic_pd_first) && !(bpu_ovr_valid && younger(
       ic_pd_ftq_idx, bpu_ovr_idx
   )) |=> ic_pd_valid && $stable(
       ic_pd_data
@@ -152,9 +153,9 @@ module af_icache_chk #(
       rs_valid, 2
   ));
 
-  // Nothing accepted up to a kill reaches predecode
-  a_kill_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |=> !ic_pd_valid);
+  // No block of the first entry is left after a kill
+  a_kill_first :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |=> !(ic_pd_valid && ic_pd_first));
 
   a_ready_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> ic_fetch_ready);
@@ -245,8 +246,13 @@ module af_icache_chk #(
           if (younger(order_q[k][I+1:2], bpu_ovr_idx)) order_q.delete(k);
         end
       end
-      if (demand_drop) order_q.delete();
-      if (fetch_ic_valid && ic_fetch_ready && !demand_drop && !(bpu_ovr_valid && younger(
+      if (rs_valid) order_q.delete();
+      if (fetch_ic_kill) begin
+        for (int k = order_q.size() - 1; k >= 0; k--) begin
+          if (order_q[k][0]) order_q.delete(k);
+        end
+      end
+      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(fetch_ic_kill && fetch_ic_first) && !(bpu_ovr_valid && younger(
               fetch_ic_ftq_idx, bpu_ovr_idx
           ))) begin
         order_q.push_back({

@@ -445,8 +445,12 @@ module tb_af_icache;
         exp_q = kept;
       end
 
+      // A kill drops the first entry's accesses, the one presented with it too
       if (fetch_ic_kill) begin
-        exp_q.delete();
+        expect_t kept[$];
+        kept.delete();
+        foreach (exp_q[k]) if (!exp_q[k].acc.first) kept.push_back(exp_q[k]);
+        exp_q = kept;
         kills++;
       end
 
@@ -1023,11 +1027,14 @@ module tb_af_icache;
 
   task automatic case_kill();
     logic [38:0] pc;
-    logic [38:0] next_pc;
+    logic [38:0] other_pc;
     longint line;
     int ars;
     set_knobs(100, 100, 100, 4, 12, 100, 100, 0);
     do_reset(4, 0, 0);
+
+    // First entry alone, with its tail presented in the kill cycle, resident or
+    // missing, and the next access right after the kill or 80 cycles later
     for (int variant = 0; variant < 8 && !wd_fired; variant++) begin
       bit with_tail;
       bit resident;
@@ -1046,19 +1053,11 @@ module tb_af_icache;
 
       // Restart, first access in cycle 1, kill in cycle 2
       restart(0, 0, 0);
-      src_q.push_back(new_access(pc, 15, 1));
-      if (with_tail) begin
-        access_t t;
-        t = src_q[0];
-        t.pc = {pc[38:5] + 34'd1, 5'd0};
-        t.start_off = 0;
-        t.end_off = 0;
-        t.tail = 1;
-        src_q.push_back(t);
-      end
+      if (with_tail) push_straddle(pc, 1);
+      else src_q.push_back(new_access(pc, 15, 1));
       present(src_q.pop_front());
       kill_after_restart();
-      expect_true(exp_q.size() == 0, "kill left an access expected");
+      expect_true(exp_q.size() == 0, "kill left an access of the first entry expected");
 
       // Nothing of the killed accesses may be delivered while nothing is expected
       if (late_next) wait_cycles(80);
@@ -1074,7 +1073,46 @@ module tb_af_icache;
                   "kill variant %0d: resident line fetched again", variant));
       wait_cycles(6);
     end
-    expect_true(kills == 8, $sformatf("%0d kills presented, expected 8", kills));
+
+    // A later entry's access meets the kill: presented in the kill cycle, or
+    // accepted in cycle 1 ahead of the first entry. It is delivered, and only
+    // the first entry's access is dropped.
+    for (int variant = 0; variant < 4 && !wd_fired; variant++) begin
+      access_t first_acc;
+      access_t other_acc;
+      pc = make_pc(PAGE_DIRECTED + 17, 20 + variant, 0, 4);
+      other_pc = make_pc(PAGE_DIRECTED + 17, 24 + variant, variant % 2, 0);
+      if (variant >= 2) begin
+        push_demand(other_pc, 0, 0);
+        wait_delivered();
+      end
+      restart(0, 0, 0);
+      first_acc = new_access(pc, 15, 1);
+      other_acc = new_access(other_pc, 15, 0);
+      if (variant % 2 == 0) begin
+        present(first_acc);
+        step();
+        if (fetch_ic_valid) fail("first access not accepted in cycle 1");
+        present(other_acc);
+      end else begin
+        present(other_acc);
+        step();
+        if (fetch_ic_valid) fail("later access not accepted in cycle 1");
+        present(first_acc);
+      end
+      fetch_ic_kill = 1;
+      step();
+      fetch_ic_kill = 0;
+      if (fetch_ic_valid) fail("access presented with the kill not accepted");
+      expect_true(exp_q.size() == 1 && !exp_q[0].acc.first, $sformatf(
+                  "kill with a later access (variant %0d): %0d accesses expected, expected the later one",
+                  variant,
+                  exp_q.size()
+                  ));
+      wait_delivered();
+      wait_cycles(6);
+    end
+    expect_true(kills == 12, $sformatf("%0d kills presented, expected 12", kills));
     drain();
   endtask
 
