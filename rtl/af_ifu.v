@@ -464,6 +464,7 @@ module af_ifu #(
       .ic_pd_first      (ic_pd_first),
       .ic_pd_fault      (ic_pd_fault),
       .ic_pd_way        (ic_pd_way),
+      .fetch_first_end_off(4'd15),
       .pd_dec_valid     (pd_dec_valid),
       .dec_pd_ready     (dec_pd_ready),
       .pd_dec_inst_valid(pd_dec_inst_valid),

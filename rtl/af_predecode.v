@@ -19,6 +19,7 @@ module af_predecode (
     input  wire                                 ic_pd_first,
     input  wire [              `AF_FAULT_W-1:0] ic_pd_fault,
     input  wire [             `AF_IC_WAY_W-1:0] ic_pd_way,
+    input  wire [                `AF_OFF_W-1:0] fetch_first_end_off,
     output wire                                 pd_dec_valid,
     input  wire                                 dec_pd_ready,
     output wire [            `AF_DEC_LANES-1:0] pd_dec_inst_valid,
@@ -137,6 +138,10 @@ module af_predecode (
       {{(OFF - 1) {1'b0}}, 1'b1} : ic_pd_start_off;
   wire [OFF-1:0] scan_off = resume_valid_reg ? resume_off_reg : entry_off;
 
+  // The first entry's accesses end where P1 put the entry's end, which fetch
+  // learns only after it issued the first access with end 15
+  wire [OFF-1:0] scan_end = ic_pd_first ? fetch_first_end_off : ic_pd_end_off;
+
   // Mark instruction starts with a parallel prefix over the halfword states
   reg [HW-1:0] after_start;
   reg [HW-1:0] in_range;
@@ -152,7 +157,7 @@ module af_predecode (
   always @* begin
     for (j = 0; j < HW; j = j + 1) begin
       after_start[j] = (j[OFF-1:0] >= scan_off);
-      in_range[j]    = after_start[j] && (j[OFF-1:0] <= ic_pd_end_off);
+      in_range[j]    = after_start[j] && (j[OFF-1:0] <= scan_end);
     end
 
     // A start at a 32-bit encoding makes the next halfword its second half
@@ -413,6 +418,10 @@ module af_predecode (
     end
   end
 
+  // Resume the successor past the straddler's second half
+  wire [OFF-1:0] straddle_resume = (ic_pd_start_off == {OFF{1'b0}}) ?
+      {{(OFF - 1) {1'b0}}, 1'b1} : ic_pd_start_off;
+
   // Take nothing while in reset
   assign pd_ic_ready = rst_n && (in_drop || (work && accept));
 
@@ -442,7 +451,7 @@ module af_predecode (
 
       if (kind == GRP_STRADDLE) begin
         resume_valid_reg <= 1'b1;
-        resume_off_reg   <= {{(OFF - 1) {1'b0}}, 1'b1};
+        resume_off_reg   <= straddle_resume;
       end else if (kind == GRP_BLOCK && !last_group) begin
         resume_valid_reg <= 1'b1;
         resume_off_reg   <= resume_next;

@@ -27,6 +27,7 @@ module tb;
   logic [I-1:0] ic_pd_ftq_idx;
   logic ic_pd_tail;
   logic ic_pd_first;
+  logic [3:0] fetch_first_end_off = 4'd15;
   logic [1:0] ic_pd_fault;
   logic [2:0] ic_pd_way;
 
@@ -96,6 +97,7 @@ module tb;
   logic [P-1:0] run_pc;
   int run_start;
   bit run_first;
+  int first_end_off = 15;
   int next_idx;
   int base_idx;
   int access_count;
@@ -218,7 +220,7 @@ module tb;
         g.crosses[0] = 1;
         g.fault[0] = a.fault;
         g.fault_hi[0] = a.fault != 0;
-        scan = 1;
+        scan = (a.start_off > 1) ? a.start_off : 1;
       end
       expected.push_back(g);
       open_valid = 0;
@@ -361,9 +363,18 @@ module tb;
     end_off = ($urandom_range(0, 2) == 0) ? $urandom_range(run_start, 15) : 15;
     a = make_access(run_pc, run_start, end_off, next_idx, 0, run_first);
     stimulus.push_back(a);
+
+    // Fetch issues the first entry's access with end 15 and gives predecode
+    // the real end apart, so a first entry that ends early may still get a
+    // tail access, which then carries nothing
+    if (run_first) first_end_off = end_off;
+    if (run_first && end_off != 15 && $urandom_range(0, 1) == 0) begin
+      stimulus.push_back(make_access(run_pc + 32, 0, 0, next_idx, 1, 1));
+    end
+
     if (end_off == 15 && $urandom_range(0, 2) != 0) begin
       run_pc = run_pc + 32;
-      run_start = 0;
+      run_start = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 15) : 0;
     end else begin
       if (end_off == 15) begin
         a = make_access(run_pc + 32, 0, 0, next_idx, 1, run_first);
@@ -372,7 +383,7 @@ module tb;
       // A tail access may also precede the sequential successor
       if (end_off == 15 && $urandom_range(0, 1) == 0) begin
         run_pc = run_pc + 32;
-        run_start = 0;
+        run_start = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 15) : 0;
       end else begin
         run_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
         run_start = $urandom_range(0, 15);
@@ -398,6 +409,7 @@ module tb;
 
   always @(negedge clk) begin
     bpu_ovr_valid = 0;
+    fetch_first_end_off = 4'(first_end_off);
 
     // Withdraw a held access of a younger entry one cycle after its override
     if (withdraw_serial >= 0 && stimulus.size() != 0 && stimulus[0].serial == withdraw_serial) begin
@@ -445,7 +457,7 @@ module tb;
       for (int k = 0; k < 16; k++) ic_pd_data[k*16+:16] = a.hw[k];
       ic_pd_pc = a.pc;
       ic_pd_start_off = 4'(a.start_off);
-      ic_pd_end_off = 4'(a.end_off);
+      ic_pd_end_off = a.first && !a.tail ? 4'd15 : 4'(a.end_off);
       ic_pd_ftq_idx = I'(a.idx);
       ic_pd_tail = a.tail;
       ic_pd_first = a.first;
