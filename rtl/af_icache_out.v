@@ -8,6 +8,7 @@ module af_icache_out (
 
     // Restart bus and override
     input wire                     rs_valid,
+    input wire                     fetch_ic_kill,
     input wire                     bpu_ovr_valid,
     input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
 
@@ -102,8 +103,11 @@ module af_icache_out (
   reg [WAY_W-1:0] skid_way_next;
 
   // The output register takes new content when it is empty, taken or dropped
-  wire out_kill = bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx);
-  wire skid_kill = bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx);
+  // A kill drops the first entry's blocks
+  wire out_kill = (bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx)) |
+                  (fetch_ic_kill & out_first_reg);
+  wire skid_kill = (bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx)) |
+                   (fetch_ic_kill & skid_first_reg);
   wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
@@ -182,7 +186,8 @@ module af_icache_out (
     end
   end
 
-  assign ic_pd_valid     = out_valid_reg;
+  // Gate the valid with reset, because the register clears only at the edge
+  assign ic_pd_valid     = rst_n & out_valid_reg;
   assign ic_pd_data      = out_data_reg;
   assign ic_pd_pc        = out_pc_reg;
   assign ic_pd_start_off = out_start_reg;
