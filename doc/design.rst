@@ -50,6 +50,10 @@ Rule for the units not built yet
 * When P2 lands, its decision is written into the L0 through the second
   write port, which wins over an update write to the same block in the
   same cycle.
+* P2 overrides an entry before the back end can redirect it. An override in
+  the cycle of a restart therefore names an entry that the restart discards
+  (asserted), and the FTQ writes the override's fields without looking at
+  the restart.
 
 Micro-op format
 ---------------
@@ -256,6 +260,13 @@ new tail plus one, because fetch control starts the first entry itself (see
 Latency plan). Fetch reads an entry only below the verified pointer. An
 override of entry j sets the tail and the verified pointer to j+1.
 
+Only the slots from the head up to the tail hold defined entries. P1's pair
+is written into the two slots at the tail in every cycle in which they are
+free, whether or not P1 writes, a restart or an override comes. Only the
+pointers follow ``bpu_wr_valid`` and the restart, so the late restart
+signals stay off the entry write enables. A slot becomes live only when a
+P1 write moves the tail over it in the same cycle.
+
 Global history
 ~~~~~~~~~~~~~~
 
@@ -343,10 +354,7 @@ The next P1 PC is the target of the last entry written. Both blocks of a pair
 are predicted with the history at the pair's start, and the FTQ checkpoint
 of the second entry is that history shifted by the first entry's exit when
 it is taken. The exit PC of an L0 entry is its block plus end_off + 1 -
-hw_len halfwords. For an exit that straddles into the next block this is
-below the exit's own offset, because end_off is capped at 15, so the
-history then differs from the one that a redirect on that exit restores.
-The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
+hw_len halfwords. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
 or CTRL bit 1 is set, which takes effect at the next P1 lookup.
 
 The FTQ metadata of each written entry holds the L0 hit bit
@@ -736,8 +744,18 @@ data in cycle 2, compare and way select in cycle 3, predecode in 4, decode in
 15 issues its tail access in cycle 2 and reaches the lanes in cycle 8. The
 first access waits only while the FTQ has fewer than two free entries.
 
+These cycles hold for ``ITLB_LATENCY`` 1. Each further cycle of ITLB latency
+moves the tag compare, and everything after it, one cycle later. A tail
+access in the page of its entry takes the entry's translation and makes no
+lookup, but predecode still takes its block one cycle after the entry's, so
+the tail does not catch up. A restart on an instruction cache hit therefore
+reaches the lanes in cycle 6 + ``ITLB_LATENCY``, and one cycle later for a
+target at offset 15 (9 and 10 cycles with ``ITLB_LATENCY`` 3).
+
 After a restart, demand reads win over refill writes until the first entry,
-tail included, has been read.
+tail included, has been read, or until ``fetch_ic_kill`` ends the window.
+The window closes when an access of a later entry passes the tag compare, so
+an ITLB miss or a replay of the first entry keeps it open.
 
 On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
 data are read, compared and selected in cycle 2 and registered, the queue
@@ -962,8 +980,9 @@ fetch_uc_first      1       fetch  Lookup 0 is the first entry after a restart.
 uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previous
                                    cycle hit.
 uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
-fetch_ic_kill       1       fetch  Drop every demand access in the instruction
-                                   cache, and the one presented in this cycle.
+fetch_ic_kill       1       fetch  Drop the first entry's demand accesses in the
+                                   instruction cache, the one presented in this
+                                   cycle included.
 =================== ======= ====== =================================================
 
 ``uc_fetch_ready`` is low while the output toward the queue cannot take two
@@ -1068,10 +1087,31 @@ an error, and the offer is held until ``mq_fill_ready`` or until a FENCE.I
 withdraws it. ``mq_fill_wait4`` counts from the first cycle of the offer. A
 request that joins an MSHR in the cycle of its done pulse gets a second done
 pulse in the next cycle. A prefetch request may be withdrawn before it is
-accepted; a demand request is held until accepted, except that a restart or
-an override of its access withdraws it. ``ic_uc_inv_valid`` reports
+accepted; a demand request is held until accepted, except that a restart, a
+kill or an override of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
+
+In a cycle with ``fetch_ic_kill`` the cache drops every demand access of the
+first entry (``fetch_ic_first`` set, its tail included) that it holds, in the
+queue, in a waiting ITLB lookup or replay, in the pipeline stages or in the
+output and skid registers, and such an access presented in that cycle. A
+waiting demand MSHR request of such an access is withdrawn. Every other
+access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
+effect and opens no demand-priority window, but it ends the window of the
+current restart. The kill is asserted only in cycle 2 of a restart.
+
+A tail access whose block lies in the page of its entry's access makes no
+ITLB lookup. It takes that access's translation, or its fault. A tail in the
+next page makes its own lookup.
+
+A line is never held in two ways of its set (asserted). A miss that asks for
+an MSHR joins the MSHR that holds its line, which stays busy until the done
+pulse after the line's last write. A lookup or prefetch probe whose snapshot
+of the valid bits was taken before a refill of its set finished may miss on
+a line that has just become valid, and by the time it asks, that MSHR can be
+gone. Such a demand miss is read again instead of asking, and such a prefetch
+probe or request of the same line is dropped.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of

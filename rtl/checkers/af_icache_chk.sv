@@ -20,6 +20,7 @@ module af_icache_chk #(
     input logic [          `AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
     input logic                               fetch_ic_tail,
     input logic                               fetch_ic_first,
+    input logic                               fetch_ic_kill,
     input logic                               ftq_pf_valid,
     input logic                               ic_pf_take,
     input logic                               ic_pd_valid,
@@ -53,6 +54,9 @@ module af_icache_chk #(
     input logic [                        1:0] data_rd_par,
     input logic [                        1:0] data_wr_par,
     input logic                               fill_line_done,
+    input logic                               tag_write,
+    input logic [           `AF_IC_WAY_W-1:0] tag_write_way,
+    input logic [           `AF_IC_WAY_W-1:0] fill_way,
     input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits,
     input logic                               skid_valid
 );
@@ -63,6 +67,10 @@ module af_icache_chk #(
 
   logic fence;
   assign fence = rs_valid && rs_flush && rs_flush_kind == `AF_FLUSH_FENCEI;
+
+  // A kill may withdraw a demand MSHR request of the first entry
+  logic demand_drop;
+  assign demand_drop = rs_valid || fetch_ic_kill;
 
   function automatic logic younger(input logic [I-1:0] idx, input logic [I-1:0] ovr);
     logic [I-1:0] distance;
@@ -83,7 +91,7 @@ module af_icache_chk #(
   // Handshakes hold until taken, unless a restart or override drops them
   a_pd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_pd_valid && !pd_ic_ready && !rs_valid && !(bpu_ovr_valid && younger(
+      ic_pd_valid && !pd_ic_ready && !rs_valid && !(fetch_ic_kill && ic_pd_first) && !(bpu_ovr_valid && younger(
       ic_pd_ftq_idx, bpu_ovr_idx
   )) |=> ic_pd_valid && $stable(
       ic_pd_data
@@ -107,8 +115,8 @@ module af_icache_chk #(
 
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !rs_valid && !bpu_ovr_valid
-      |=> rs_valid || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
+      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !demand_drop && !bpu_ovr_valid
+      |=> demand_drop || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
       mq_req_line
   ) && $stable(
       mq_req_priv
@@ -138,6 +146,16 @@ module af_icache_chk #(
   a_fault_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_pd_valid && ic_pd_fault != `AF_FAULT_NONE |-> ic_pd_data == '0 && ic_pd_way == '0);
+
+  // A kill comes only in cycle 2 of a restart
+  a_kill_cycle2 :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> $past(
+      rs_valid, 2
+  ));
+
+  // No block of the first entry is left after a kill
+  a_kill_first :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |=> !(ic_pd_valid && ic_pd_first));
 
   a_ready_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> ic_fetch_ready);
@@ -181,6 +199,32 @@ module af_icache_chk #(
   a_no_barred_line :
   assert property (@(posedge clk) disable iff (!rst_n) fill_line_done |-> !barred_reg[mq_fill_id]);
 
+  // Mirror the tags as the tag RAMs hold them
+  localparam int WAYS = `AF_IC_WAYS;
+  localparam int SET_W = `AF_IC_SET_W;
+  localparam int TAG_W = `AF_IC_TAG_W;
+
+  logic [TAG_W-1:0] tag_mirror[`AF_IC_SETS][WAYS];
+
+  always_ff @(posedge clk) begin
+    if (tag_write) tag_mirror[mq_fill_line[SET_W-1:0]][tag_write_way] <= mq_fill_line[SET_W+:TAG_W];
+  end
+
+  // A line that becomes valid is in no other valid way of its set
+  always_ff @(posedge clk) begin
+    if (rst_n && fill_line_done) begin
+      logic [SET_W-1:0] set;
+      set = mq_fill_line[SET_W-1:0];
+      for (int way = 0; way < WAYS; way++) begin
+        a_no_duplicate_line :
+        assert (way == int'(fill_way) || !valid_bits[int'(set)*WAYS+way]
+                || tag_mirror[set][way] != mq_fill_line[SET_W+:TAG_W])
+        else $error("af_icache_chk: line %h made valid in way %0d while way %0d of its set holds it",
+                    mq_fill_line, fill_way, way);
+      end
+    end
+  end
+
   // Blocks leave in the order accesses were accepted, less those dropped
   logic [ACC_W-1:0] order_q[$];
   logic [ACC_W-1:0] seen;
@@ -203,7 +247,12 @@ module af_icache_chk #(
         end
       end
       if (rs_valid) order_q.delete();
-      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(bpu_ovr_valid && younger(
+      if (fetch_ic_kill) begin
+        for (int k = order_q.size() - 1; k >= 0; k--) begin
+          if (order_q[k][0]) order_q.delete(k);
+        end
+      end
+      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(fetch_ic_kill && fetch_ic_first) && !(bpu_ovr_valid && younger(
               fetch_ic_ftq_idx, bpu_ovr_idx
           ))) begin
         order_q.push_back({
@@ -255,6 +304,7 @@ bind af_icache af_icache_chk #(
     .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
     .fetch_ic_tail     (fetch_ic_tail),
     .fetch_ic_first    (fetch_ic_first),
+    .fetch_ic_kill     (fetch_ic_kill),
     .ftq_pf_valid      (ftq_pf_valid),
     .ic_pf_take        (ic_pf_take),
     .ic_pd_valid       (ic_pd_valid),
@@ -288,6 +338,9 @@ bind af_icache af_icache_chk #(
     .data_rd_par       (u_array.data_rd_par),
     .data_wr_par       (u_array.data_wr_par),
     .fill_line_done    (u_fill.fill_line_done),
+    .tag_write         (fill_first_write),
+    .tag_write_way     (victim_way),
+    .fill_way          (fill_way),
     .valid_bits        (u_fill.valid_reg),
     .skid_valid        (u_out.skid_valid_reg)
 );
