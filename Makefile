@@ -67,7 +67,7 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch
+.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch test-l0
 
 DEC_DIR := $(BUILD)/decode_tb
 
@@ -86,6 +86,40 @@ test-decode:
 	  $(DEC_DIR)/obj/tb_decode +seed=$$seed > $(DEC_DIR)/seed$$seed.log 2>&1 || { tail -20 $(DEC_DIR)/seed$$seed.log; exit 1; }; \
 	  grep -E "^[0-9]+ passed, [0-9]+ failed" $(DEC_DIR)/seed$$seed.log | tail -1; \
 	done
+
+# L0 BTB unit testbench, with and without the second read port
+L0_DIR          := $(BUILD)/l0_btb
+L0_SEEDS        ?= 1 2 3
+L0_BUILDS       := dual no_dual
+L0_DUAL_dual    := 1
+L0_DUAL_no_dual := 0
+L0_SOURCES      := dv/tb/l0_btb/tb_l0_btb.cpp dv/model/ref_pred.cpp
+L0_CHK          := $(wildcard rtl/checkers/af_l0_btb_chk.sv)
+# Tests whose failure is reported but not counted, each in the README's known issues
+L0_KNOWN        ?=
+
+$(L0_DIR)/%/tb_l0_btb: $(L0_SOURCES) dv/model/ref_pred.h rtl/af_l0_btb.v $(L0_CHK)
+	@echo "== verilate L0 unit, build $*"
+	@mkdir -p $(dir $@)
+	$(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_l0_btb --assert --x-assign unique --x-initial unique \
+	  -GDUAL_TAKEN_EN=$(L0_DUAL_$*) -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -DTB_DUAL_TAKEN_EN=$(L0_DUAL_$*)" \
+	  rtl/af_l0_btb.v $(L0_CHK) $(addprefix $(CURDIR)/,$(L0_SOURCES)) --Mdir $(dir $@) -o tb_l0_btb \
+	  > $(L0_DIR)/build_$*.log 2>&1 || { cat $(L0_DIR)/build_$*.log; exit 1; }
+
+test-l0: $(addprefix $(L0_DIR)/,$(addsuffix /tb_l0_btb,$(L0_BUILDS)))
+	@echo "== prediction model self-check"
+	g++ -std=c++17 -O2 -Idv/model dv/model/ref_pred.cpp dv/model/ref_pred_selftest.cpp -o $(L0_DIR)/ref_pred_selftest
+	@$(L0_DIR)/ref_pred_selftest > $(L0_DIR)/selftest.log 2>&1 || { cat $(L0_DIR)/selftest.log; exit 1; }
+	@tail -1 $(L0_DIR)/selftest.log
+	@set -e; for build in $(L0_BUILDS); do for seed in $(L0_SEEDS); do \
+	  echo "== L0 unit, build $$build, seed $$seed"; \
+	  $(L0_DIR)/$$build/tb_l0_btb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(addprefix --known ,$(L0_KNOWN)) > $(L0_DIR)/$${build}_seed$$seed.log 2>&1 \
+	    || { cat $(L0_DIR)/$${build}_seed$$seed.log; exit 1; }; \
+	  grep -E "^(PASS|FAIL|KNOWN) " $(L0_DIR)/$${build}_seed$$seed.log; \
+	  grep -E "^[0-9]+ passed, [0-9]+ failed" $(L0_DIR)/$${build}_seed$$seed.log \
+	    || { echo "L0 unit, build $$build, seed $$seed: no summary line"; exit 1; }; \
+	done; done
 
 test-predecode:
 	@mkdir -p $(BUILD)/predecode
