@@ -187,8 +187,8 @@ class Bench {
                             top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
                             top_->l0_e1_link_valid, top_->l0_e1_link);
       }
+      // Port 2 is tied low when not built
       const L0Lookup second = model.follow(first, TB_DUAL_TAKEN_EN && stimulus.port2);
-#if TB_DUAL_TAKEN_EN
       const bool hit2 = top_->l0_hit2;
       if (ok && (hit2 != second.hit || (second.hit && top_->l0_hit2_idx != second.index))) {
         snprintf(text, sizeof text, "port 2 after entry %u: expected hit %d entry %u, seen hit %d entry %u",
@@ -201,9 +201,6 @@ class Bench {
                             top_->l0_e2_kind, top_->l0_e2_taken, get(top_->l0_e2_target, 0, kPcBits),
                             top_->l0_e2_link_valid, top_->l0_e2_link);
       }
-#else
-      (void)second;
-#endif
     }
 
     // Write evaluation and the writes made
@@ -219,21 +216,25 @@ class Bench {
       }
     }
     static const char *names[2] = {"update", "P2"};
+    std::string writes_seen;
+    bool writes_ok = true;
     for (unsigned port = 0; port < 2; port++) {
       const L0Write &want = expected.write[port];
       const bool valid = get(top_->l0_wr_valid, port, 1);
       const unsigned index = unsigned(get(top_->l0_wr_idx, port * 6, 6));
       const bool alloc = get(top_->l0_wr_alloc, port, 1);
-      if (valid != want.valid || (want.valid && (index != want.index || alloc != want.alloc))) {
-        snprintf(text, sizeof text, "%s write: expected valid %d entry %u alloc %d, seen valid %d entry %u alloc %d",
-                 names[port], want.valid, want.index, want.alloc, valid, index, alloc);
-        fail(text);
-        ok = false;
-      }
+      if (valid != want.valid || (want.valid && (index != want.index || alloc != want.alloc))) writes_ok = false;
+      snprintf(text, sizeof text, "%s%s expected valid %d entry %u alloc %d, seen valid %d entry %u alloc %d",
+               port ? "; " : "", names[port], want.valid, want.index, want.alloc, valid, index, alloc);
+      writes_seen += text;
       if (want.valid) {
         writes++;
         allocs += want.alloc;
       }
+    }
+    if (!writes_ok) {
+      fail("writes: " + writes_seen);
+      ok = false;
     }
     dual_writes += expected.write[0].valid && expected.write[1].valid;
     return ok;
@@ -430,15 +431,16 @@ void test_reset_traffic(Bench &bench) {
   write_ab(bench);
   Stimulus stimulus = lookup_at(kBase);
   stimulus.requests[0] = taken_request(block_of(kBase + 0x500), 4, 2, 1, kBase);
-  stimulus.requests[2] = taken_request(block_of(kBase + 0x520), 4, 2, 1, kBase);
+  stimulus.requests[2] = taken_request(kBlockB, 4, 2, 1, kBase + 0x500);
   bench.run(stimulus);
 
   // Traffic held on the inputs through reset
   stimulus.reset = true;
   for (unsigned i = 0; i < 3; i++) bench.run(stimulus);
 
-  // Lookup and writes in the first cycle after reset
+  // Lookup and a write in the first cycle after reset
   stimulus.reset = false;
+  stimulus.requests[2] = L0Request();
   bench.run(stimulus);
   bench.run(lookup_at(kBase + 0x500));
   bench.run(lookup_at(kBase));
