@@ -225,11 +225,12 @@ L0Request training_request(const UpdateRecord &record) {
   L0Request request;
   const uint64_t block = block_of(record.start_pc);
   if (record.taken) {
+    // Keep end_off - hw_len + 1 on the exit's first halfword, also for a straddling exit
     const unsigned last = record.off + (record.hw_len ? record.hw_len : 1) - 1;
     request.valid = true;
     request.block = block;
     request.end_off = last < 15 ? last : 15;
-    request.hw_len = record.hw_len;
+    request.hw_len = request.end_off - record.off + 1;
     request.kind = record.kind;
     request.taken = true;
     request.target = record.target & kPcMask;

@@ -68,7 +68,15 @@ void training_cases() {
             taken.kind == 1 && taken.target == 0x80000120,
         "taken record at offset 6, 2 halfwords");
   L0Request straddle = training_request(record(0x80000000, 15, 2, 2, true, 0x80000400));
-  check(straddle.valid && straddle.end_off == 15, "taken exit at offset 15 clips end_off to 15");
+  check(straddle.valid && straddle.end_off == 15 && straddle.hw_len == 1,
+        "taken exit at offset 15 clips end_off to 15 and trains hw_len 1");
+  L0Request last_two = training_request(record(0x80000000, 14, 2, 1, true, 0x80000400));
+  check(last_two.valid && last_two.end_off == 15 && last_two.hw_len == 2, "taken exit at offset 14 ends at 15");
+  RefL0 l0;
+  l0.reset();
+  L0Request requests[3] = {straddle, L0Request(), L0Request()};
+  l0.step(requests);
+  check(exit_pc(l0.entry(0)) == 0x8000001e, "straddling exit folds the history at halfword 15");
   L0Request through = training_request(record(0x80000000, 14, 2, 1, false, 0x80000020));
   check(through.valid && through.end_off == 15 && !through.taken && through.kind == 0 &&
             through.target == 0x80000020,
