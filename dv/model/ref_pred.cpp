@@ -31,6 +31,12 @@ void RefL0::reset() {
   pointer_ = 0;
 }
 
+int RefL0::lowest_invalid(int skip) const {
+  for (unsigned i = 0; i < kL0Entries; i++)
+    if (!entries_[i].valid && int(i) != skip) return int(i);
+  return -1;
+}
+
 int RefL0::find(uint64_t block) const {
   for (unsigned i = 0; i < kL0Entries; i++)
     if (entries_[i].valid && entries_[i].block == block) return int(i);
@@ -109,31 +115,53 @@ L0Cycle RefL0::evaluate(const L0Request requests[3]) const {
     result.update_source = -1;
   }
 
-  // Place the update request first, then P2
-  bool taken_invalid[kL0Entries] = {};
+  // Place P2 first. Its victim from the pointer skips the entry that the update hits.
+  const L0Request *update = result.update_source >= 0 ? &requests[result.update_source] : nullptr;
+  const int update_hit = update ? find(update->block & kBlockMask) : -1;
   unsigned pointer = pointer_;
-  const L0Request *order[2] = {result.update_source >= 0 ? &requests[result.update_source] : nullptr,
-                               p2_writes ? &requests[2] : nullptr};
-  for (int port = 0; port < 2; port++) {
-    if (!order[port]) continue;
-    L0Write &write = result.write[port];
+  bool p2_from_pointer = false;
+  if (p2_writes) {
+    L0Write &write = result.write[1];
     write.valid = true;
-    const int hit = find(order[port]->block & kBlockMask);
+    const int hit = find(requests[2].block & kBlockMask);
     if (hit >= 0) {
       write.index = unsigned(hit);
-      continue;
-    }
-    write.alloc = true;
-    int victim = -1;
-    for (unsigned i = 0; i < kL0Entries && victim < 0; i++)
-      if (!entries_[i].valid && !taken_invalid[i]) victim = int(i);
-    if (victim >= 0) {
-      taken_invalid[victim] = true;
     } else {
-      victim = int(pointer);
-      pointer = (pointer + 1) % kL0Entries;
+      write.alloc = true;
+      const int invalid = lowest_invalid(-1);
+      if (invalid >= 0) {
+        write.index = unsigned(invalid);
+      } else {
+        write.index = pointer;
+        if (update_hit == int(pointer)) write.index = (pointer + 1) % kL0Entries;
+        p2_from_pointer = true;
+        pointer = (write.index + 1) % kL0Entries;
+      }
     }
-    write.index = unsigned(victim);
+  }
+
+  // Then the update, whose victim skips P2's entry
+  if (update) {
+    L0Write &write = result.write[0];
+    write.valid = true;
+    const int p2_entry = p2_writes ? int(result.write[1].index) : -1;
+    if (update_hit >= 0) {
+      write.index = unsigned(update_hit);
+    } else {
+      write.alloc = true;
+      const int invalid = lowest_invalid(p2_entry);
+      if (invalid >= 0) {
+        write.index = unsigned(invalid);
+      } else {
+        if (p2_from_pointer)
+          write.index = (result.write[1].index + 1) % kL0Entries;
+        else if (int(pointer) == p2_entry)
+          write.index = (pointer + 1) % kL0Entries;
+        else
+          write.index = pointer;
+        pointer = (write.index + 1) % kL0Entries;
+      }
+    }
   }
   result.pointer_next = pointer;
   if (result.write[0].valid && result.write[1].valid && result.write[0].index == result.write[1].index)

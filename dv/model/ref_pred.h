@@ -53,7 +53,7 @@ struct L0Cycle {
   int update_source = -1;
   L0Write write[2];
   bool update_lost = false;
-  // The two ports name one entry, a case without a rule
+  // The two ports name one entry, which the placement rule never allows
   bool conflict = false;
   unsigned pointer_next = 0;
 };
@@ -87,6 +87,7 @@ class RefL0 {
   unsigned pointer_ = 0;
 
   int find(uint64_t block) const;
+  int lowest_invalid(int skip) const;
   L0Entry image(const L0Request &request) const;
   bool same_fields(const L0Entry &a, const L0Entry &b) const;
 };

@@ -253,6 +253,45 @@ void victim_cases() {
   requests[2] = request(0x109, 11, true, block_pc(0x10a, 0));
   cycle = l0.step(requests);
   check(cycle.write[0].index == 8 && cycle.write[1].index == 9 && !cycle.conflict, "both apply on two blocks");
+
+  // Placement of two writes in a full L0, pointer at 2: P2 first, then the update
+  requests[0] = request(0x102, 9, true, block_pc(0x103, 0));
+  requests[2] = request(0x300, 9, true, block_pc(0x103, 0));
+  cycle = l0.step(requests);
+  check(cycle.write[0].index == 2 && !cycle.write[0].alloc && cycle.write[1].index == 3 && cycle.write[1].alloc &&
+            l0.pointer() == 4,
+        "P2 victim skips the pointer entry that the update hits");
+  check(!l0.entry(2).link_valid, "a new link that names the other port's victim is none");
+  requests[0] = request(0x301, 9, true, block_pc(0x103, 0));
+  requests[2] = request(0x302, 9, true, block_pc(0x103, 0));
+  cycle = l0.step(requests);
+  check(cycle.write[1].index == 4 && cycle.write[0].index == 5 && l0.pointer() == 6,
+        "two victims from the pointer, P2 first");
+  requests[0] = request(0x303, 9, true, block_pc(0x107, 0));
+  requests[2] = request(0x106, 9, true, block_pc(0x107, 0));
+  cycle = l0.step(requests);
+  check(cycle.write[1].index == 6 && !cycle.write[1].alloc && cycle.write[0].index == 7 && l0.pointer() == 8,
+        "update victim skips the pointer entry that P2 hits");
+  check(!l0.entry(6).link_valid, "P2's new link to the update's victim is none");
+  requests[0] = request(0x109, 9, true, block_pc(0x10a, 0));
+  requests[2] = request(0x304, 9, true, block_pc(0x10a, 0));
+  cycle = l0.step(requests);
+  check(cycle.write[1].index == 8 && cycle.write[0].index == 9 && !cycle.write[0].alloc && l0.pointer() == 9,
+        "pointer ends one past the last victim it supplied");
+
+  // Two allocations with invalid entries left
+  RefL0 small;
+  small.reset();
+  requests[2] = L0Request();
+  for (unsigned i = 0; i < 2; i++) {
+    requests[0] = request(0x400 + i, 3, true, block_pc(0x500, 0));
+    small.step(requests);
+  }
+  requests[0] = request(0x402, 3, true, block_pc(0x500, 0));
+  requests[2] = request(0x403, 3, true, block_pc(0x500, 0));
+  cycle = small.step(requests);
+  check(cycle.write[1].index == 2 && cycle.write[0].index == 3 && small.pointer() == 0,
+        "P2 takes the lowest invalid entry, the update the next");
 }
 
 }  // namespace

@@ -205,6 +205,10 @@ class Bench {
 
     // Write evaluation and the writes made
     const L0Cycle expected = model.evaluate(stimulus.requests);
+    if (expected.conflict) {
+      fail("model: both write ports on one entry");
+      ok = false;
+    }
     for (unsigned i = 0; i < 2; i++) {
       if (!stimulus.requests[i].valid) continue;
       const bool change = get(top_->l0_upd_change, i, 1);
@@ -262,6 +266,19 @@ L0Request through_request(uint64_t block, unsigned hw_len) {
   request.hw_len = hw_len;
   request.taken = false;
   request.target = block_pc((block + 1) & kBlockMask, 0);
+  return request;
+}
+
+// The request that would write a held entry again
+L0Request held_request(const L0Entry &entry) {
+  L0Request request;
+  request.valid = true;
+  request.block = entry.block;
+  request.end_off = entry.end_off;
+  request.hw_len = entry.hw_len;
+  request.kind = entry.kind;
+  request.taken = entry.taken;
+  request.target = entry.target;
   return request;
 }
 
@@ -396,6 +413,37 @@ void test_two_allocations(Bench &bench) {
   bench.run(stimulus);
   bench.run(lookup_at(kBase + 0x300));
   bench.run(lookup_at(kBase + 0x340));
+
+  // In a full L0, victims from the pointer, each port skipping the other's entry
+  const uint64_t first = 0x5000;
+  fill(bench, first);
+  for (unsigned round = 0; round < 70; round++) {
+    const unsigned pointer = bench.model.pointer();
+    const uint64_t at_pointer = bench.model.entry(pointer).block;
+    const uint64_t fresh = 0x6000 + 2 * round;
+    Stimulus both;
+    switch (round % 4) {
+      case 0:
+        both.requests[0] = taken_request(at_pointer, 1 + round % 14, 1, 1, block_pc(fresh, 0));
+        both.requests[2] = taken_request(fresh, 3, 1, 1, block_pc(at_pointer, 0));
+        break;
+      case 1:
+        both.requests[0] = taken_request(fresh, 3, 1, 1, block_pc(at_pointer, 0));
+        both.requests[2] = taken_request(at_pointer, 1 + round % 14, 1, 2, block_pc(fresh, 0));
+        break;
+      case 2:
+        both.requests[0] = taken_request(fresh, 3, 1, 1, block_pc(fresh + 1, 0));
+        both.requests[2] = taken_request(fresh + 1, 3, 1, 1, block_pc(fresh, 0));
+        break;
+      default:
+        both.requests[0] = held_request(bench.model.entry(pointer));
+        both.requests[1] = taken_request(fresh, 5, 2, 1, block_pc(at_pointer, 0));
+        both.requests[2] = taken_request(fresh + 1, 3, 1, 1, block_pc(fresh, 0));
+        break;
+    }
+    bench.run(both);
+    bench.run(lookup_at(block_pc(fresh, 0)));
+  }
 }
 
 void test_two_records(Bench &bench) {
@@ -464,17 +512,7 @@ void test_random(Bench &bench, unsigned cycles, bool with_resets) {
   auto random_request = [&]() {
     // Repeat a present entry sometimes, so that write-on-change is exercised
     const L0Entry &present = bench.model.entry(below(kL0Entries));
-    if (present.valid && below(3) == 0) {
-      L0Request request;
-      request.valid = true;
-      request.block = present.block;
-      request.end_off = present.end_off;
-      request.hw_len = present.hw_len;
-      request.kind = present.kind;
-      request.taken = present.taken;
-      request.target = present.target;
-      return request;
-    }
+    if (present.valid && below(3) == 0) return held_request(present);
     const uint64_t block = random_block();
     if (below(4) == 0) return through_request(block, 1 + below(4));
     const unsigned hw_len = 1 + below(4);
@@ -506,10 +544,6 @@ void test_random(Bench &bench, unsigned cycles, bool with_resets) {
     if (mix < 5) stimulus.requests[0] = random_request();
     if (mix >= 2 && mix < 4) stimulus.requests[1] = random_request();
     if (below(6) == 0) stimulus.requests[2] = random_request();
-
-    // Leave out the combinations that the specification does not settle
-    const L0Cycle preview = bench.model.evaluate(stimulus.requests);
-    if (preview.conflict || (preview.write[0].alloc && preview.write[1].alloc)) stimulus.requests[2] = L0Request();
     bench.run(stimulus);
   }
 }
