@@ -46,7 +46,7 @@ class PredCheck : public TbCheck {
     polls_ = 0;
     calls_ = 0;
     in_reset_ = true;
-    compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = 0;
+    compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
@@ -62,11 +62,12 @@ class PredCheck : public TbCheck {
   }
 
   std::string summary() override {
-    char text[240];
+    char text[320];
     snprintf(text, sizeof text,
              "prediction: %lu entries compared (%lu pairs), %lu port-1 and %lu port-2 L0 hits, %lu L0 writes "
-             "(%lu allocations), %lu restarts, %lu checkpoints",
-             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_);
+             "(%lu allocations), %lu restarts, %lu checkpoints, %lu P1 writes with CTRL bit 1 set",
+             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_,
+             dual_disabled_);
     return text;
   }
 
@@ -117,6 +118,7 @@ class PredCheck : public TbCheck {
   unsigned long cycle_ = 0, polls_ = 0, calls_ = 0;
   bool in_reset_ = true;
   unsigned long compared_ = 0, pairs_ = 0, writes_ = 0, allocs_ = 0, restarts_ = 0, checkpoints_ = 0;
+  unsigned long dual_disabled_ = 0;
   bool slot_written_[afref::kFtqSlots] = {};
 
   // Checkpoint read at the last restart, compared at the first write after it
@@ -167,6 +169,7 @@ class PredCheck : public TbCheck {
     for (unsigned i = 0; i < count; i++) slot_written_[(sample.ftq_tail + i) % afref::kFtqSlots] = true;
     compared_ += count;
     pairs_ += count == 2;
+    dual_disabled_ += sample.ctrl_dual_dis;
   }
 
   void train(const Sample &sample) {
