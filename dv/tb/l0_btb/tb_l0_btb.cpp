@@ -81,7 +81,7 @@ struct ReadOut {
 class Bench {
  public:
   Bench(VerilatedContext *context, uint64_t seed)
-      : top_(new Vaf_l0_btb(context)), rng_(seed) {}
+      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {}
   ~Bench() { top_->final(); }
 
   RefL0 model;
@@ -99,6 +99,11 @@ class Bench {
     if (!stimulus.reset) ok = compare(stimulus);
     top_->clk = 1;
     top_->eval();
+    if (context_->gotError()) {
+      fail("a bound checker assertion failed at this edge");
+      context_->gotError(false);
+      ok = false;
+    }
     cycle++;
     if (stimulus.reset) {
       model.reset();
@@ -119,11 +124,16 @@ class Bench {
     for (unsigned i = 0; i < cycles; i++) run(stimulus);
   }
 
+  // Print the first difference at once, since an assertion may end the run at the next edge
   void fail(const std::string &what) {
-    if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + what;
+    if (!error.empty()) return;
+    error = "cycle " + std::to_string(cycle) + ": " + what;
+    printf("  first difference, %s\n", error.c_str());
+    fflush(stdout);
   }
 
  private:
+  VerilatedContext *context_;
   std::unique_ptr<Vaf_l0_btb> top_;
   std::mt19937_64 rng_;
 
@@ -557,8 +567,10 @@ struct Test {
 }  // namespace
 
 int main(int argc, char **argv) {
+  // Take a failed assertion as a failed case, so that the other cases still run
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  context->fatalOnError(false);
   uint64_t seed = 1;
   const char *arg = context->commandArgsPlusMatch("seed=");
   if (arg && *arg) seed = strtoull(arg + strlen("+seed="), nullptr, 10);
