@@ -61,11 +61,11 @@ module af_bpu_mon (
 
   // Pass the values of each cycle, sampled at its closing edge
   always @(posedge clk) begin
-    af_bpu_mon_cycle(rst_n, reset_pc, rs_valid, rs_flush, rs_pc_off, rs_taken, rs_target, ctrl_dual_dis,
-                     ftq_tail, ftq_rs_start_pc, ftq_rs_hist, bpu_wr_valid, bpu_wr_start_pc,
-                     bpu_wr_end_off, bpu_wr_taken, bpu_wr_kind, bpu_wr_target, bpu_wr_meta,
-                     bpu_wr_hist, bpu_ovr_valid, ftq_upd_valid, ftq_upd_rec, bpu_upd_take,
-                     l0_wr_valid, l0_wr_idx, l0_wr_alloc);
+    af_bpu_mon_cycle(rst_n, reset_pc, rs_valid, rs_flush, rs_pc_off, rs_taken, rs_target,
+                     ctrl_dual_dis, ftq_tail, ftq_rs_start_pc, ftq_rs_hist, bpu_wr_valid,
+                     bpu_wr_start_pc, bpu_wr_end_off, bpu_wr_taken, bpu_wr_kind, bpu_wr_target,
+                     bpu_wr_meta, bpu_wr_hist, bpu_ovr_valid, ftq_upd_valid, ftq_upd_rec,
+                     bpu_upd_take, l0_wr_valid, l0_wr_idx, l0_wr_alloc);
   end
 
 endmodule
