@@ -93,6 +93,8 @@ struct RunConfig {
   bool fast = false;
   bool refill_align = false;
   bool restart_log = false;
+  bool measure = false;
+  bool ctrl_toggle = false;
   std::string mode_name() const;
 };
 
@@ -181,6 +183,50 @@ struct LatencyStats {
   unsigned hit_worst = 0, hit_count = 0, all_worst = 0, all_count = 0;
   unsigned over_limit = 0, refetched = 0, ftq_full = 0, itlb_nonhit = 0, itlb_unasked = 0;
   std::string hit_where, all_where, first_over;
+  unsigned uc_worst = 0, uc_count = 0, uc_over = 0, uc_misses = 0;
+  std::string uc_where, uc_first_over;
+  bool uc_monitored = false;
+};
+
+// Wires of the performance monitor in the cycle just clocked. The seen flags
+// tell which parts of the monitor are bound in this build.
+struct PerfSample {
+  bool bpu_seen = false, uc_seen = false;
+  unsigned wr_valid = 0, wr_taken = 0;
+  unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0;
+  void clear_cycle() { wr_valid = wr_taken = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = 0; }
+};
+PerfSample &perf_sample();
+
+// Measurement run state. Loop heads are program symbols: af_perf_taken_head
+// for the taken-prediction loop and af_perf_uops_NAME for each kernel.
+static const unsigned KERNEL_WARM_ITERS = 64;
+static const unsigned KERNEL_ITERS = 256;
+static const unsigned TAKEN_WARM_ITERS = 300;
+static const unsigned TAKEN_WINDOW_CYCLES = 10000;
+
+struct Kernel {
+  std::string name;
+  uint64_t head = 0;
+  unsigned seen = 0;
+  uint64_t start_cycle = 0, start_uops = 0, end_cycle = 0, end_uops = 0;
+};
+
+struct PerfRun {
+  std::vector<Kernel> kernels;
+  bool taken_loop = false;
+  uint64_t taken_head = 0;
+  unsigned taken_seen = 0;
+  bool taken_started = false, taken_after = false;
+  uint64_t taken_start = 0, taken_count = 0, taken_cycles = 0;
+};
+
+// One measured figure against its limit
+struct Figure {
+  std::string key, text;
+  bool measured = false;
+  double value = 0, limit = 0;
+  std::string note;
 };
 
 // Back end: rename, resolution, commit and the register port
@@ -193,7 +239,10 @@ class BackEnd {
   uint64_t last_progress = 0;
   unsigned uops = 0, discarded = 0, redirects = 0, flushes = 0, commits = 0, reg_checks = 0, on_last_beat = 0;
   size_t pos = 0;
+  PerfRun *perf = nullptr;
+  unsigned uc_lookups = 0, uc_hits = 0, uc_entries = 0;
   bool done() const { return pos >= stream_.size(); }
+  void perf_cycle(const PerfSample &sample, uint64_t cycle);
   void reset(uint64_t cycle);
   void boot_flush(uint64_t target) { boot_target_ = target; }
   void drive(Vaf_ifu *top, uint64_t cycle);
@@ -259,6 +308,9 @@ class BackEnd {
   std::string lat_story_;
   uint64_t lat_vpns_[2] = {0, 0};
   unsigned lat_parts_ = 0;
+  enum UcClass { UC_NONE, UC_LOOKUP, UC_HIT, UC_MISS };
+  UcClass lat_uc_ = UC_NONE;
+  uint64_t lat_uc_cycle_ = 0;
 
   std::deque<RegOp> reg_queue_;
   bool reg_wait_ = false;
@@ -267,6 +319,8 @@ class BackEnd {
   uint64_t next_reg_ = 0;
 
   void check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle);
+  void note_head(uint64_t pc, uint64_t cycle);
+  unsigned commit_delay() { return config_.measure ? 1 : config_.fast ? 2 : rng_.range(1, 30); }
   void start_latency(uint64_t cycle);
   void end_latency(uint64_t cycle);
   void fail(uint64_t cycle, const std::string &what);

@@ -172,7 +172,16 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
   commits += count;
 
   // Register port
-  if (cycle >= next_reg_ && reg_queue_.empty() && !reg_wait_) {
+  if (cycle >= next_reg_ && reg_queue_.empty() && !reg_wait_ && config_.ctrl_toggle) {
+    // Toggle CTRL bit 0 to switch paths in mid-loop
+    reg_queue_.push_back({true, 0x0, ctrl_ ^ 1u});
+    reg_queue_.push_back({false, 0x0, 0});
+    next_reg_ = cycle + rng_.range(40, 400);
+  } else if (cycle >= next_reg_ && reg_queue_.empty() && !reg_wait_ && config_.measure) {
+    // Read only, so that CTRL keeps every unit enabled
+    reg_queue_.push_back({false, 0x4 * rng_.range(0, 3), 0});
+    next_reg_ = cycle + rng_.range(100, 1500);
+  } else if (cycle >= next_reg_ && reg_queue_.empty() && !reg_wait_) {
     static const uint32_t ctrl_values[] = {0, 8, 1, 2, 4, 0xf};
     switch (rng_.below(6)) {
       case 0:
@@ -268,6 +277,7 @@ void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
                            got.str());
   if (last && !got.last) return fail(cycle, "m_uop_last on a micro-op that does not end its instruction");
   if (taken && !last) return fail(cycle, "m_uop_taken without m_uop_last");
+  if (perf && sub_ == 0) note_head(pc, cycle);
   uops++;
   last_progress = cycle;
   if (!expected.last) {
@@ -320,7 +330,7 @@ void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
   } else if (last) {
     entry.closed = true;
     entry.complete = true;
-    entry.ready = cycle + (config_.fast ? 2 : rng_.range(1, 30));
+    entry.ready = cycle + commit_delay();
   }
 }
 
@@ -380,7 +390,7 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
     } else {
       Entry &entry = entries_.back();
       entry.complete = true;
-      entry.ready = cycle + (config_.fast ? 2 : rng_.range(1, 30));
+      entry.ready = cycle + commit_delay();
       expect_idx_ = int((pending_.idx + 1) % 32);
       redirects++;
     }
@@ -400,6 +410,7 @@ void BackEnd::start_latency(uint64_t cycle) {
   lat_itlb_mark_ = itlb_.answers.size();
   lat_present_ = false;
   lat_parts_ = 0;
+  lat_uc_ = UC_NONE;
   if (done()) return;
 
   // The FTQ keeps two entries free for a restart, else the first access waits for commit
@@ -432,6 +443,32 @@ void BackEnd::end_latency(uint64_t cycle) {
   lat_active_ = false;
   if (lat_boot_ || done()) return;
   const OracleInst &inst = stream_[pos];
+  const std::string where = config_.program + " seed " + std::to_string(config_.seed) + " cycle " +
+                            std::to_string(lat_start_) + " target " + hex(inst.pc);
+
+  // A restart whose first lookup hit in the micro-op cache is of that class alone
+  if (lat_uc_ == UC_HIT) {
+    if (config_.restart_log)
+      printf("  restart cycle %lu target %s: %u cycles, micro-op cache hit\n", (unsigned long)lat_start_,
+             hex(inst.pc).c_str(), latency);
+    latency_.all_count++;
+    if (latency > latency_.all_worst) {
+      latency_.all_worst = latency;
+      latency_.all_where = where;
+    }
+    latency_.uc_count++;
+    if (latency > latency_.uc_worst) {
+      latency_.uc_worst = latency;
+      latency_.uc_where = where;
+    }
+    if (latency > 5) {
+      if (latency_.uc_over < 5) printf("  slow micro-op cache restart: %s, %u cycles\n", where.c_str(), latency);
+      if (latency_.uc_over == 0) latency_.uc_first_over = where;
+      latency_.uc_over++;
+    }
+    return;
+  }
+  if (lat_uc_ == UC_MISS) latency_.uc_misses++;
   bool hit = lat_present_ && !inst.fetch_exc;
 
   // Every lookup of a target page between the restart and the delivery must
@@ -474,8 +511,6 @@ void BackEnd::end_latency(uint64_t cycle) {
            hex(inst.pc).c_str(), hex(lat_lines_[0] << 6).c_str(), lat_parts_ > 1 ? " and " : "",
            lat_parts_ > 1 ? hex(lat_lines_[1] << 6).c_str() : "", lat_story_.c_str(), latency, reason);
 
-  const std::string where = config_.program + " seed " + std::to_string(config_.seed) + " cycle " +
-                            std::to_string(lat_start_) + " target " + hex(inst.pc);
   latency_.all_count++;
   if (latency > latency_.all_worst) {
     latency_.all_worst = latency;
@@ -492,5 +527,49 @@ void BackEnd::end_latency(uint64_t cycle) {
       printf("  slow hit restart: %s, %u cycles\n", where.c_str(), latency);
     if (latency_.over_limit == 0) latency_.first_over = where;
     latency_.over_limit++;
+  }
+}
+
+// Count a loop head of a measured kernel or of the taken-prediction loop
+void BackEnd::note_head(uint64_t pc, uint64_t cycle) {
+  for (Kernel &kernel : perf->kernels) {
+    if (pc != kernel.head) continue;
+    kernel.seen++;
+    if (kernel.seen == KERNEL_WARM_ITERS + 1) {
+      kernel.start_cycle = cycle;
+      kernel.start_uops = uops;
+    } else if (kernel.seen == KERNEL_WARM_ITERS + KERNEL_ITERS + 1) {
+      kernel.end_cycle = cycle;
+      kernel.end_uops = uops;
+    }
+  }
+  if (perf->taken_loop && pc == perf->taken_head) {
+    perf->taken_seen++;
+    if (perf->taken_seen == TAKEN_WARM_ITERS + 1) {
+      perf->taken_started = true;
+      perf->taken_start = cycle;
+    } else if (perf->taken_started && cycle >= perf->taken_start + TAKEN_WINDOW_CYCLES) {
+      perf->taken_after = true;
+    }
+  }
+}
+
+// Follow the monitor: taken predictions in the window, micro-op cache lookups
+// and the class of the restart being timed
+void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
+  if (perf && perf->taken_started && cycle >= perf->taken_start && cycle < perf->taken_start + TAKEN_WINDOW_CYCLES) {
+    perf->taken_cycles++;
+    perf->taken_count += __builtin_popcount(sample.wr_valid & sample.wr_taken & 3);
+  }
+  if (!sample.uc_seen) return;
+  uc_lookups += __builtin_popcount(sample.uc_lookup & 3);
+  uc_hits += __builtin_popcount(sample.uc_hit & 3);
+  if (sample.uc_offer & sample.uc_take & 1) uc_entries += (sample.uc_offer & 2) ? 2 : 1;
+  if (!lat_active_ || lat_boot_ || cycle <= lat_start_) return;
+  if (lat_uc_ == UC_NONE && (sample.uc_lookup & 1) && sample.uc_first) {
+    lat_uc_ = UC_LOOKUP;
+    lat_uc_cycle_ = cycle;
+  } else if (lat_uc_ == UC_LOOKUP && cycle == lat_uc_cycle_ + 1) {
+    lat_uc_ = (sample.uc_hit & 1) ? UC_HIT : UC_MISS;
   }
 }

@@ -18,6 +18,9 @@
 #ifndef TB_ITLB_LATENCY
 #define TB_ITLB_LATENCY 1
 #endif
+#ifndef TB_UOP_CACHE_EN
+#define TB_UOP_CACHE_EN 1
+#endif
 #ifndef TB_REFILL_ALIGN
 #define TB_REFILL_ALIGN 1
 #endif
@@ -42,11 +45,78 @@ bool tb_register_check(TbCheck *check) {
   return true;
 }
 
+PerfSample &perf_sample() {
+  static PerfSample sample;
+  return sample;
+}
+
+// Called by the performance monitor at every clock edge out of reset
+extern "C" void af_perf_bpu(int valid, int taken) {
+  PerfSample &sample = perf_sample();
+  sample.bpu_seen = true;
+  sample.wr_valid = unsigned(valid);
+  sample.wr_taken = unsigned(taken);
+}
+
+extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take) {
+  PerfSample &sample = perf_sample();
+  sample.uc_seen = true;
+  sample.uc_lookup = unsigned(lookup);
+  sample.uc_first = unsigned(first);
+  sample.uc_hit = unsigned(hit);
+  sample.uc_offer = unsigned(offer);
+  sample.uc_take = unsigned(take);
+}
+
 struct RunResult {
   bool pass = false;
   std::string message;
   unsigned on_last_beat = 0;
+  std::vector<Figure> figures;
 };
+
+// Turn the measurement state of a run into figures against their limits
+static void measure_figures(const RunConfig &config, const PerfRun &perf, const PerfSample &sample,
+                            std::vector<Figure> &figures) {
+  char text[200];
+  if (perf.taken_loop) {
+    Figure figure;
+    figure.key = "taken-rate";
+    figure.limit = 1.8;
+    if (!sample.bpu_seen) {
+      figure.note = "the performance monitor is not bound";
+    } else if (!perf.taken_started) {
+      figure.note = "the loop ran " + std::to_string(perf.taken_seen) + " iterations, fewer than the warm-up";
+    } else if (!perf.taken_after || perf.taken_cycles != TAKEN_WINDOW_CYCLES) {
+      figure.note = "the loop ended inside the window";
+    } else {
+      figure.measured = true;
+      figure.value = double(perf.taken_count) / double(perf.taken_cycles);
+      snprintf(text, sizeof text, "%lu taken FTQ writes in %lu cycles", (unsigned long)perf.taken_count,
+               (unsigned long)perf.taken_cycles);
+      figure.note = text;
+    }
+    figure.text = "taken predictions per cycle, " + config.program;
+    figures.push_back(figure);
+  }
+  for (const Kernel &kernel : perf.kernels) {
+    Figure figure;
+    figure.key = "uop-rate:" + kernel.name;
+    figure.limit = 7.0;
+    figure.text = "micro-ops per cycle, kernel " + kernel.name;
+    if (kernel.seen < KERNEL_WARM_ITERS + KERNEL_ITERS + 1) {
+      figure.note = "the kernel ran " + std::to_string(kernel.seen) + " iterations, fewer than " +
+                    std::to_string(KERNEL_WARM_ITERS + KERNEL_ITERS + 1);
+    } else {
+      figure.measured = true;
+      figure.value = double(kernel.end_uops - kernel.start_uops) / double(kernel.end_cycle - kernel.start_cycle);
+      snprintf(text, sizeof text, "%lu micro-ops in %lu cycles", (unsigned long)(kernel.end_uops - kernel.start_uops),
+               (unsigned long)(kernel.end_cycle - kernel.start_cycle));
+      figure.note = text;
+    }
+    figures.push_back(figure);
+  }
+}
 
 static void set_reset_inputs(Vaf_ifu *top) {
   top->redir_valid = 0;
@@ -79,10 +149,24 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   L2Model l2(memory, rng, config);
   ItlbModel itlb(memory, rng, config, TB_ITLB_LATENCY);
   BackEnd backend(stream, memory, itlb, l2, rng, config, latency);
+  PerfRun perf;
   for (const auto &symbol : program.symbols) {
     if (symbol.first.compare(0, 13, "af_l2_slverr_") == 0) l2.slverr_lines.insert(symbol.second >> 6);
     if (symbol.first.compare(0, 13, "af_l2_decerr_") == 0) l2.decerr_lines.insert(symbol.second >> 6);
+    if (symbol.first == "af_perf_taken_head") {
+      perf.taken_loop = true;
+      perf.taken_head = symbol.second & PC_MASK;
+    }
+    if (symbol.first.compare(0, 13, "af_perf_uops_") == 0) {
+      Kernel kernel;
+      kernel.name = symbol.first.substr(13);
+      kernel.head = symbol.second & PC_MASK;
+      perf.kernels.push_back(kernel);
+    }
   }
+  if (config.measure) backend.perf = &perf;
+  PerfSample &sample = perf_sample();
+  sample = PerfSample();
 
   // Random initial state for this run, or as the command line asks
   auto context = std::make_unique<VerilatedContext>();
@@ -157,11 +241,13 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
 #if VM_TRACE
     if (trace && cycle >= g_trace_from && cycle <= g_trace_to) trace->dump(2 * cycle);
 #endif
+    sample.clear_cycle();
     top->clk = 1;
     top->eval();
 #if VM_TRACE
     if (trace && cycle >= g_trace_from && cycle <= g_trace_to) trace->dump(2 * cycle + 1);
 #endif
+    if (!in_reset) backend.perf_cycle(sample, cycle);
     context->timeInc(1);
     cycle++;
 
@@ -217,6 +303,12 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
            backend.commits, backend.reg_checks, backend.on_last_beat);
   result.on_last_beat = backend.on_last_beat;
   result.message = text;
+  if (sample.uc_seen)
+    result.message += "; micro-op cache " + std::to_string(backend.uc_hits) + " hits of " +
+                      std::to_string(backend.uc_lookups) + " lookups, " + std::to_string(backend.uc_entries) +
+                      " entries delivered";
+  if (sample.uc_seen) latency.uc_monitored = true;
+  if (config.measure) measure_figures(config, perf, sample, result.figures);
   for (TbCheck *check : tb_checks()) {
     const std::string line = check->summary();
     if (!line.empty()) result.message += "; " + line;
@@ -232,6 +324,8 @@ int main(int argc, char **argv) {
   std::vector<std::string> programs;
   std::vector<std::string> fast_programs;
   std::set<std::string> align_programs;
+  std::vector<std::string> measure_programs;
+  std::set<std::string> toggle_programs;
   std::set<std::string> known;
   std::string only;
   uint64_t only_seed = 0;
@@ -244,6 +338,10 @@ int main(int argc, char **argv) {
       align_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--coverage-dir") && i + 1 < argc) {
       g_coverage_dir = argv[++i];
+    } else if (!strcmp(argv[i], "--measure") && i + 1 < argc) {
+      measure_programs.push_back(argv[++i]);
+    } else if (!strcmp(argv[i], "--toggle") && i + 1 < argc) {
+      toggle_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
       known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
@@ -263,8 +361,9 @@ int main(int argc, char **argv) {
   }
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
-            "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--known PROGRAM:SEED|latency]... [--only PROGRAM] [--seed N] [--restart-log] [--trace DIR "
-            "[--trace-window FROM TO]] PROGRAM...\n",
+            "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
+            "[--known PROGRAM:SEED|latency|uc-latency|taken-rate|uop-rate[:KERNEL]]... [--only PROGRAM] [--seed N] "
+            "[--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
   }
@@ -284,6 +383,7 @@ int main(int argc, char **argv) {
     plain.program = name;
     plain.seed = seed++;
     plain.refill_align = align_programs.count(name) != 0;
+    plain.ctrl_toggle = toggle_programs.count(name) != 0;
     RunConfig harsh = plain;
     harsh.seed = seed;
     harsh.rand_init = true;
@@ -301,7 +401,19 @@ int main(int argc, char **argv) {
     fast.seed = seed++;
     if (!only.empty() && name != only) continue;
     fast.fast = true;
+    fast.ctrl_toggle = toggle_programs.count(name) != 0;
     runs.push_back(fast);
+  }
+
+  // Measurement runs: rename always ready, commit one cycle after delivery
+  for (const std::string &name : measure_programs) {
+    RunConfig measure;
+    measure.program = name;
+    measure.seed = seed++;
+    if (!only.empty() && name != only) continue;
+    measure.fast = true;
+    measure.measure = true;
+    runs.push_back(measure);
   }
 
   // Keep only the run asked for
@@ -320,6 +432,7 @@ int main(int argc, char **argv) {
   fflush(stdout);
 
   LatencyStats latency;
+  std::vector<Figure> figures;
   unsigned passed = 0, failed = 0, on_last_beat = 0, known_seen = 0;
   bool aligned_runs = false;
   const auto start = std::chrono::steady_clock::now();
@@ -339,6 +452,14 @@ int main(int argc, char **argv) {
     }
     on_last_beat += result.on_last_beat;
     aligned_runs |= config.refill_align;
+    if (config.measure && !result.pass) {
+      Figure figure;
+      figure.key = "measure";
+      figure.text = "measurement run " + config.program;
+      figure.note = "the run failed";
+      figures.push_back(figure);
+    }
+    figures.insert(figures.end(), result.figures.begin(), result.figures.end());
   }
 
   // Restart latency against the instruction-cache hit limit
@@ -364,6 +485,58 @@ int main(int argc, char **argv) {
     failed++;
   } else {
     passed++;
+  }
+
+  // Restart latency against the micro-op cache hit limit
+  const unsigned uc_limit = 5;
+  const bool uc_built = TB_UOP_CACHE_EN;
+  if (uc_built) {
+    printf("restart latency, micro-op cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n", latency.uc_worst,
+           latency.uc_count, uc_limit, latency.uc_count ? ", at " : "", latency.uc_where.c_str());
+    printf("restart latency, micro-op cache hit restarts over the limit: %u%s%s; first lookups that missed: %u\n",
+           latency.uc_over, latency.uc_over ? ", first at " : "", latency.uc_first_over.c_str(), latency.uc_misses);
+    std::string problem;
+    if (!latency.uc_monitored)
+      problem = "not measured, the performance monitor sees no micro-op cache wires in this build";
+    else if (latency.uc_count == 0)
+      problem = "no micro-op cache hit restart was measured";
+    else if (latency.uc_worst > uc_limit)
+      problem = "micro-op cache hit restart took " + std::to_string(latency.uc_worst) + " cycles";
+    if (problem.empty()) {
+      passed++;
+    } else if (known.count("uc-latency")) {
+      printf("KNOWN ISSUE uc-latency: %s (listed, not counted as a failure)\n", problem.c_str());
+      known_seen++;
+    } else {
+      printf("FAIL uc-latency: %s\n", problem.c_str());
+      failed++;
+    }
+  } else {
+    printf("restart latency, micro-op cache hit: not applicable, the micro-op cache is not built\n");
+  }
+
+  // Measured targets, each with its limit
+  for (const Figure &figure : figures) {
+    const bool met = figure.measured && figure.value >= figure.limit;
+    char value[64];
+    snprintf(value, sizeof value, figure.measured ? "%.2f" : "not measured", figure.value);
+    if (figure.key == "measure") {
+      printf("%s: %s, so its figures are not measured (counted above)\n", figure.text.c_str(), figure.note.c_str());
+      continue;
+    }
+    printf("%s: %s (limit %.1f), %s\n", figure.text.c_str(), value, figure.limit, figure.note.c_str());
+    const std::string family = figure.key.substr(0, figure.key.find(':'));
+    if (met) {
+      printf("PASS %s\n", figure.key.c_str());
+      passed++;
+    } else if (known.count(figure.key) || known.count(family)) {
+      printf("KNOWN ISSUE %s: %s below the limit of %.1f (listed, not counted as a failure)\n", figure.key.c_str(),
+             value, figure.limit);
+      known_seen++;
+    } else {
+      printf("FAIL %s: %s below the limit of %.1f\n", figure.key.c_str(), value, figure.limit);
+      failed++;
+    }
   }
 
   // Cover point: a restart in the cycle of a burst's last beat

@@ -4,7 +4,8 @@
 #include "tb.h"
 
 std::string RunConfig::mode_name() const {
-  std::string name = fast ? "fast" : "random";
+  std::string name = measure ? "measure" : fast ? "fast" : "random";
+  if (ctrl_toggle) name += "+ctrl-toggle";
   if (rand_init) name += "+rand-init";
   if (mid_reset) name += "+mid-reset";
   if (boot_flush) name += "+boot-flush";
