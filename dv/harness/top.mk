@@ -8,6 +8,8 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 dual_taken ras_full fencei_live redirect_refill \
                 random_1 random_2 random_3 random_4
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
+TOP_MEASURE  ?= perf_taken perf_uops
+TOP_TOGGLE   ?=
 TOP_ALIGN    ?= redirect_refill
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
@@ -43,19 +45,31 @@ TOP_RUNFAST_no_uc     := $(TOP_FAST)
 TOP_RUNFAST_no_dual   := $(TOP_FAST)
 TOP_RUNFAST_no_coarse := $(TOP_FAST)
 
+# Measurement runs, on the default build only: rename always ready, commit
+# records one cycle after an entry's last micro-op
+TOP_RUNMEASURE_default := $(TOP_MEASURE)
+
 # Known issues, reported by the suite but not counted as failures. Each is
 # listed with its reason in the README's known issues.
 #   itlb2 latency: a target at halfword 15 needs its tail's own ITLB lookup,
 #   so with a two-cycle ITLB it reaches the lanes in cycle 9
 TOP_KNOWN_itlb2 := latency
+#   uc-latency, taken-rate, uop-rate: the micro-op cache, the linked L0 BTB
+#   and the path switch are not built yet, so the micro-op cache restart class
+#   is not measured and both throughput figures are below their limits
+TOP_KNOWN_UNITS     := uc-latency
+TOP_KNOWN_default   := $(TOP_KNOWN_UNITS) taken-rate uop-rate
+TOP_KNOWN_itlb2     += $(TOP_KNOWN_UNITS)
+TOP_KNOWN_no_dual   := $(TOP_KNOWN_UNITS)
+TOP_KNOWN_no_coarse := $(TOP_KNOWN_UNITS)
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
                 $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
 # Reference-model monitors, bound into the design through DPI
 TOP_MONITORS := $(wildcard dv/monitor/*.sv)
-TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS))
-TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS))
+TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS) $(TOP_MEASURE))
+TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS) $(TOP_MEASURE))
 TOP_MODELS   := $(patsubst %,$(TOP_DIR)/%/obj/Vaf_ifu,$(TOP_BUILDS))
 
 # Waveform of one run, off unless top-trace is made:
@@ -104,6 +118,7 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
 	@echo "== suite $*"
 	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_RUNFAST_$*)) \
+	  $(addprefix --measure ,$(TOP_RUNMEASURE_$*)) $(addprefix --toggle ,$(TOP_TOGGLE)) \
 	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --known ,$(TOP_KNOWN_$*)) \
 	  $(TOP_RUN_$*) | tee $(TOP_DIR)/$*/suite.log
 
@@ -131,6 +146,7 @@ top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOG
 	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_DIR)/progs --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
 	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
 	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) \
+	  $(addprefix --measure ,$(TOP_RUNMEASURE_$(TOP_TRACE_BUILD))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
 	  $(TOP_RUN_$(TOP_TRACE_BUILD))
 
 # Regenerate the random programs
