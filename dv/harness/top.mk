@@ -6,6 +6,7 @@ TOP_DIR      ?= build/top
 TOP_CASES    := dv/tests/cases
 TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps satp fusion crack \
                 dual_taken ras_full fencei_live redirect_refill \
+                l0_loops l0_chain l0_stale \
                 random_1 random_2 random_3 random_4
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
 TOP_MEASURE  ?= perf_taken perf_uops
