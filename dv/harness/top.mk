@@ -7,11 +7,12 @@ TOP_CASES    := dv/tests/cases
 TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps satp fusion crack \
                 dual_taken ras_full fencei_live redirect_refill \
                 l0_loops l0_chain l0_stale \
+                uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
 TOP_MEASURE  ?= perf_taken perf_uops
-TOP_TOGGLE   ?=
-TOP_ALIGN    ?= redirect_refill
+TOP_TOGGLE   ?= uc_switch
+TOP_ALIGN    ?= redirect_refill uc_redirect_fill
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
 TOP_VFLAGS   ?=
