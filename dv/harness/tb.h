@@ -193,8 +193,8 @@ struct LatencyStats {
 struct PerfSample {
   bool bpu_seen = false, uc_seen = false;
   unsigned wr_valid = 0, wr_taken = 0;
-  unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0;
-  void clear_cycle() { wr_valid = wr_taken = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = 0; }
+  unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0;
+  void clear_cycle() { wr_valid = wr_taken = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0; }
 };
 PerfSample &perf_sample();
 
@@ -210,6 +210,7 @@ struct Kernel {
   uint64_t head = 0;
   unsigned seen = 0;
   uint64_t start_cycle = 0, start_uops = 0, end_cycle = 0, end_uops = 0;
+  uint64_t start_uc_uops = 0, end_uc_uops = 0;
 };
 
 struct PerfRun {
@@ -225,6 +226,7 @@ struct PerfRun {
 struct Figure {
   std::string key, text;
   bool measured = false;
+  bool above_zero = false;
   double value = 0, limit = 0;
   std::string note;
 };
@@ -241,6 +243,7 @@ class BackEnd {
   size_t pos = 0;
   PerfRun *perf = nullptr;
   unsigned uc_lookups = 0, uc_hits = 0, uc_entries = 0;
+  uint64_t uc_uops = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);
   void reset(uint64_t cycle);

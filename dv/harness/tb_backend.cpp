@@ -538,9 +538,11 @@ void BackEnd::note_head(uint64_t pc, uint64_t cycle) {
     if (kernel.seen == KERNEL_WARM_ITERS + 1) {
       kernel.start_cycle = cycle;
       kernel.start_uops = uops;
+      kernel.start_uc_uops = uc_uops;
     } else if (kernel.seen == KERNEL_WARM_ITERS + KERNEL_ITERS + 1) {
       kernel.end_cycle = cycle;
       kernel.end_uops = uops;
+      kernel.end_uc_uops = uc_uops;
     }
   }
   if (perf->taken_loop && pc == perf->taken_head) {
@@ -564,7 +566,10 @@ void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
   if (!sample.uc_seen) return;
   uc_lookups += __builtin_popcount(sample.uc_lookup & 3);
   uc_hits += __builtin_popcount(sample.uc_hit & 3);
-  if (sample.uc_offer & sample.uc_take & 1) uc_entries += (sample.uc_offer & 2) ? 2 : 1;
+  if (sample.uc_offer & sample.uc_take & 1) {
+    uc_entries += (sample.uc_offer & 2) ? 2 : 1;
+    uc_uops += __builtin_popcount(sample.uc_uops & 0xffff);
+  }
   if (!lat_active_ || lat_boot_ || cycle <= lat_start_) return;
   if (lat_uc_ == UC_NONE && (sample.uc_lookup & 1) && sample.uc_first) {
     lat_uc_ = UC_LOOKUP;

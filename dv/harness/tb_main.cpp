@@ -58,7 +58,7 @@ extern "C" void af_perf_bpu(int valid, int taken) {
   sample.wr_taken = unsigned(taken);
 }
 
-extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take) {
+extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, int uops) {
   PerfSample &sample = perf_sample();
   sample.uc_seen = true;
   sample.uc_lookup = unsigned(lookup);
@@ -66,6 +66,7 @@ extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take) 
   sample.uc_hit = unsigned(hit);
   sample.uc_offer = unsigned(offer);
   sample.uc_take = unsigned(take);
+  sample.uc_uops = unsigned(uops);
 }
 
 struct RunResult {
@@ -115,6 +116,26 @@ static void measure_figures(const RunConfig &config, const PerfRun &perf, const 
       figure.note = text;
     }
     figures.push_back(figure);
+
+    // The kernel must reach delivery from the micro-op cache to count as resident
+    Figure resident;
+    resident.key = "uc-resident:" + kernel.name;
+    resident.text = "share of micro-ops from the micro-op cache, kernel " + kernel.name;
+    resident.above_zero = true;
+    if (!TB_UOP_CACHE_EN) continue;
+    if (!sample.uc_seen) {
+      resident.note = "the performance monitor sees no micro-op cache wires in this build";
+    } else if (figure.measured) {
+      resident.measured = true;
+      const uint64_t total = kernel.end_uops - kernel.start_uops;
+      resident.value = double(kernel.end_uc_uops - kernel.start_uc_uops) / double(total);
+      snprintf(text, sizeof text, "%lu of %lu micro-ops taken from the micro-op cache path",
+               (unsigned long)(kernel.end_uc_uops - kernel.start_uc_uops), (unsigned long)total);
+      resident.note = text;
+    } else {
+      resident.note = figure.note;
+    }
+    figures.push_back(resident);
   }
 }
 
@@ -517,24 +538,25 @@ int main(int argc, char **argv) {
 
   // Measured targets, each with its limit
   for (const Figure &figure : figures) {
-    const bool met = figure.measured && figure.value >= figure.limit;
+    const bool met = figure.measured && (figure.above_zero ? figure.value > 0 : figure.value >= figure.limit);
     char value[64];
     snprintf(value, sizeof value, figure.measured ? "%.2f" : "not measured", figure.value);
+    char limit[64];
+    snprintf(limit, sizeof limit, figure.above_zero ? "above 0" : "%.1f", figure.limit);
     if (figure.key == "measure") {
       printf("%s: %s, so its figures are not measured (counted above)\n", figure.text.c_str(), figure.note.c_str());
       continue;
     }
-    printf("%s: %s (limit %.1f), %s\n", figure.text.c_str(), value, figure.limit, figure.note.c_str());
+    printf("%s: %s (limit %s), %s\n", figure.text.c_str(), value, limit, figure.note.c_str());
     const std::string family = figure.key.substr(0, figure.key.find(':'));
     if (met) {
       printf("PASS %s\n", figure.key.c_str());
       passed++;
     } else if (known.count(figure.key) || known.count(family)) {
-      printf("KNOWN ISSUE %s: %s below the limit of %.1f (listed, not counted as a failure)\n", figure.key.c_str(),
-             value, figure.limit);
+      printf("KNOWN ISSUE %s: %s, limit %s (listed, not counted as a failure)\n", figure.key.c_str(), value, limit);
       known_seen++;
     } else {
-      printf("FAIL %s: %s below the limit of %.1f\n", figure.key.c_str(), value, figure.limit);
+      printf("FAIL %s: %s, limit %s\n", figure.key.c_str(), value, limit);
       failed++;
     }
   }

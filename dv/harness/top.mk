@@ -56,11 +56,12 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   itlb2 latency: a target at halfword 15 needs its tail's own ITLB lookup,
 #   so with a two-cycle ITLB it reaches the lanes in cycle 9
 TOP_KNOWN_itlb2 := latency
-#   uc-latency, taken-rate, uop-rate: the micro-op cache, the linked L0 BTB
-#   and the path switch are not built yet, so the micro-op cache restart class
-#   is not measured and both throughput figures are below their limits
+#   uc-latency, taken-rate, uop-rate, uc-resident: the micro-op cache, the
+#   linked L0 BTB and the path switch are not built yet, so the micro-op cache
+#   restart class and the kernels' residence are not measured, and both
+#   throughput figures are below their limits
 TOP_KNOWN_UNITS     := uc-latency
-TOP_KNOWN_default   := $(TOP_KNOWN_UNITS) taken-rate uop-rate
+TOP_KNOWN_default   := $(TOP_KNOWN_UNITS) taken-rate uop-rate uc-resident
 TOP_KNOWN_itlb2     += $(TOP_KNOWN_UNITS)
 TOP_KNOWN_no_dual   := $(TOP_KNOWN_UNITS)
 TOP_KNOWN_no_coarse := $(TOP_KNOWN_UNITS)
