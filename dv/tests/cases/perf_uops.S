@@ -83,7 +83,8 @@ af_perf_uops_nine24:
   bnez a2, af_perf_uops_nine24
   .option pop
 
-  // One block, eight micro-ops
+  // One block, eight micro-ops, right after a translation-change flush
+  sfence.vma
   li a2, KERNEL_ITERS
   j af_perf_uops_oneblock
   .option push

@@ -4,7 +4,8 @@
 // fill is written only once it has waited four cycles and takes the bank
 // ahead of the lookups. Loops in an even and an odd block, and one that
 // starts in the middle of its block, run long enough to reach delivery from
-// the micro-op cache.
+// the micro-op cache. The first starts right after a translation-change
+// flush.
 
 #include "common.h"
 
@@ -14,7 +15,8 @@ TEST_BEGIN
 
   .text
 main:
-  // Even block
+  // Even block, right after a translation-change flush
+  sfence.vma
   li s1, ITERS
   j 1f
   .balign 64

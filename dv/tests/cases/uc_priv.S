@@ -24,6 +24,21 @@
   bnez t0, 1b
 .endm
 
+// Point the root entry of 0x80000000 and level-1 entry 0 at the next tables
+.macro PT_LINK root, l1, l0
+  la a0, \root
+  la a1, \l1
+  la a2, \l0
+  srli t0, a1, 12
+  slli t0, t0, 10
+  ori t0, t0, PTE_V
+  sd t0, 16(a0)
+  srli t0, a2, 12
+  slli t0, t0, 10
+  ori t0, t0, PTE_V
+  sd t0, 0(a1)
+.endm
+
 // Leave supervisor or user mode for the machine-mode code at s9
 .macro BACK
   li a7, BACK_CALL
@@ -37,12 +52,9 @@ main:
   la t0, priv_trap
   csrw mtvec, t0
 
-  // Space 1 maps shared_x to page_s1 and shared_y to the user page
-  la a0, pt1_root
-  la a1, pt1_l1
-  la a2, pt1_l0
-  li a3, PTE_S_RWX
-  call pt_build
+  // Space 1 maps shared_x to page_s1 and shared_y to the user page. Supervisor
+  // and user code run only in those pages, so nothing else is mapped.
+  PT_LINK pt1_root, pt1_l1, pt1_l0
   la a0, pt1_l0
   la a1, shared_x
   la a2, page_s1
@@ -55,11 +67,7 @@ main:
   call pt_set
 
   // Space 2 maps shared_x to page_s2
-  la a0, pt2_root
-  la a1, pt2_l1
-  la a2, pt2_l0
-  li a3, PTE_S_RWX
-  call pt_build
+  PT_LINK pt2_root, pt2_l1, pt2_l0
   la a0, pt2_l0
   la a1, shared_x
   la a2, page_s2

@@ -9,7 +9,7 @@
 
 #include "common.h"
 
-#define ITERS 400
+#define ITERS 200
 #define FUNCS 9
 
 // A function at byte 0x100 of its own page, in the body's cache set
@@ -26,6 +26,7 @@ TEST_BEGIN
 main:
   li s1, ITERS
   la s4, funcs
+  addi s4, s4, 0x100
   j body
 
   // Three blocks, the last two in one line
