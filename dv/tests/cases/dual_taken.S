@@ -1,7 +1,7 @@
 // Two taken branches back to the first block
 
-// The L0 BTB is not built yet, so these pairs run on the decode path and
-// check only the stream, not two predictions per cycle.
+// Once trained, the L0 BTB predicts each pair in one cycle through its second
+// port. These loops check the stream; perf_taken measures the rate.
 
 #include "common.h"
 
