@@ -1,7 +1,7 @@
 // Two taken branches back to the first block
 
 // Once trained, the L0 BTB predicts each pair in one cycle through its second
-// port. These loops check the stream; perf_taken measures the rate.
+// port. These loops check the stream, and perf_taken measures the rate.
 
 #include "common.h"
 
