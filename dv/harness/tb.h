@@ -192,9 +192,9 @@ struct LatencyStats {
 // tell which parts of the monitor are bound in this build.
 struct PerfSample {
   bool bpu_seen = false, uc_seen = false;
-  unsigned wr_valid = 0, wr_taken = 0;
+  unsigned wr_valid = 0, wr_taken = 0, wr_l0_hit = 0;
   unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0;
-  void clear_cycle() { wr_valid = wr_taken = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0; }
+  void clear_cycle() { wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0; }
 };
 PerfSample &perf_sample();
 
@@ -219,7 +219,7 @@ struct PerfRun {
   uint64_t taken_head = 0;
   unsigned taken_seen = 0;
   bool taken_started = false, taken_after = false;
-  uint64_t taken_start = 0, taken_count = 0, taken_cycles = 0;
+  uint64_t taken_start = 0, taken_count = 0, taken_cycles = 0, taken_writes = 0, taken_l0_hits = 0;
 };
 
 // One measured figure against its limit

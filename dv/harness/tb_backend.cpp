@@ -562,6 +562,8 @@ void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
   if (perf && perf->taken_started && cycle >= perf->taken_start && cycle < perf->taken_start + TAKEN_WINDOW_CYCLES) {
     perf->taken_cycles++;
     perf->taken_count += __builtin_popcount(sample.wr_valid & sample.wr_taken & 3);
+    perf->taken_writes += __builtin_popcount(sample.wr_valid & 3);
+    perf->taken_l0_hits += __builtin_popcount(sample.wr_valid & sample.wr_l0_hit & 3);
   }
   if (!sample.uc_seen) return;
   uc_lookups += __builtin_popcount(sample.uc_lookup & 3);

@@ -51,11 +51,12 @@ PerfSample &perf_sample() {
 }
 
 // Called by the performance monitor at every clock edge out of reset
-extern "C" void af_perf_bpu(int valid, int taken) {
+extern "C" void af_perf_bpu(int valid, int taken, int l0_hit) {
   PerfSample &sample = perf_sample();
   sample.bpu_seen = true;
   sample.wr_valid = unsigned(valid);
   sample.wr_taken = unsigned(taken);
+  sample.wr_l0_hit = unsigned(l0_hit);
 }
 
 extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, int uops) {
@@ -93,8 +94,9 @@ static void measure_figures(const RunConfig &config, const PerfRun &perf, const 
     } else {
       figure.measured = true;
       figure.value = double(perf.taken_count) / double(perf.taken_cycles);
-      snprintf(text, sizeof text, "%lu taken FTQ writes in %lu cycles", (unsigned long)perf.taken_count,
-               (unsigned long)perf.taken_cycles);
+      snprintf(text, sizeof text, "%lu taken FTQ writes in %lu cycles, %lu of %lu writes from L0 hits",
+               (unsigned long)perf.taken_count, (unsigned long)perf.taken_cycles, (unsigned long)perf.taken_l0_hits,
+               (unsigned long)perf.taken_writes);
       figure.note = text;
     }
     figure.text = "taken predictions per cycle, " + config.program;
