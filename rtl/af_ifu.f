@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/af_ram_rf_64x64.v
 rtl/af_ram_sp_64x256.v
+rtl/af_ram_rf_32x46.v
 rtl/af_regs.v
 rtl/af_bpu.v
 rtl/af_ftq_updq.v
@@ -20,4 +21,10 @@ rtl/af_decode.v
 rtl/af_uop_queue_align.v
 rtl/af_uop_queue_store.v
 rtl/af_uop_queue.v
+rtl/af_uc_array.v
+rtl/af_uc_fill.v
+rtl/af_uc_out.v
+rtl/af_uc_replace.v
+rtl/af_uc_escape.v
+rtl/af_uop_cache.v
 rtl/af_ifu.v

@@ -1,0 +1,377 @@
+// Micro-op cache fill collection and fill buffer
+
+`include "af_defines.vh"
+
+module af_uc_fill (
+    input wire clk,
+    input wire rst_n,
+
+    // Restart bus, override and control
+    input wire                  rs_valid,
+    input wire                  bpu_ovr_valid,
+    input wire                  ctrl_uc_dis,
+    input wire [`AF_PRIV_W-1:0] cur_priv,
+
+    // Decode-path groups taken by the queue, with their entry's end
+    input wire                               dec_uq_valid,
+    input wire [          `AF_DEC_LANES-1:0] dec_uq_uop_valid,
+    input wire [`AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
+    input wire [          `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input wire [            `AF_BLOCK_W-1:0] dec_uq_block,
+    input wire                               dec_uq_entry_done,
+    input wire [           `AF_IC_WAY_W-1:0] dec_uq_way,
+    input wire                               uq_dec_take,
+    input wire [              `AF_OFF_W-1:0] align_end_off,
+
+    // Line invalidation in its cycle of effect
+    input wire                    inv_valid,
+    input wire [`AF_IC_SET_W-1:0] inv_set,
+    input wire [`AF_IC_WAY_W-1:0] inv_way,
+
+    // Head of the buffer
+    input  wire                                   head_write,
+    output wire                                   head_valid,
+    output wire                                   head_urgent,
+    output wire                                   head_drop,
+    output wire [                `AF_BLOCK_W-1:0] head_block,
+    output wire [                  `AF_OFF_W-1:0] head_start,
+    output wire [                  `AF_OFF_W-1:0] head_end,
+    output wire                                   head_spill,
+    output wire [                 `AF_PRIV_W-1:0] head_priv,
+    output wire [               `AF_IC_WAY_W-1:0] head_ic_way,
+    output wire [                  `AF_OFF_W-1:0] head_count,
+    output wire [`AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
+    output wire [               `AF_BLOCK_HW-1:0] head_cut,
+    output wire [     `AF_BLOCK_HW*`AF_OFF_W-1:0] head_upto,
+
+    // A complete fill left without being written
+    output wire fill_drop
+);
+
+  localparam U = `AF_UOP_W;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam LANES = `AF_DEC_LANES;
+  localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
+  localparam SLOTS = 4;
+  localparam AGE_URGENT = 3'd4;
+  localparam BLOCK_W = `AF_BLOCK_W;
+  localparam OFF_W = `AF_OFF_W;
+  localparam HW = `AF_BLOCK_HW;
+  localparam COUNT_W = 4;
+  localparam WAY_W = `AF_IC_WAY_W;
+  localparam PRIV_W = `AF_PRIV_W;
+
+  integer i;
+  integer j;
+
+  // Drop everything not yet written
+  wire kill_all = rs_valid | bpu_ovr_valid;
+
+  // ---------------------------------------------------------------------
+  // Group stage
+  // ---------------------------------------------------------------------
+
+  // Register the group first, because the end offset arrives late
+  reg group_valid_reg;
+  reg [LANES-1:0] group_uop_valid_reg;
+  reg [LANES*U-1:0] group_uop_reg;
+  reg [I-1:0] group_idx_reg;
+  reg [BLOCK_W-1:0] group_block_reg;
+  reg group_entry_done_reg;
+  reg [WAY_W-1:0] group_way_reg;
+  reg [OFF_W-1:0] group_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid_reg <= 1'b0;
+    end else begin
+      group_valid_reg <= dec_uq_valid && uq_dec_take && !kill_all && !ctrl_uc_dis;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_uq_valid && uq_dec_take) begin
+      group_uop_valid_reg  <= dec_uq_uop_valid;
+      group_uop_reg        <= dec_uq_uop;
+      group_idx_reg        <= dec_uq_ftq_idx;
+      group_block_reg      <= dec_uq_block;
+      group_entry_done_reg <= dec_uq_entry_done;
+      group_way_reg        <= dec_uq_way;
+      group_end_reg        <= align_end_off;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Collector
+  // ---------------------------------------------------------------------
+
+  reg collect_active_reg;
+  reg collect_bad_reg;
+  reg [I-1:0] collect_idx_reg;
+  reg [BLOCK_W-1:0] collect_block_reg;
+  reg [WAY_W-1:0] collect_way_reg;
+  reg [OFF_W-1:0] collect_start_reg;
+  reg [COUNT_W-1:0] collect_count_reg;
+  reg [ENTRY_UOPS*U-1:0] collect_uops_reg;
+  reg [U-1:0] collect_last_reg;
+
+  reg collect_active_next;
+  reg collect_bad_next;
+  reg [I-1:0] collect_idx_next;
+  reg [BLOCK_W-1:0] collect_block_next;
+  reg [WAY_W-1:0] collect_way_next;
+  reg [OFF_W-1:0] collect_start_next;
+  reg [COUNT_W-1:0] collect_count_next;
+  reg [ENTRY_UOPS*U-1:0] collect_uops_next;
+  reg [U-1:0] collect_last_next;
+
+  // Micro-ops of the group at or below the entry's end, a prefix of the lanes
+  reg [LANES-1:0] kept;
+  reg [COUNT_W-1:0] kept_count;
+  reg kept_exc;
+
+  always @(*) begin
+    kept_count = {COUNT_W{1'b0}};
+    kept_exc   = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      kept[i] = group_uop_valid_reg[i] && (group_uop_reg[i*U+102+:OFF_W] <= group_end_reg);
+      if (kept[i]) begin
+        kept_count = kept_count + 1'b1;
+        if (group_uop_reg[i*U+106+:2] != `AF_EXC_NONE) begin
+          kept_exc = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Last micro-op checks at the end of the entry
+  wire [OFF_W-1:0] last_pc_off = collect_last_next[102+:OFF_W];
+  wire [2:0] last_hw_len = collect_last_next[99+:3];
+  wire last_fused = collect_last_next[`AF_UOP_FUSED];
+  wire [OFF_W+1:0] last_after = {2'b00, last_pc_off} + {3'b000, last_hw_len};
+  wire last_past_end = last_after > {2'b00, group_end_reg} + 6'd1;
+  wire last_cross = last_after > HW;
+
+  reg group_live;
+  reg fill_complete;
+  reg [ENTRY_UOPS*U-1:0] append;
+  reg [COUNT_W:0] total;
+
+  always @(*) begin
+    collect_active_next = collect_active_reg;
+    collect_bad_next    = collect_bad_reg;
+    collect_idx_next    = collect_idx_reg;
+    collect_block_next  = collect_block_reg;
+    collect_way_next    = collect_way_reg;
+    collect_start_next  = collect_start_reg;
+    collect_count_next  = collect_count_reg;
+    collect_uops_next   = collect_uops_reg;
+    collect_last_next   = collect_last_reg;
+    group_live          = group_valid_reg && !kill_all && !ctrl_uc_dis;
+    fill_complete       = 1'b0;
+    append              = collect_uops_reg;
+    total               = {1'b0, collect_count_reg};
+
+    if (group_live) begin
+      // Start a new entry on a new index
+      if (!collect_active_reg || collect_idx_reg != group_idx_reg) begin
+        collect_bad_next   = 1'b0;
+        collect_idx_next   = group_idx_reg;
+        collect_block_next = group_block_reg;
+        collect_way_next   = group_way_reg;
+        collect_count_next = {COUNT_W{1'b0}};
+      end
+      collect_active_next = 1'b1;
+
+      // Append the kept micro-ops
+      total = {1'b0, collect_count_next} + {1'b0, kept_count};
+      if (collect_count_next == {COUNT_W{1'b0}} && kept[0]) begin
+        collect_start_next = group_uop_reg[102+:OFF_W];
+      end
+      for (i = 0; i < ENTRY_UOPS; i = i + 1) begin
+        for (j = 0; j < LANES; j = j + 1) begin
+          if (kept[j] && i[4:0] == {1'b0, collect_count_next} + j[4:0]) begin
+            append[i*U+:U] = group_uop_reg[j*U+:U];
+          end
+        end
+      end
+      for (j = 0; j < LANES; j = j + 1) begin
+        if (kept[j]) begin
+          collect_last_next = group_uop_reg[j*U+:U];
+        end
+      end
+      collect_uops_next = append;
+      if (total > ENTRY_UOPS || kept_exc) begin
+        collect_bad_next = 1'b1;
+      end
+      collect_count_next = total > ENTRY_UOPS ? ENTRY_UOPS[COUNT_W-1:0] : total[COUNT_W-1:0];
+
+      // Close the entry
+      if (group_entry_done_reg) begin
+        collect_active_next = 1'b0;
+        fill_complete = !collect_bad_next && collect_count_next != {COUNT_W{1'b0}} &&
+            !(last_fused && last_past_end) && !(collect_block_next[0] && last_cross);
+      end
+    end else if (kill_all || ctrl_uc_dis) begin
+      collect_active_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      collect_active_reg <= 1'b0;
+      collect_bad_reg    <= 1'b0;
+      collect_count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      collect_active_reg <= collect_active_next;
+      collect_bad_reg    <= collect_bad_next;
+      collect_count_reg  <= collect_count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    collect_idx_reg   <= collect_idx_next;
+    collect_block_reg <= collect_block_next;
+    collect_way_reg   <= collect_way_next;
+    collect_start_reg <= collect_start_next;
+    collect_uops_reg  <= collect_uops_next;
+    collect_last_reg  <= collect_last_next;
+  end
+
+  // ---------------------------------------------------------------------
+  // Fill buffer
+  // ---------------------------------------------------------------------
+
+  localparam META_W = BLOCK_W + 3 * OFF_W + 1 + PRIV_W + WAY_W;
+
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [SLOTS*3-1:0] slot_age_reg;
+  reg [SLOTS*META_W-1:0] slot_meta_reg;
+  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_reg;
+
+  reg [SLOTS-1:0] slot_valid_next;
+  reg [SLOTS*3-1:0] slot_age_next;
+  reg [SLOTS*META_W-1:0] slot_meta_next;
+  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_next;
+
+  // New fill: block, start, end, count, spill, priv, way
+  wire [META_W-1:0] new_meta = {
+    collect_block_next,
+    collect_start_next,
+    group_end_reg,
+    collect_count_next,
+    !collect_block_next[0] && last_cross,
+    cur_priv,
+    collect_way_next
+  };
+
+  // A slot matches the evicted line by set, line_hi and way
+  reg [SLOTS-1:0] slot_inv;
+  reg [SLOTS-1:0] slot_leave;
+  reg [2:0] live_count;
+  reg drop_any;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_inv[i] = inv_valid && slot_meta_reg[i*META_W+META_W-BLOCK_W+1+:6] == inv_set &&
+          slot_meta_reg[i*META_W+:WAY_W] == inv_way;
+    end
+  end
+
+  always @(*) begin
+    slot_valid_next = {SLOTS{1'b0}};
+    slot_age_next   = slot_age_reg;
+    slot_meta_next  = slot_meta_reg;
+    slot_uops_next  = slot_uops_reg;
+    live_count      = 3'd0;
+    drop_any        = 1'b0;
+
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_leave[i] = kill_all || slot_inv[i] || (i == 0 && head_write);
+      if (slot_valid_reg[i] && slot_leave[i] && !(i == 0 && head_write && !kill_all && !slot_inv[i])) begin
+        drop_any = 1'b1;
+      end
+    end
+
+    // Keep the survivors in order
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (slot_valid_reg[i] && !slot_leave[i]) begin
+        slot_valid_next[live_count[1:0]] = 1'b1;
+        slot_age_next[live_count[1:0]*3+:3]                    = slot_age_reg[i*3+:3] == AGE_URGENT ?
+            AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
+        slot_meta_next[live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
+        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] =
+            slot_uops_reg[i*ENTRY_UOPS*U+:ENTRY_UOPS*U];
+        live_count = live_count + 3'd1;
+      end
+    end
+
+    // Append a completed fill, or drop it when the buffer is full
+    if (fill_complete) begin
+      if (live_count < SLOTS) begin
+        slot_valid_next[live_count[1:0]]                           = 1'b1;
+        slot_age_next[live_count[1:0]*3+:3]                        = 3'd0;
+        slot_meta_next[live_count[1:0]*META_W+:META_W]             = new_meta;
+        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] = collect_uops_next;
+      end else begin
+        drop_any = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= {SLOTS{1'b0}};
+      slot_age_reg   <= {SLOTS * 3{1'b0}};
+    end else begin
+      slot_valid_reg <= slot_valid_next;
+      slot_age_reg   <= slot_age_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_meta_reg <= slot_meta_next;
+    slot_uops_reg <= slot_uops_next;
+  end
+
+  // ---------------------------------------------------------------------
+  // Head
+  // ---------------------------------------------------------------------
+
+  wire [META_W-1:0] head_meta = slot_meta_reg[0+:META_W];
+
+  assign head_valid = slot_valid_reg[0];
+  assign head_urgent = slot_age_reg[0+:3] == AGE_URGENT;
+  assign head_drop = slot_valid_reg[0] && (kill_all || slot_inv[0]);
+  assign {head_block, head_start, head_end, head_count, head_spill, head_priv, head_ic_way} =
+      head_meta;
+  assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
+  assign fill_drop = drop_any;
+
+  // Cut and count tables of the head, one row per requested end
+  reg [HW-1:0] cut;
+  reg [HW*OFF_W-1:0] upto;
+  reg [OFF_W-1:0] uop_pc_off;
+  reg [OFF_W+1:0] uop_after;
+
+  always @(*) begin
+    cut  = {HW{1'b0}};
+    upto = {HW * OFF_W{1'b0}};
+    for (i = 0; i < HW; i = i + 1) begin
+      for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
+        uop_pc_off = head_uops[j*U+102+:OFF_W];
+        uop_after  = {2'b00, uop_pc_off} + {3'b000, head_uops[j*U+99+:3]};
+        if (j < head_count && uop_pc_off <= i[OFF_W-1:0]) begin
+          upto[i*OFF_W+:OFF_W] = upto[i*OFF_W+:OFF_W] + 1'b1;
+          if (head_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
+            cut[i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign head_cut  = cut;
+  assign head_upto = upto;
+
+endmodule

@@ -1,0 +1,257 @@
+// Micro-op cache output toward the queue
+
+`include "af_defines.vh"
+
+module af_uc_out (
+    input wire clk,
+    input wire rst_n,
+
+    // Restart bus and override
+    input wire                     rs_valid,
+    input wire                     bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+
+    // Hit entries of the result cycle, one per lookup
+    input wire [                              1:0] hit_valid,
+    input wire [2*`AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] hit_uops,
+    input wire [                  2*`AF_OFF_W-1:0] hit_count,
+    input wire [              2*`AF_FTQ_PTR_W-1:0] hit_ftq_idx,
+    input wire [                   2*`AF_PC_W-1:0] hit_pc,
+
+    // Entries held behind the offer
+    output wire [2:0] skid_count,
+
+    // Offer toward the queue
+    output wire [                       1:0] uc_uq_valid,
+    input  wire                              uq_uc_take,
+    output wire [       2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    output wire [            2*`AF_PC_W-1:0] uc_uq_pc,
+    output wire [          `AF_UC_LANES-1:0] uc_uq_uop_valid,
+    output wire [          `AF_UC_LANES-1:0] uc_uq_uop_ent,
+    output wire [`AF_UC_LANES*`AF_UOP_W-1:0] uc_uq_uop
+);
+
+  localparam U = `AF_UOP_W;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam P = `AF_PC_W;
+  localparam LANES = `AF_UC_LANES;
+  localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
+  localparam COUNT_W = `AF_OFF_W;
+  localparam DEPTH = 5;
+  localparam ENTRY_W = ENTRY_UOPS * U + COUNT_W + I + P;
+
+  // Entry fields from the bottom: pc, index, count, micro-ops
+  localparam IDX_LSB = P;
+  localparam COUNT_LSB = P + I;
+  localparam UOPS_LSB = P + I + COUNT_W;
+
+  integer i;
+  integer j;
+
+  // FTQ index after the override's entry
+  function younger;
+    input [I-1:0] idx;
+    input [I-1:0] base;
+    reg [I-1:0] diff;
+    begin
+      diff    = idx - base;
+      younger = (diff != {I{1'b0}}) && !diff[I-1];
+    end
+  endfunction
+
+  function [2:0] wrap_add;
+    input [2:0] ptr;
+    input [2:0] step;
+    reg [3:0] sum;
+    begin
+      sum      = {1'b0, ptr} + {1'b0, step};
+      wrap_add = sum >= DEPTH ? sum[2:0] - DEPTH[2:0] : sum[2:0];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Arrivals, in lookup order
+  // ---------------------------------------------------------------------
+
+  wire [ENTRY_W-1:0] hit_entry0 = {
+    hit_uops[0+:ENTRY_UOPS*U], hit_count[0+:COUNT_W], hit_ftq_idx[0+:I], hit_pc[0+:P]
+  };
+  wire [ENTRY_W-1:0] hit_entry1 = {
+    hit_uops[ENTRY_UOPS*U+:ENTRY_UOPS*U],
+    hit_count[COUNT_W+:COUNT_W],
+    hit_ftq_idx[I+:I],
+    hit_pc[P+:P]
+  };
+
+  wire [1:0] arrive_live = hit_valid & ~{bpu_ovr_valid && younger(
+      hit_ftq_idx[I+:I], bpu_ovr_idx
+  ), bpu_ovr_valid && younger(
+      hit_ftq_idx[0+:I], bpu_ovr_idx
+  )};
+  wire [ENTRY_W-1:0] arrive0 = arrive_live[0] ? hit_entry0 : hit_entry1;
+  wire [ENTRY_W-1:0] arrive1 = hit_entry1;
+  wire [1:0] arrive_count = {1'b0, arrive_live[0]} + {1'b0, arrive_live[1]};
+
+  // ---------------------------------------------------------------------
+  // Skid and offer state
+  // ---------------------------------------------------------------------
+
+  reg [DEPTH*ENTRY_W-1:0] skid_reg;
+  reg [2:0] skid_head_reg;
+  reg [2:0] skid_count_reg;
+
+  reg [1:0] offer_valid_reg;
+  reg [2*I-1:0] offer_idx_reg;
+  reg [2*P-1:0] offer_pc_reg;
+  reg [LANES-1:0] offer_uop_valid_reg;
+  reg [LANES-1:0] offer_ent_reg;
+  reg [LANES*U-1:0] offer_uop_reg;
+
+  reg [DEPTH*ENTRY_W-1:0] skid_next;
+  reg [2:0] skid_head_next;
+  reg [2:0] skid_count_next;
+
+  reg [1:0] offer_valid_next;
+  reg [2*I-1:0] offer_idx_next;
+  reg [2*P-1:0] offer_pc_next;
+  reg [LANES-1:0] offer_uop_valid_next;
+  reg [LANES-1:0] offer_ent_next;
+  reg [LANES*U-1:0] offer_uop_next;
+
+  // Entries in the skid that the override leaves, and the first two.
+  // Slots are picked by compare so that no index passes the last slot.
+  reg [2:0] skid_live;
+  reg [ENTRY_W-1:0] skid_first;
+  reg [ENTRY_W-1:0] skid_second;
+  always @(*) begin
+    skid_live   = 3'd0;
+    skid_first  = {ENTRY_W{1'b0}};
+    skid_second = {ENTRY_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      for (j = 0; j < DEPTH; j = j + 1) begin
+        if (wrap_add(skid_head_reg, i[2:0]) == j[2:0]) begin
+          if (i < skid_count_reg && !(bpu_ovr_valid && younger(
+                  skid_reg[j*ENTRY_W+IDX_LSB+:I], bpu_ovr_idx
+              ))) begin
+            skid_live = skid_live + 3'd1;
+          end
+          if (i == 0) begin
+            skid_first = skid_reg[j*ENTRY_W+:ENTRY_W];
+          end
+          if (i == 1) begin
+            skid_second = skid_reg[j*ENTRY_W+:ENTRY_W];
+          end
+        end
+      end
+    end
+  end
+
+  // The first two entries of the skid and the arrivals
+  wire offer_free = !offer_valid_reg[0] || uq_uc_take;
+  wire [2:0] avail = skid_live + {1'b0, arrive_count};
+  wire [ENTRY_W-1:0] lead = skid_live != 3'd0 ? skid_first : arrive0;
+  wire [ENTRY_W-1:0] follow = skid_live >= 3'd2 ? skid_second : arrive0;
+  wire follow_valid = skid_live != 3'd0 && avail >= 3'd2;
+  wire [COUNT_W:0] pair_uops = {1'b0, lead[COUNT_LSB+:COUNT_W]} + {1'b0, follow[COUNT_LSB+:COUNT_W]};
+  wire pair = follow_valid && pair_uops <= LANES;
+  wire [1:0] load_count = !offer_free || avail == 3'd0 ? 2'd0 : pair ? 2'd2 : 2'd1;
+  wire [2:0] from_skid = {1'b0, load_count} > skid_live ? skid_live : {1'b0, load_count};
+  wire [1:0] from_arrive = load_count - from_skid[1:0];
+
+  // Pack the loaded entries into the lanes
+  wire [COUNT_W-1:0] lead_count = lead[COUNT_LSB+:COUNT_W];
+  wire [COUNT_W-1:0] follow_count = follow[COUNT_LSB+:COUNT_W];
+
+  always @(*) begin
+    offer_valid_next     = offer_valid_reg;
+    offer_idx_next       = offer_idx_reg;
+    offer_pc_next        = offer_pc_reg;
+    offer_uop_valid_next = offer_uop_valid_reg;
+    offer_ent_next       = offer_ent_reg;
+    offer_uop_next       = offer_uop_reg;
+
+    if (offer_free) begin
+      offer_valid_next     = load_count == 2'd2 ? 2'b11 : load_count == 2'd1 ? 2'b01 : 2'b00;
+      offer_idx_next       = {follow[IDX_LSB+:I], lead[IDX_LSB+:I]};
+      offer_pc_next        = {follow[0+:P], lead[0+:P]};
+      offer_uop_valid_next = {LANES{1'b0}};
+      offer_ent_next       = {LANES{1'b0}};
+      offer_uop_next       = {LANES * U{1'b0}};
+      for (i = 0; i < ENTRY_UOPS; i = i + 1) begin
+        offer_uop_next[i*U+:U] = lead[UOPS_LSB+i*U+:U];
+        if (load_count != 2'd0 && i < lead_count) begin
+          offer_uop_valid_next[i] = 1'b1;
+        end
+      end
+      for (i = 0; i < LANES; i = i + 1) begin
+        for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
+          if (pair && i[COUNT_W:0] == {1'b0, lead_count} + j[COUNT_W:0] && j < follow_count) begin
+            offer_uop_next[i*U+:U]  = follow[UOPS_LSB+j*U+:U];
+            offer_uop_valid_next[i] = 1'b1;
+            offer_ent_next[i]       = 1'b1;
+          end
+        end
+      end
+    end else if (bpu_ovr_valid) begin
+      // Trim a held offer behind the override
+      if (younger(offer_idx_reg[0+:I], bpu_ovr_idx)) begin
+        offer_valid_next     = 2'b00;
+        offer_uop_valid_next = {LANES{1'b0}};
+      end else if (offer_valid_reg[1] && younger(offer_idx_reg[I+:I], bpu_ovr_idx)) begin
+        offer_valid_next     = 2'b01;
+        offer_uop_valid_next = offer_uop_valid_reg & ~offer_ent_reg;
+      end
+    end
+  end
+
+  // Move the rest of the arrivals into the skid
+  reg [2:0] push_count;
+  reg [2:0] tail;
+  always @(*) begin
+    skid_next       = skid_reg;
+    skid_head_next  = wrap_add(skid_head_reg, from_skid);
+    push_count      = {1'b0, arrive_count} - {1'b0, from_arrive};
+    skid_count_next = skid_live - from_skid + push_count;
+    tail            = wrap_add(skid_head_reg, skid_live);
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (push_count != 3'd0 && tail == i[2:0]) begin
+        skid_next[i*ENTRY_W+:ENTRY_W] = push_count == 3'd1 && from_arrive == 2'd1 ? arrive1 : arrive0;
+      end
+      if (push_count == 3'd2 && wrap_add(tail, 3'd1) == i[2:0]) begin
+        skid_next[i*ENTRY_W+:ENTRY_W] = arrive1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      skid_head_reg       <= 3'd0;
+      skid_count_reg      <= 3'd0;
+      offer_valid_reg     <= 2'b00;
+      offer_uop_valid_reg <= {LANES{1'b0}};
+      offer_ent_reg       <= {LANES{1'b0}};
+    end else begin
+      skid_head_reg       <= skid_head_next;
+      skid_count_reg      <= skid_count_next;
+      offer_valid_reg     <= offer_valid_next;
+      offer_uop_valid_reg <= offer_uop_valid_next;
+      offer_ent_reg       <= offer_ent_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    skid_reg      <= skid_next;
+    offer_idx_reg <= offer_idx_next;
+    offer_pc_reg  <= offer_pc_next;
+    offer_uop_reg <= offer_uop_next;
+  end
+
+  assign skid_count      = skid_count_reg;
+  assign uc_uq_valid     = offer_valid_reg;
+  assign uc_uq_ftq_idx   = offer_idx_reg;
+  assign uc_uq_pc        = offer_pc_reg;
+  assign uc_uq_uop_valid = offer_uop_valid_reg;
+  assign uc_uq_uop_ent   = offer_ent_reg;
+  assign uc_uq_uop       = offer_uop_reg;
+
+endmodule

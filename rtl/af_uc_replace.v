@@ -1,0 +1,233 @@
+// Micro-op cache replacement state of one bank
+
+`include "af_defines.vh"
+
+module af_uc_replace (
+    input wire clk,
+    input wire rst_n,
+
+    // Hits of one result cycle, both in one set, applied in the next cycle
+    input wire [               1:0] hit_valid,
+    input wire [  `AF_UC_SET_W-1:0] hit_set,
+    input wire [2*`AF_UC_WAY_W-1:0] hit_first,
+    input wire [               1:0] hit_two,
+    input wire [2*`AF_UC_WAY_W-1:0] hit_second,
+
+    // Fill written in this cycle
+    input  wire                    fill_valid,
+    input  wire [`AF_UC_SET_W-1:0] fill_set,
+    input  wire                    fill_two,
+    input  wire [ `AF_UC_WAYS-1:0] fill_row_valid,
+    input  wire [`AF_UC_ESC_W-1:0] escape,
+    input  wire                    coarse_en,
+    output wire [`AF_UC_WAY_W-1:0] victim_first,
+    output wire [`AF_UC_WAY_W-1:0] victim_second
+);
+
+  localparam WAYS = `AF_UC_WAYS;
+  localparam WAY_W = `AF_UC_WAY_W;
+  localparam SETS = `AF_UC_SETS;
+  localparam ROW_W = WAYS * WAY_W;
+  localparam TOUCHES = 4;
+
+  integer set_index;
+  integer way_index;
+  integer step;
+
+  // Victim order key: class in bits 4:3 (invalid, escape candidate, other),
+  // then way number, fill-stack position or inverted rank
+  function [5*WAYS-1:0] victim_keys;
+    input [WAYS-1:0] row_valid;
+    input [ROW_W-1:0] row_pos;
+    input [ROW_W-1:0] row_rank;
+    input [WAYS-1:0] row_hit;
+    input [WAY_W-1:0] esc;
+    input use_escape;
+    integer i;
+    reg [WAY_W-1:0] pos;
+    reg [WAY_W-1:0] rank;
+    begin
+      for (i = 0; i < WAYS; i = i + 1) begin
+        pos  = row_pos[i*WAY_W+:WAY_W];
+        rank = row_rank[i*WAY_W+:WAY_W];
+        if (!row_valid[i]) begin
+          victim_keys[i*5+:5] = {2'd0, i[WAY_W-1:0]};
+        end else if (use_escape && pos >= esc && !row_hit[i]) begin
+          victim_keys[i*5+:5] = {2'd1, pos};
+        end else begin
+          victim_keys[i*5+:5] = {2'd2, ~rank};
+        end
+      end
+    end
+  endfunction
+
+  // Way whose key has exactly `place` smaller keys
+  function [WAY_W-1:0] way_at_place;
+    input [5*WAYS-1:0] keys;
+    input [WAY_W-1:0] place;
+    integer i;
+    integer j;
+    reg [WAY_W:0] smaller;
+    begin
+      way_at_place = {WAY_W{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) begin
+        smaller = {(WAY_W + 1) {1'b0}};
+        for (j = 0; j < WAYS; j = j + 1) begin
+          if (j != i && keys[j*5+:5] < keys[i*5+:5]) begin
+            smaller = smaller + 1'b1;
+          end
+        end
+        if (smaller == {1'b0, place}) begin
+          way_at_place = i[WAY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Move ways to the front of an order, one after another: the last one
+  // named ends at 0, and every other way moves back by the number of moved
+  // ways that were behind it
+  function [ROW_W-1:0] move_front;
+    input [ROW_W-1:0] order;
+    input [TOUCHES-1:0] moved_valid;
+    input [TOUCHES*WAY_W-1:0] moved_way;
+    integer i;
+    integer j;
+    integer k;
+    reg [WAYS-1:0] moved;
+    reg [2*WAYS-1:0] last_step;
+    reg [WAY_W-1:0] shift;
+    begin
+      // Find each way's last move
+      moved     = {WAYS{1'b0}};
+      last_step = {2 * WAYS{1'b0}};
+      for (k = 0; k < TOUCHES; k = k + 1) begin
+        if (moved_valid[k]) begin
+          moved[moved_way[k*WAY_W+:WAY_W]] = 1'b1;
+          last_step[moved_way[k*WAY_W+:WAY_W]*2+:2] = k[1:0];
+        end
+      end
+
+      // Order the moved ways by recency, shift the rest
+      for (i = 0; i < WAYS; i = i + 1) begin
+        shift = {WAY_W{1'b0}};
+        for (j = 0; j < WAYS; j = j + 1) begin
+          if (j != i && moved[j]) begin
+            if (moved[i] ? (last_step[j*2+:2] > last_step[i*2+:2]) :
+                (order[j*WAY_W+:WAY_W] > order[i*WAY_W+:WAY_W])) begin
+              shift = shift + 1'b1;
+            end
+          end
+        end
+        move_front[i*WAY_W+:WAY_W] = moved[i] ? shift : order[i*WAY_W+:WAY_W] + shift;
+      end
+    end
+  endfunction
+
+  // Ways whose fill-stack position changes when `moved` go to the top
+  function [WAYS-1:0] pushed_down;
+    input [ROW_W-1:0] row_pos;
+    input [TOUCHES-1:0] moved_valid;
+    input [TOUCHES*WAY_W-1:0] moved_way;
+    integer i;
+    integer k;
+    reg [WAY_W-1:0] top;
+    begin
+      pushed_down = {WAYS{1'b0}};
+      for (k = 0; k < TOUCHES; k = k + 1) begin
+        if (moved_valid[k]) begin
+          top = row_pos[moved_way[k*WAY_W+:WAY_W]*WAY_W+:WAY_W];
+          for (i = 0; i < WAYS; i = i + 1) begin
+            if (row_pos[i*WAY_W+:WAY_W] < top) begin
+              pushed_down[i] = 1'b1;
+            end
+          end
+          pushed_down[moved_way[k*WAY_W+:WAY_W]] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------
+
+  reg [SETS*ROW_W-1:0] pos_reg;
+  reg [SETS*ROW_W-1:0] rank_reg;
+  reg [SETS*WAYS-1:0] hit_reg;
+
+  // Hit row
+  wire [ROW_W-1:0] hit_row_rank = rank_reg[hit_set*ROW_W+:ROW_W];
+  wire [WAYS-1:0] hit_row_hit = hit_reg[hit_set*WAYS+:WAYS];
+
+  // Touch the second way, then the first, of lookup 0 and then lookup 1
+  wire [TOUCHES-1:0] touch_valid = {
+    hit_valid[1], hit_valid[1] & hit_two[1], hit_valid[0], hit_valid[0] & hit_two[0]
+  };
+  wire [TOUCHES*WAY_W-1:0] touch_way = {
+    hit_first[WAY_W+:WAY_W], hit_second[WAY_W+:WAY_W], hit_first[0+:WAY_W], hit_second[0+:WAY_W]
+  };
+
+  reg [ROW_W-1:0] hit_new_rank;
+  reg [WAYS-1:0] hit_new_hit;
+
+  always @(*) begin
+    hit_new_rank = move_front(hit_row_rank, touch_valid, touch_way);
+    hit_new_hit  = hit_row_hit;
+    for (step = 0; step < TOUCHES; step = step + 1) begin
+      if (touch_valid[step]) begin
+        hit_new_hit[touch_way[step*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Fill row and victims
+  wire [ROW_W-1:0] fill_row_pos = pos_reg[fill_set*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] fill_row_rank = rank_reg[fill_set*ROW_W+:ROW_W];
+  wire [WAYS-1:0] fill_row_hit = hit_reg[fill_set*WAYS+:WAYS];
+
+  wire [5*WAYS-1:0] keys = victim_keys(
+      fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
+  );
+
+  assign victim_first  = way_at_place(keys, 3'd0);
+  assign victim_second = way_at_place(keys, 3'd1);
+
+  // The second way goes to the top first, so the first way ends at 0
+  wire [TOUCHES-1:0] fill_moved_valid = {2'b00, 1'b1, fill_two};
+  wire [TOUCHES*WAY_W-1:0] fill_moved_way = {{2 * WAY_W{1'b0}}, victim_first, victim_second};
+
+  reg [ROW_W-1:0] fill_new_pos;
+  reg [ROW_W-1:0] fill_new_rank;
+  reg [WAYS-1:0] fill_new_hit;
+
+  always @(*) begin
+    fill_new_pos  = move_front(fill_row_pos, fill_moved_valid, fill_moved_way);
+    fill_new_rank = move_front(fill_row_rank, fill_moved_valid, fill_moved_way);
+    fill_new_hit  = fill_row_hit & ~pushed_down(fill_row_pos, fill_moved_valid, fill_moved_way);
+  end
+
+  // Write back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+        for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+          pos_reg[(set_index*WAYS+way_index)*WAY_W+:WAY_W]  <= way_index[WAY_W-1:0];
+          rank_reg[(set_index*WAYS+way_index)*WAY_W+:WAY_W] <= way_index[WAY_W-1:0];
+        end
+      end
+      hit_reg <= {SETS * WAYS{1'b0}};
+    end else begin
+      if (hit_valid != 2'b00) begin
+        rank_reg[hit_set*ROW_W+:ROW_W] <= hit_new_rank;
+        hit_reg[hit_set*WAYS+:WAYS]    <= hit_new_hit;
+      end
+      if (fill_valid) begin
+        pos_reg[fill_set*ROW_W+:ROW_W]  <= fill_new_pos;
+        rank_reg[fill_set*ROW_W+:ROW_W] <= fill_new_rank;
+        hit_reg[fill_set*WAYS+:WAYS]    <= fill_new_hit;
+      end
+    end
+  end
+
+endmodule

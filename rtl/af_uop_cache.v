@@ -1,0 +1,666 @@
+// Micro-op cache
+
+`include "af_defines.vh"
+
+module af_uop_cache #(
+    parameter COARSE_REPLACE_EN = 1,
+    parameter EPOCH_FILLS       = 256,
+    parameter HOLD_EPOCHS       = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Restart bus and override
+    input wire                     rs_valid,
+    input wire                     rs_flush,
+    input wire [              1:0] rs_flush_kind,
+    input wire                     bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+
+    // Privilege and control
+    input wire [1:0] cur_priv,
+    input wire       ctrl_uc_dis,
+    input wire       ctrl_coarse_dis,
+
+    // Lookups from fetch control
+    input  wire [                1:0] fetch_uc_valid,
+    output wire                       uc_fetch_ready,
+    input  wire [     2*`AF_PC_W-1:0] fetch_uc_pc,
+    input  wire [                7:0] fetch_uc_end_off,
+    input  wire [2*`AF_FTQ_PTR_W-1:0] fetch_uc_ftq_idx,
+    input  wire                       fetch_uc_first,
+    output wire [                1:0] uc_fetch_hit,
+    output wire [                1:0] uc_fetch_spill,
+
+    // Hit entries toward the queue
+    output wire [                1:0] uc_uq_valid,
+    input  wire                       uq_uc_take,
+    output wire [2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    output wire [     2*`AF_PC_W-1:0] uc_uq_pc,
+    output wire [               15:0] uc_uq_uop_valid,
+    output wire [               15:0] uc_uq_uop_ent,
+    output wire [   16*`AF_UOP_W-1:0] uc_uq_uop,
+
+    // Decode-path groups for fills
+    input wire dec_uq_valid,
+    input wire [7:0] dec_uq_uop_valid,
+    input wire [8*`AF_UOP_W-1:0] dec_uq_uop,
+    input wire [`AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input wire [`AF_PC_W-1:0] dec_uq_pc,
+    input wire dec_uq_done,
+    input wire dec_uq_entry_done,
+    input wire [2:0] dec_uq_way,
+    input wire dec_uq_first,
+    input wire uq_dec_take,
+    input wire [11:0] ftq_align_end_off,  // port 0 (bits 3:0) is the decode-path group's entry
+
+    // Line evictions from the instruction cache
+    input wire       ic_uc_inv_valid,
+    input wire [5:0] ic_uc_inv_set,
+    input wire [2:0] ic_uc_inv_way,
+
+    // Escape-point status
+    output wire [2:0] uc_status_escape,
+    output wire       uc_status_train,
+    output wire [7:0] uc_status_epoch
+);
+
+  localparam P = `AF_PC_W;
+  localparam I = `AF_FTQ_PTR_W;
+  localparam U = `AF_UOP_W;
+  localparam WAYS = `AF_UC_WAYS;
+  localparam WAY_W = `AF_UC_WAY_W;
+  localparam SETS = `AF_UC_SETS;
+  localparam SET_W = `AF_UC_SET_W;
+  localparam TAG_W = `AF_UC_TAG_W;
+  localparam OFF_W = `AF_OFF_W;
+  localparam HW = `AF_BLOCK_HW;
+  localparam WAY_UOPS = `AF_UC_WAY_UOPS;
+  localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
+  localparam BLOCK_W = `AF_BLOCK_W;
+  localparam IC_WAY_W = `AF_IC_WAY_W;
+  localparam SKID_DEPTH = 5;
+
+  // Tag row fields
+  localparam ADDR_W = 28;
+  localparam TAG_START = 28;
+  localparam TAG_END = 32;
+  localparam TAG_SPILL = 36;
+  localparam TAG_PRIV = 37;
+  localparam TAG_TWO = 43;
+  localparam TAG_SECOND = 44;
+
+  // Data row fields: six micro-ops, then for a first way the cut and
+  // count tables indexed by the requested end
+  localparam DATA_W = 768;
+  localparam DATA_CUT = WAY_UOPS * U;
+  localparam DATA_UPTO = DATA_CUT + HW;
+  localparam DATA_USED = DATA_UPTO + HW * OFF_W;
+
+  integer port;
+  integer way;
+  integer row_bank;
+  integer row_set;
+  integer row_way;
+  integer probe_way;
+  integer partner_way;
+
+  function [WAY_W-1:0] encode;
+    input [WAYS-1:0] onehot;
+    integer i;
+    begin
+      encode = {WAY_W{1'b0}};
+      for (i = 0; i < WAYS; i = i + 1) begin
+        if (onehot[i]) begin
+          encode = encode | i[WAY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Flushes that clear the cache
+  wire clear = rs_valid && rs_flush &&
+      (rs_flush_kind == `AF_FLUSH_FENCEI || rs_flush_kind == `AF_FLUSH_XLATE);
+
+  function younger;
+    input [I-1:0] idx;
+    input [I-1:0] base;
+    reg [I-1:0] diff;
+    begin
+      diff    = idx - base;
+      younger = (diff != {I{1'b0}}) && !diff[I-1];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Entry state in flops
+  // ---------------------------------------------------------------------
+
+  reg [2*SETS*WAYS-1:0] valid_reg;
+  reg [2*SETS*WAYS*IC_WAY_W-1:0] ic_way_reg;
+  reg [2*SETS*WAYS-1:0] line_hi_reg;
+
+  // ---------------------------------------------------------------------
+  // Fill buffer
+  // ---------------------------------------------------------------------
+
+  wire head_valid;
+  wire head_urgent;
+  wire head_drop;
+  wire [BLOCK_W-1:0] head_block;
+  wire [OFF_W-1:0] head_start;
+  wire [OFF_W-1:0] head_end;
+  wire head_spill;
+  wire [1:0] head_priv;
+  wire [IC_WAY_W-1:0] head_ic_way;
+  wire [OFF_W-1:0] head_count;
+  wire [ENTRY_UOPS*U-1:0] head_uops;
+  wire [HW-1:0] head_cut;
+  wire [HW*OFF_W-1:0] head_upto;
+  wire fill_write;
+  wire fill_drop;
+
+  reg inv_valid_reg;
+  reg [5:0] inv_set_reg;
+  reg [2:0] inv_way_reg;
+
+  af_uc_fill u_fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rs_valid         (rs_valid),
+      .bpu_ovr_valid    (bpu_ovr_valid),
+      .ctrl_uc_dis      (ctrl_uc_dis),
+      .cur_priv         (cur_priv),
+      .dec_uq_valid     (dec_uq_valid),
+      .dec_uq_uop_valid (dec_uq_uop_valid),
+      .dec_uq_uop       (dec_uq_uop),
+      .dec_uq_ftq_idx   (dec_uq_ftq_idx),
+      .dec_uq_block     (dec_uq_pc[P-1:5]),
+      .dec_uq_entry_done(dec_uq_entry_done),
+      .dec_uq_way       (dec_uq_way),
+      .uq_dec_take      (uq_dec_take),
+      .align_end_off    (ftq_align_end_off[3:0]),
+      .inv_valid        (inv_valid_reg),
+      .inv_set          (inv_set_reg),
+      .inv_way          (inv_way_reg),
+      .head_write       (fill_write),
+      .head_valid       (head_valid),
+      .head_urgent      (head_urgent),
+      .head_drop        (head_drop),
+      .head_block       (head_block),
+      .head_start       (head_start),
+      .head_end         (head_end),
+      .head_spill       (head_spill),
+      .head_priv        (head_priv),
+      .head_ic_way      (head_ic_way),
+      .head_count       (head_count),
+      .head_uops        (head_uops),
+      .head_cut         (head_cut),
+      .head_upto        (head_upto),
+      .fill_drop        (fill_drop)
+  );
+
+  wire head_bank = head_block[0];
+  wire [SET_W-1:0] head_set = head_block[SET_W:1];
+  wire head_line_hi = head_block[SET_W+1];
+  wire [ADDR_W-1:0] head_addr = head_block[BLOCK_W-1:SET_W+1];
+  wire head_two = head_count > WAY_UOPS;
+
+  // ---------------------------------------------------------------------
+  // Lookup cycle
+  // ---------------------------------------------------------------------
+
+  wire [2:0] skid_count;
+  reg [1:0] lk_valid_reg;
+  reg [1:0] read_prev_reg;
+  reg probe_reg;
+
+  wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
+  wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
+
+  // A fill that has waited four cycles holds its bank against lookups
+  wire [1:0] fill_hold = {2{head_valid && head_urgent && !head_drop}} & {head_bank, !head_bank};
+  wire [3:0] in_flight = {1'b0, skid_count} + {2'b00, lk_valid_reg[0]} +
+      {2'b00, lk_valid_reg[1]} + 4'd2;
+  wire space_ok = in_flight <= SKID_DEPTH;
+  wire bank_held = (fetch_uc_valid[0] && fill_hold[lk_bank[0]]) ||
+      (fetch_uc_valid[1] && fill_hold[lk_bank[1]]);
+
+  assign uc_fetch_ready = fetch_uc_first || (space_ok && !bank_held);
+
+  wire lk_accept = fetch_uc_valid[0] && uc_fetch_ready && !rs_valid;
+  wire [1:0] lk_live = fetch_uc_valid & {2{lk_accept}} & ~{bpu_ovr_valid && younger(
+      fetch_uc_ftq_idx[I+:I], bpu_ovr_idx
+  ), bpu_ovr_valid && younger(
+      fetch_uc_ftq_idx[0+:I], bpu_ovr_idx
+  )};
+  wire [1:0] bank_read;
+  assign bank_read[0] = lk_accept && ((fetch_uc_valid[0] && !lk_bank[0]) ||
+                                      (fetch_uc_valid[1] && !lk_bank[1]));
+  assign bank_read[1] = lk_accept && ((fetch_uc_valid[0] && lk_bank[0]) ||
+                                      (fetch_uc_valid[1] && lk_bank[1]));
+
+  // Two lookups in one bank are of one block, so lookup 0's set serves both
+  wire [2*SET_W-1:0] read_set;
+  assign read_set[0+:SET_W] = (fetch_uc_valid[0] && !lk_bank[0]) ?
+      lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+  assign read_set[SET_W+:SET_W] = (fetch_uc_valid[0] && lk_bank[0]) ?
+      lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+
+  // Probe the tags of the head fill's set. The bank must see no lookup in
+  // this cycle nor the one before, so that no hit of that bank lands
+  // between the victim choice and the write in the next cycle.
+  wire probe = head_valid && !head_drop && !probe_reg && !read_prev_reg[head_bank] &&
+      !bank_read[head_bank] && !rs_valid;
+
+  // Write in the cycle after the probe unless a lookup takes the bank
+  assign fill_write = probe_reg && head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
+
+  // Lookup stage registers; the late end offset of a first lookup is used only from here
+  reg [2*P-1:0] lk_pc_reg;
+  reg [2*OFF_W-1:0] lk_end_reg;
+  reg [2*I-1:0] lk_idx_reg;
+  reg [1:0] lk_priv_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_valid_reg  <= 2'b00;
+      read_prev_reg <= 2'b00;
+      probe_reg     <= 1'b0;
+    end else begin
+      lk_valid_reg  <= lk_live;
+      read_prev_reg <= bank_read;
+      probe_reg     <= probe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_accept) begin
+      lk_pc_reg   <= fetch_uc_pc;
+      lk_end_reg  <= fetch_uc_end_off;
+      lk_idx_reg  <= fetch_uc_ftq_idx;
+      lk_priv_reg <= cur_priv;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Arrays
+  // ---------------------------------------------------------------------
+
+  wire [2*WAYS*TAG_W-1:0] tag_rd_data;
+  wire [2*WAYS*DATA_W-1:0] data_rd_data;
+  wire [2*WAYS-1:0] tag_wr_en;
+  wire [WAYS*TAG_W-1:0] tag_wr_data;
+  wire [WAYS*DATA_W-1:0] data_wr_data;
+
+  wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {head_bank, !head_bank});
+  wire [2*SET_W-1:0] tag_rd_set = {
+    bank_read[1] ? read_set[SET_W+:SET_W] : head_set, bank_read[0] ? read_set[0+:SET_W] : head_set
+  };
+
+  af_uc_array #(
+      .DATA_W(DATA_W)
+  ) u_array (
+      .clk         (clk),
+      .tag_rd_en   (tag_rd_en),
+      .tag_rd_set  (tag_rd_set),
+      .tag_rd_data (tag_rd_data),
+      .tag_wr_en   (tag_wr_en),
+      .tag_wr_set  (head_set),
+      .tag_wr_data (tag_wr_data),
+      .data_rd_en  (bank_read),
+      .data_rd_set (read_set),
+      .data_rd_data(data_rd_data),
+      .data_wr_en  (tag_wr_en),
+      .data_wr_set (head_set),
+      .data_wr_data(data_wr_data)
+  );
+
+  // ---------------------------------------------------------------------
+  // Result cycle: compare and select
+  // ---------------------------------------------------------------------
+
+  reg [1:0] hit;
+  reg [1:0] spill;
+  reg [2*WAY_W-1:0] hit_first;
+  reg [2*WAY_W-1:0] hit_second;
+  reg [1:0] hit_two;
+  reg [2*OFF_W-1:0] hit_count;
+  reg [2*ENTRY_UOPS*U-1:0] hit_uops;
+
+  reg [WAYS*TAG_W-1:0] rd_tags;
+  reg [WAYS*DATA_W-1:0] rd_data;
+  reg [WAYS-1:0] rd_valid;
+  reg [WAYS-1:0] entry_match;
+  reg [WAYS-1:0] second_match;
+  reg [TAG_W-1:0] tag_row;
+  reg [DATA_W-1:0] first_row;
+  reg [DATA_W-1:0] second_row;
+  reg [OFF_W-1:0] req_end;
+  reg [HW-1:0] cut_row;
+  reg bank;
+  reg [SET_W-1:0] set;
+
+  always @(*) begin
+    for (port = 0; port < 2; port = port + 1) begin
+      bank     = lk_pc_reg[port*P+5];
+      set      = lk_pc_reg[port*P+6+:SET_W];
+      req_end  = lk_end_reg[port*OFF_W+:OFF_W];
+      rd_tags  = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
+      rd_data  = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
+      rd_valid = valid_reg[{bank, set}*WAYS+:WAYS];
+
+      // Match the key; the first way also checks priv, end and the cut
+      for (way = 0; way < WAYS; way = way + 1) begin
+        tag_row = rd_tags[way*TAG_W+:TAG_W];
+        cut_row = rd_data[way*DATA_W+DATA_CUT+:HW];
+        second_match[way] = rd_valid[way] &&
+            tag_row[0+:ADDR_W] == lk_pc_reg[port*P+11+:ADDR_W] &&
+            tag_row[TAG_START+:OFF_W] == lk_pc_reg[port*P+1+:OFF_W];
+        entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
+            tag_row[TAG_PRIV+:2] == lk_priv_reg &&
+            tag_row[TAG_END+:OFF_W] >= req_end &&
+            !cut_row[req_end];
+        second_match[way] = second_match[way] && tag_row[TAG_SECOND];
+      end
+
+      // Select both ways of the hit entry
+      first_row  = {DATA_W{1'b0}};
+      second_row = {DATA_W{1'b0}};
+      tag_row    = {TAG_W{1'b0}};
+      for (way = 0; way < WAYS; way = way + 1) begin
+        if (entry_match[way]) begin
+          first_row = first_row | rd_data[way*DATA_W+:DATA_W];
+          tag_row   = tag_row | rd_tags[way*TAG_W+:TAG_W];
+        end
+        if (second_match[way]) begin
+          second_row = second_row | rd_data[way*DATA_W+:DATA_W];
+        end
+      end
+
+      hit[port] = entry_match != {WAYS{1'b0}};
+      spill[port] = tag_row[TAG_SPILL] && (&req_end);
+      hit_first[port*WAY_W+:WAY_W] = encode(entry_match);
+      hit_second[port*WAY_W+:WAY_W] = encode(second_match);
+      hit_two[port] = tag_row[TAG_TWO];
+      hit_count[port*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
+      hit_uops[port*ENTRY_UOPS*U+:ENTRY_UOPS*U] = {
+        second_row[0+:WAY_UOPS*U], first_row[0+:WAY_UOPS*U]
+      };
+    end
+  end
+
+  wire [1:0] lk_hit = lk_valid_reg & hit;
+
+  assign uc_fetch_hit   = lk_hit;
+  assign uc_fetch_spill = lk_hit & spill;
+
+  // ---------------------------------------------------------------------
+  // Output toward the queue
+  // ---------------------------------------------------------------------
+
+  af_uc_out u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rs_valid       (rs_valid),
+      .bpu_ovr_valid  (bpu_ovr_valid),
+      .bpu_ovr_idx    (bpu_ovr_idx),
+      .hit_valid      (lk_hit),
+      .hit_uops       (hit_uops),
+      .hit_count      (hit_count),
+      .hit_ftq_idx    (lk_idx_reg),
+      .hit_pc         (lk_pc_reg),
+      .skid_count     (skid_count),
+      .uc_uq_valid    (uc_uq_valid),
+      .uq_uc_take     (uq_uc_take),
+      .uc_uq_ftq_idx  (uc_uq_ftq_idx),
+      .uc_uq_pc       (uc_uq_pc),
+      .uc_uq_uop_valid(uc_uq_uop_valid),
+      .uc_uq_uop_ent  (uc_uq_uop_ent),
+      .uc_uq_uop      (uc_uq_uop)
+  );
+
+  // ---------------------------------------------------------------------
+  // Replacement
+  // ---------------------------------------------------------------------
+
+  // Hits are applied in the cycle after their result cycle
+  reg [1:0] rep_hit_reg;
+  reg [1:0] rep_bank_reg;
+  reg [2*SET_W-1:0] rep_set_reg;
+  reg [2*WAY_W-1:0] rep_first_reg;
+  reg [2*WAY_W-1:0] rep_second_reg;
+  reg [1:0] rep_two_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rep_hit_reg <= 2'b00;
+    end else begin
+      rep_hit_reg <= lk_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    rep_bank_reg   <= {lk_pc_reg[P+5], lk_pc_reg[5]};
+    rep_set_reg    <= {lk_pc_reg[P+6+:SET_W], lk_pc_reg[6+:SET_W]};
+    rep_first_reg  <= hit_first;
+    rep_second_reg <= hit_second;
+    rep_two_reg    <= hit_two;
+  end
+
+  // Probed tags of the head fill's set
+  wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[head_bank*WAYS*TAG_W+:WAYS*TAG_W];
+  wire [WAYS-1:0] probe_valid = valid_reg[{head_bank, head_set}*WAYS+:WAYS];
+
+  // A present entry of the same key is invalidated first
+  reg [WAYS-1:0] key_match;
+  always @(*) begin
+    for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
+      key_match[probe_way] = probe_valid[probe_way] &&
+          probe_tags[probe_way*TAG_W+:ADDR_W] == head_addr &&
+          probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == head_start;
+    end
+  end
+  wire [WAYS-1:0] fill_row_valid = probe_valid & ~key_match;
+
+  wire [WAY_W-1:0] escape;
+  wire coarse_en;
+  wire [2*WAY_W-1:0] victim_first;
+  wire [2*WAY_W-1:0] victim_second;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < 2; bank_index = bank_index + 1) begin : g_replace
+      wire [1:0] hit_here = rep_hit_reg & {
+        rep_bank_reg[1] == bank_index[0], rep_bank_reg[0] == bank_index[0]
+      };
+
+      af_uc_replace u_replace (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .hit_valid     (hit_here),
+          .hit_set       (hit_here[0] ? rep_set_reg[0+:SET_W] : rep_set_reg[SET_W+:SET_W]),
+          .hit_first     (rep_first_reg),
+          .hit_two       (rep_two_reg),
+          .hit_second    (rep_second_reg),
+          .fill_valid    (fill_write && head_bank == bank_index[0]),
+          .fill_set      (head_set),
+          .fill_two      (head_two),
+          .fill_row_valid(fill_row_valid),
+          .escape        (escape),
+          .coarse_en     (coarse_en),
+          .victim_first  (victim_first[bank_index*WAY_W+:WAY_W]),
+          .victim_second (victim_second[bank_index*WAY_W+:WAY_W])
+      );
+    end
+  endgenerate
+
+  wire [WAY_W-1:0] way_a = victim_first[head_bank*WAY_W+:WAY_W];
+  wire [WAY_W-1:0] way_b = victim_second[head_bank*WAY_W+:WAY_W];
+
+  // Evicting a way of a two-way entry also invalidates its other way
+  wire [TAG_W-1:0] victim_tag_a = probe_tags[way_a*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] victim_tag_b = probe_tags[way_b*TAG_W+:TAG_W];
+  reg  [ WAYS-1:0] partner;
+  reg  [ WAYS-1:0] fill_ways;
+  always @(*) begin
+    fill_ways = {WAYS{1'b0}};
+    fill_ways[way_a] = 1'b1;
+    if (head_two) begin
+      fill_ways[way_b] = 1'b1;
+    end
+    for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
+      partner[partner_way] = fill_row_valid[partner_way] && (
+          (fill_row_valid[way_a] && victim_tag_a[TAG_TWO] &&
+           probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W] == victim_tag_a[0+:ADDR_W+OFF_W]) ||
+          (head_two && fill_row_valid[way_b] && victim_tag_b[TAG_TWO] &&
+           probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W] == victim_tag_b[0+:ADDR_W+OFF_W]));
+    end
+  end
+  wire [WAYS-1:0] fill_new_valid = (fill_row_valid & ~partner) | fill_ways;
+
+  // Tag and data rows of the fill
+  wire [TAG_SECOND-1:0] fill_tag = {
+    head_two, head_count, head_priv, head_spill, head_end, head_start, head_addr
+  };
+  wire [DATA_W-1:0] fill_first_row = {
+    {DATA_W - DATA_USED{1'b0}}, head_upto, head_cut, head_uops[0+:WAY_UOPS*U]
+  };
+  wire [DATA_W-1:0] fill_second_row = {
+    {DATA_W - WAY_UOPS * U{1'b0}}, head_uops[WAY_UOPS*U+:WAY_UOPS*U]
+  };
+
+  genvar way_index;
+  generate
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_fill_way
+      wire is_first = way_a == way_index;
+      assign tag_wr_data[way_index*TAG_W+:TAG_W] = {1'b0, !is_first, fill_tag};
+      assign data_wr_data[way_index*DATA_W+:DATA_W] = is_first ? fill_first_row : fill_second_row;
+      assign tag_wr_en[way_index] = fill_write && !head_bank && fill_ways[way_index];
+      assign tag_wr_en[WAYS+way_index] = fill_write && head_bank && fill_ways[way_index];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Valid bits, invalidation and clear
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inv_valid_reg <= 1'b0;
+    end else begin
+      inv_valid_reg <= ic_uc_inv_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    inv_set_reg <= ic_uc_inv_set;
+    inv_way_reg <= ic_uc_inv_way;
+  end
+
+  reg [2*SETS*WAYS-1:0] valid_next;
+  reg [2*SETS*WAYS*IC_WAY_W-1:0] ic_way_next;
+  reg [2*SETS*WAYS-1:0] line_hi_next;
+  reg fill_here;
+  reg evicted;
+  integer slot;
+
+  // A fill'row_set new ways win over a notice that matched their old line
+  always @(*) begin
+    valid_next   = valid_reg;
+    ic_way_next  = ic_way_reg;
+    line_hi_next = line_hi_reg;
+    for (row_bank = 0; row_bank < 2; row_bank = row_bank + 1) begin
+      for (row_set = 0; row_set < SETS; row_set = row_set + 1) begin
+        fill_here = fill_write && head_bank == row_bank[0] && head_set == row_set[SET_W-1:0];
+        for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin
+          slot = (row_bank * SETS + row_set) * WAYS + row_way;
+          evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == row_set[SET_W-1:0] &&
+              line_hi_reg[slot] == inv_set_reg[SET_W] &&
+              ic_way_reg[slot*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
+          if (fill_here) begin
+            valid_next[slot] = fill_ways[row_way] || (fill_new_valid[row_way] && !evicted);
+          end else begin
+            valid_next[slot] = valid_reg[slot] && !evicted;
+          end
+          if (fill_here && fill_ways[row_way]) begin
+            ic_way_next[slot*IC_WAY_W+:IC_WAY_W] = head_ic_way;
+            line_hi_next[slot] = head_line_hi;
+          end
+        end
+      end
+    end
+    if (clear) begin
+      valid_next = {2 * SETS * WAYS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {2 * SETS * WAYS{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ic_way_reg  <= ic_way_next;
+    line_hi_reg <= line_hi_next;
+  end
+
+  // ---------------------------------------------------------------------
+  // Escape-point controller
+  // ---------------------------------------------------------------------
+
+  generate
+    if (COARSE_REPLACE_EN != 0) begin : g_escape
+      wire [1:0] hit_events = {1'b0, lk_hit[0]} + {1'b0, lk_hit[1]};
+      wire [2:0] escape_point;
+      wire train;
+      wire [7:0] epoch;
+
+      af_uc_escape #(
+          .EPOCH_FILLS(EPOCH_FILLS),
+          .HOLD_EPOCHS(HOLD_EPOCHS)
+      ) u_escape (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .hit_count(hit_events),
+          .fill     (fill_write),
+          .escape   (escape_point),
+          .train    (train),
+          .epoch    (epoch)
+      );
+
+      assign escape           = escape_point;
+      assign coarse_en        = !ctrl_coarse_dis;
+      assign uc_status_escape = escape_point;
+      assign uc_status_train  = train;
+      assign uc_status_epoch  = epoch;
+    end else begin : g_lru
+      assign escape           = {WAY_W{1'b0}};
+      assign coarse_en        = 1'b0;
+      assign uc_status_escape = 3'd0;
+      assign uc_status_train  = 1'b0;
+      assign uc_status_epoch  = 8'd0;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Trace points
+  // ---------------------------------------------------------------------
+
+  wire [1:0] uc_lk_valid = lk_valid_reg;
+  wire [2*P-1:0] uc_lk_pc = lk_pc_reg;
+  wire [2*OFF_W-1:0] uc_lk_end_off = lk_end_reg;
+  wire [1:0] uc_lk_priv = lk_priv_reg;
+  wire [1:0] uc_lk_hit = lk_hit;
+  wire [2*WAY_W-1:0] uc_lk_way = hit_first;
+  wire uc_fill_valid = fill_write;
+  wire [P-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
+  wire [OFF_W-1:0] uc_fill_end_off = head_end;
+  wire [OFF_W-1:0] uc_fill_count = head_count;
+  wire [2*WAY_W-1:0] uc_fill_way = {head_two ? way_b : {WAY_W{1'b0}}, way_a};
+  wire uc_fill_drop = fill_drop;
+
+endmodule
