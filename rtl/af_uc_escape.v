@@ -19,7 +19,7 @@ module af_uc_escape #(
 );
 
   localparam FILL_W = $clog2(EPOCH_FILLS);
-  localparam COUNT_W = 20;
+  localparam COUNT_W = 16;
   localparam POSITIONS = 8;
   localparam ESC_W = `AF_UC_ESC_W;
   localparam [31:0] HOLD_LIMIT = HOLD_EPOCHS - 1;

@@ -23,7 +23,7 @@ module af_uc_fill (
     input wire                               uq_dec_take,
     input wire [              `AF_OFF_W-1:0] align_end_off,
 
-    // Line invalidation in its cycle of effect
+    // Eviction notice, in the cycle in which it is presented
     input wire                    inv_valid,
     input wire [`AF_IC_SET_W-1:0] inv_set,
     input wire [`AF_IC_WAY_W-1:0] inv_way,
@@ -67,12 +67,19 @@ module af_uc_fill (
   // Drop everything not yet written
   wire kill_all = rs_valid | bpu_ovr_valid;
 
+  // Collection state, declared here for the notice compare of new groups
+  reg collect_active_reg;
+  reg [I-1:0] collect_idx_reg;
+  reg [BLOCK_W-1:0] collect_block_reg;
+  reg [WAY_W-1:0] collect_way_reg;
+
   // ---------------------------------------------------------------------
   // Group stage
   // ---------------------------------------------------------------------
 
   // Register the group first, because the end offset arrives late
   reg group_valid_reg;
+  reg group_lost_reg;
   reg [LANES-1:0] group_uop_valid_reg;
   reg [LANES*U-1:0] group_uop_reg;
   reg [I-1:0] group_idx_reg;
@@ -81,11 +88,23 @@ module af_uc_fill (
   reg [WAY_W-1:0] group_way_reg;
   reg [OFF_W-1:0] group_end_reg;
 
+  // A group that starts an entry is checked against a notice by its own line;
+  // a later group belongs to the line of the entry's first group
+  wire port_take = dec_uq_valid && uq_dec_take;
+  wire port_new = !(group_valid_reg && group_idx_reg == dec_uq_ftq_idx) &&
+      !(collect_active_reg && collect_idx_reg == dec_uq_ftq_idx);
+  wire port_evicted = inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
+      dec_uq_way == inv_way;
+
+  // Keep a group that was taken while fills were off or dropped, so that
+  // its entry is known and the rest of the entry is ignored
   always @(posedge clk) begin
     if (!rst_n) begin
       group_valid_reg <= 1'b0;
+      group_lost_reg  <= 1'b0;
     end else begin
-      group_valid_reg <= dec_uq_valid && uq_dec_take && !kill_all && !ctrl_uc_dis;
+      group_valid_reg <= port_take && !rs_valid;
+      group_lost_reg  <= ctrl_uc_dis || bpu_ovr_valid || port_evicted;
     end
   end
 
@@ -105,11 +124,7 @@ module af_uc_fill (
   // Collector
   // ---------------------------------------------------------------------
 
-  reg collect_active_reg;
   reg collect_bad_reg;
-  reg [I-1:0] collect_idx_reg;
-  reg [BLOCK_W-1:0] collect_block_reg;
-  reg [WAY_W-1:0] collect_way_reg;
   reg [OFF_W-1:0] collect_start_reg;
   reg [COUNT_W-1:0] collect_count_reg;
   reg [ENTRY_UOPS*U-1:0] collect_uops_reg;
@@ -152,7 +167,11 @@ module af_uc_fill (
   wire last_past_end = last_after > {2'b00, group_end_reg} + 6'd1;
   wire last_cross = last_after > HW;
 
-  reg group_live;
+  wire group_new = !collect_active_reg || collect_idx_reg != group_idx_reg;
+  wire group_evicted = inv_valid && group_block_reg[6:1] == inv_set && group_way_reg == inv_way;
+  wire collect_evicted = inv_valid && collect_block_reg[6:1] == inv_set &&
+      collect_way_reg == inv_way;
+
   reg fill_complete;
   reg [ENTRY_UOPS*U-1:0] append;
   reg [COUNT_W:0] total;
@@ -167,21 +186,28 @@ module af_uc_fill (
     collect_count_next  = collect_count_reg;
     collect_uops_next   = collect_uops_reg;
     collect_last_next   = collect_last_reg;
-    group_live          = group_valid_reg && !kill_all && !ctrl_uc_dis;
     fill_complete       = 1'b0;
     append              = collect_uops_reg;
     total               = {1'b0, collect_count_reg};
 
-    if (group_live) begin
+    // Drop the entry being collected on an override or a notice of its line
+    if (bpu_ovr_valid || collect_evicted) begin
+      collect_bad_next = 1'b1;
+    end
+
+    if (group_valid_reg) begin
       // Start a new entry on a new index
-      if (!collect_active_reg || collect_idx_reg != group_idx_reg) begin
-        collect_bad_next   = 1'b0;
+      if (group_new) begin
+        collect_bad_next   = group_lost_reg || bpu_ovr_valid || group_evicted;
         collect_idx_next   = group_idx_reg;
         collect_block_next = group_block_reg;
         collect_way_next   = group_way_reg;
         collect_count_next = {COUNT_W{1'b0}};
       end
       collect_active_next = 1'b1;
+      if (group_lost_reg) begin
+        collect_bad_next = 1'b1;
+      end
 
       // Append the kept micro-ops
       total = {1'b0, collect_count_next} + {1'b0, kept_count};
@@ -212,8 +238,12 @@ module af_uc_fill (
         fill_complete = !collect_bad_next && collect_count_next != {COUNT_W{1'b0}} &&
             !(last_fused && last_past_end) && !(collect_block_next[0] && last_cross);
       end
-    end else if (kill_all || ctrl_uc_dis) begin
+    end
+
+    // A restart discards the entry
+    if (rs_valid) begin
       collect_active_next = 1'b0;
+      fill_complete       = 1'b0;
     end
   end
 

@@ -153,7 +153,7 @@ module af_uc_out (
   wire [ENTRY_W-1:0] follow = skid_live >= 3'd2 ? skid_second : arrive0;
   wire follow_valid = skid_live != 3'd0 && avail >= 3'd2;
   wire [COUNT_W:0] pair_uops = {1'b0, lead[COUNT_LSB+:COUNT_W]} + {1'b0, follow[COUNT_LSB+:COUNT_W]};
-  wire pair = follow_valid && pair_uops <= LANES;
+  wire pair = follow_valid && pair_uops <= LANES && follow[IDX_LSB+:I] == lead[IDX_LSB+:I] + 1'b1;
   wire [1:0] load_count = !offer_free || avail == 3'd0 ? 2'd0 : pair ? 2'd2 : 2'd1;
   wire [2:0] from_skid = {1'b0, load_count} > skid_live ? skid_live : {1'b0, load_count};
   wire [1:0] from_arrive = load_count - from_skid[1:0];

@@ -14,14 +14,16 @@ module af_uc_replace (
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
 
     // Fill written in this cycle
-    input  wire                    fill_valid,
-    input  wire [`AF_UC_SET_W-1:0] fill_set,
-    input  wire                    fill_two,
-    input  wire [ `AF_UC_WAYS-1:0] fill_row_valid,
-    input  wire [`AF_UC_ESC_W-1:0] escape,
-    input  wire                    coarse_en,
-    output wire [`AF_UC_WAY_W-1:0] victim_first,
-    output wire [`AF_UC_WAY_W-1:0] victim_second
+    input  wire                               fill_valid,
+    input  wire [           `AF_UC_SET_W-1:0] fill_set,
+    input  wire                               fill_two,
+    input  wire [            `AF_UC_WAYS-1:0] fill_row_valid,
+    input  wire [`AF_UC_WAYS*`AF_UC_WAYS-1:0] fill_partner,
+    input  wire [           `AF_UC_ESC_W-1:0] escape,
+    input  wire                               coarse_en,
+    output wire [           `AF_UC_WAY_W-1:0] victim_first,
+    output wire [           `AF_UC_WAY_W-1:0] victim_second,
+    output wire [            `AF_UC_WAYS-1:0] fill_freed
 );
 
   localparam WAYS = `AF_UC_WAYS;
@@ -34,9 +36,10 @@ module af_uc_replace (
   integer way_index;
   integer step;
 
-  // Victim order key: class in bits 4:3 (invalid, escape candidate, other),
-  // then way number, fill-stack position or inverted rank
+  // Victim order key: class in bits 4:3 (invalid, escape candidate, other,
+  // excluded), then way number, fill-stack position or inverted rank
   function [5*WAYS-1:0] victim_keys;
+    input [WAYS-1:0] excluded;
     input [WAYS-1:0] row_valid;
     input [ROW_W-1:0] row_pos;
     input [ROW_W-1:0] row_rank;
@@ -50,7 +53,9 @@ module af_uc_replace (
       for (i = 0; i < WAYS; i = i + 1) begin
         pos  = row_pos[i*WAY_W+:WAY_W];
         rank = row_rank[i*WAY_W+:WAY_W];
-        if (!row_valid[i]) begin
+        if (excluded[i]) begin
+          victim_keys[i*5+:5] = {2'd3, i[WAY_W-1:0]};
+        end else if (!row_valid[i]) begin
           victim_keys[i*5+:5] = {2'd0, i[WAY_W-1:0]};
         end else if (use_escape && pos >= esc && !row_hit[i]) begin
           victim_keys[i*5+:5] = {2'd1, pos};
@@ -61,24 +66,23 @@ module af_uc_replace (
     end
   endfunction
 
-  // Way whose key has exactly `place` smaller keys
-  function [WAY_W-1:0] way_at_place;
+  // Way with the smallest key; keys are distinct within a row
+  function [WAY_W-1:0] lowest_key;
     input [5*WAYS-1:0] keys;
-    input [WAY_W-1:0] place;
     integer i;
     integer j;
-    reg [WAY_W:0] smaller;
+    reg beaten;
     begin
-      way_at_place = {WAY_W{1'b0}};
+      lowest_key = {WAY_W{1'b0}};
       for (i = 0; i < WAYS; i = i + 1) begin
-        smaller = {(WAY_W + 1) {1'b0}};
+        beaten = 1'b0;
         for (j = 0; j < WAYS; j = j + 1) begin
           if (j != i && keys[j*5+:5] < keys[i*5+:5]) begin
-            smaller = smaller + 1'b1;
+            beaten = 1'b1;
           end
         end
-        if (smaller == {1'b0, place}) begin
-          way_at_place = i[WAY_W-1:0];
+        if (!beaten) begin
+          lowest_key = i[WAY_W-1:0];
         end
       end
     end
@@ -186,12 +190,25 @@ module af_uc_replace (
   wire [ROW_W-1:0] fill_row_rank = rank_reg[fill_set*ROW_W+:ROW_W];
   wire [WAYS-1:0] fill_row_hit = hit_reg[fill_set*WAYS+:WAYS];
 
-  wire [5*WAYS-1:0] keys = victim_keys(
-      fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
+  wire [5*WAYS-1:0] first_keys = victim_keys(
+      {WAYS{1'b0}}, fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
   );
+  wire [WAY_W-1:0] first_way = lowest_key(first_keys);
 
-  assign victim_first  = way_at_place(keys, 3'd0);
-  assign victim_second = way_at_place(keys, 3'd1);
+  // The other way of an evicted two-way entry is free for the second choice
+  wire [WAYS-1:0] first_onehot = {{WAYS - 1{1'b0}}, 1'b1} << first_way;
+  wire [WAYS-1:0] first_freed = fill_partner[first_way*WAYS+:WAYS];
+  wire [WAYS-1:0] second_row_valid = fill_row_valid & ~first_freed;
+  wire [5*WAYS-1:0] second_keys = victim_keys(
+      first_onehot, second_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
+  );
+  wire [WAY_W-1:0] second_way = lowest_key(second_keys);
+  wire [WAYS-1:0] second_freed = fill_two ? fill_partner[second_way*WAYS+:WAYS] &
+      second_row_valid : {WAYS{1'b0}};
+
+  assign victim_first  = first_way;
+  assign victim_second = second_way;
+  assign fill_freed    = first_freed | second_freed;
 
   // The second way goes to the top first, so the first way ends at 0
   wire [TOUCHES-1:0] fill_moved_valid = {2'b00, 1'b1, fill_two};

@@ -97,6 +97,7 @@ module af_uop_cache #(
   localparam DATA_UPTO = DATA_CUT + HW;
   localparam DATA_USED = DATA_UPTO + HW * OFF_W;
 
+  integer compare;
   integer port;
   integer way;
   integer row_bank;
@@ -180,9 +181,9 @@ module af_uop_cache #(
       .dec_uq_way       (dec_uq_way),
       .uq_dec_take      (uq_dec_take),
       .align_end_off    (ftq_align_end_off[3:0]),
-      .inv_valid        (inv_valid_reg),
-      .inv_set          (inv_set_reg),
-      .inv_way          (inv_way_reg),
+      .inv_valid        (ic_uc_inv_valid),
+      .inv_set          (ic_uc_inv_set),
+      .inv_way          (ic_uc_inv_way),
       .head_write       (fill_write),
       .head_valid       (head_valid),
       .head_urgent      (head_urgent),
@@ -261,6 +262,12 @@ module af_uop_cache #(
   reg [2*OFF_W-1:0] lk_end_reg;
   reg [2*I-1:0] lk_idx_reg;
   reg [1:0] lk_priv_reg;
+  reg lk_follow_reg;
+
+  // Lookup 1 starts at 0 in the block after lookup 0's
+  wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[P-1:5] + 1'b1;
+  wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[P+1+:OFF_W] == {OFF_W{1'b0}} &&
+      fetch_uc_pc[2*P-1:P+5] == lk_next_block;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -276,10 +283,11 @@ module af_uop_cache #(
 
   always @(posedge clk) begin
     if (lk_accept) begin
-      lk_pc_reg   <= fetch_uc_pc;
-      lk_end_reg  <= fetch_uc_end_off;
-      lk_idx_reg  <= fetch_uc_ftq_idx;
+      lk_pc_reg <= fetch_uc_pc;
+      lk_end_reg <= fetch_uc_end_off;
+      lk_idx_reg <= fetch_uc_ftq_idx;
       lk_priv_reg <= cur_priv;
+      lk_follow_reg <= lk_follow;
     end
   end
 
@@ -320,13 +328,16 @@ module af_uop_cache #(
   // Result cycle: compare and select
   // ---------------------------------------------------------------------
 
-  reg [1:0] hit;
-  reg [1:0] spill;
-  reg [2*WAY_W-1:0] hit_first;
-  reg [2*WAY_W-1:0] hit_second;
-  reg [1:0] hit_two;
-  reg [2*OFF_W-1:0] hit_count;
-  reg [2*ENTRY_UOPS*U-1:0] hit_uops;
+  // Compares: lookup 0, lookup 1, and lookup 1 with key start 1
+  localparam COMPARES = 3;
+
+  reg [COMPARES-1:0] cmp_hit;
+  reg [COMPARES-1:0] cmp_spill;
+  reg [COMPARES*WAY_W-1:0] cmp_first;
+  reg [COMPARES*WAY_W-1:0] cmp_second;
+  reg [COMPARES-1:0] cmp_two;
+  reg [COMPARES*OFF_W-1:0] cmp_count;
+  reg [COMPARES*ENTRY_UOPS*U-1:0] cmp_uops;
 
   reg [WAYS*TAG_W-1:0] rd_tags;
   reg [WAYS*DATA_W-1:0] rd_data;
@@ -337,18 +348,21 @@ module af_uop_cache #(
   reg [DATA_W-1:0] first_row;
   reg [DATA_W-1:0] second_row;
   reg [OFF_W-1:0] req_end;
+  reg [OFF_W-1:0] key_start;
   reg [HW-1:0] cut_row;
   reg bank;
   reg [SET_W-1:0] set;
 
   always @(*) begin
-    for (port = 0; port < 2; port = port + 1) begin
-      bank     = lk_pc_reg[port*P+5];
-      set      = lk_pc_reg[port*P+6+:SET_W];
-      req_end  = lk_end_reg[port*OFF_W+:OFF_W];
-      rd_tags  = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
-      rd_data  = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
-      rd_valid = valid_reg[{bank, set}*WAYS+:WAYS];
+    for (compare = 0; compare < COMPARES; compare = compare + 1) begin
+      port      = compare == 0 ? 0 : 1;
+      bank      = lk_pc_reg[port*P+5];
+      set       = lk_pc_reg[port*P+6+:SET_W];
+      req_end   = lk_end_reg[port*OFF_W+:OFF_W];
+      key_start = compare == 2 ? 4'd1 : lk_pc_reg[port*P+1+:OFF_W];
+      rd_tags   = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
+      rd_data   = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
+      rd_valid  = valid_reg[{bank, set}*WAYS+:WAYS];
 
       // Match the key; the first way also checks priv, end and the cut
       for (way = 0; way < WAYS; way = way + 1) begin
@@ -356,7 +370,7 @@ module af_uop_cache #(
         cut_row = rd_data[way*DATA_W+DATA_CUT+:HW];
         second_match[way] = rd_valid[way] &&
             tag_row[0+:ADDR_W] == lk_pc_reg[port*P+11+:ADDR_W] &&
-            tag_row[TAG_START+:OFF_W] == lk_pc_reg[port*P+1+:OFF_W];
+            tag_row[TAG_START+:OFF_W] == key_start;
         entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
             tag_row[TAG_PRIV+:2] == lk_priv_reg &&
             tag_row[TAG_END+:OFF_W] >= req_end &&
@@ -378,17 +392,34 @@ module af_uop_cache #(
         end
       end
 
-      hit[port] = entry_match != {WAYS{1'b0}};
-      spill[port] = tag_row[TAG_SPILL] && (&req_end);
-      hit_first[port*WAY_W+:WAY_W] = encode(entry_match);
-      hit_second[port*WAY_W+:WAY_W] = encode(second_match);
-      hit_two[port] = tag_row[TAG_TWO];
-      hit_count[port*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
-      hit_uops[port*ENTRY_UOPS*U+:ENTRY_UOPS*U] = {
+      cmp_hit[compare] = entry_match != {WAYS{1'b0}};
+      cmp_spill[compare] = tag_row[TAG_SPILL] && (&req_end);
+      cmp_first[compare*WAY_W+:WAY_W] = encode(entry_match);
+      cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
+      cmp_two[compare] = tag_row[TAG_TWO];
+      cmp_count[compare*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
+      cmp_uops[compare*ENTRY_UOPS*U+:ENTRY_UOPS*U] = {
         second_row[0+:WAY_UOPS*U], first_row[0+:WAY_UOPS*U]
       };
     end
   end
+
+  // Lookup 1 continues a spilling lookup 0 at key start 1
+  wire follow_spill = lk_follow_reg && lk_valid_reg[0] && cmp_hit[0] && cmp_spill[0];
+  wire [1:0] pick = follow_spill ? 2'd2 : 2'd1;
+
+  wire [1:0] hit = {cmp_hit[pick], cmp_hit[0]};
+  wire [1:0] spill = {cmp_spill[pick], cmp_spill[0]};
+  wire [2*WAY_W-1:0] hit_first = {cmp_first[pick*WAY_W+:WAY_W], cmp_first[0+:WAY_W]};
+  wire [2*WAY_W-1:0] hit_second = {cmp_second[pick*WAY_W+:WAY_W], cmp_second[0+:WAY_W]};
+  wire [1:0] hit_two = {cmp_two[pick], cmp_two[0]};
+  wire [2*OFF_W-1:0] hit_count = {cmp_count[pick*OFF_W+:OFF_W], cmp_count[0+:OFF_W]};
+  wire [2*ENTRY_UOPS*U-1:0] hit_uops = {
+    cmp_uops[pick*ENTRY_UOPS*U+:ENTRY_UOPS*U], cmp_uops[0+:ENTRY_UOPS*U]
+  };
+  wire [2*P-1:0] lk_key_pc = {
+    lk_pc_reg[2*P-1:P+5], follow_spill ? 4'd1 : lk_pc_reg[P+1+:OFF_W], 1'b0, lk_pc_reg[0+:P]
+  };
 
   wire [1:0] lk_hit = lk_valid_reg & hit;
 
@@ -409,7 +440,7 @@ module af_uop_cache #(
       .hit_uops       (hit_uops),
       .hit_count      (hit_count),
       .hit_ftq_idx    (lk_idx_reg),
-      .hit_pc         (lk_pc_reg),
+      .hit_pc         (lk_key_pc),
       .skid_count     (skid_count),
       .uc_uq_valid    (uc_uq_valid),
       .uq_uc_take     (uq_uc_take),
@@ -463,10 +494,24 @@ module af_uop_cache #(
   end
   wire [WAYS-1:0] fill_row_valid = probe_valid & ~key_match;
 
+  // Other way of each valid two-way entry in the probed set
+  reg [WAYS*WAYS-1:0] fill_partner;
+  always @(*) begin
+    for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
+      for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
+        fill_partner[probe_way*WAYS+partner_way] = probe_way != partner_way &&
+            fill_row_valid[probe_way] && fill_row_valid[partner_way] &&
+            probe_tags[probe_way*TAG_W+TAG_TWO] &&
+            probe_tags[probe_way*TAG_W+:ADDR_W+OFF_W] == probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W];
+      end
+    end
+  end
+
   wire [WAY_W-1:0] escape;
   wire coarse_en;
   wire [2*WAY_W-1:0] victim_first;
   wire [2*WAY_W-1:0] victim_second;
+  wire [2*WAYS-1:0] victim_freed;
 
   genvar bank_index;
   generate
@@ -487,10 +532,12 @@ module af_uop_cache #(
           .fill_set      (head_set),
           .fill_two      (head_two),
           .fill_row_valid(fill_row_valid),
+          .fill_partner  (fill_partner),
           .escape        (escape),
           .coarse_en     (coarse_en),
           .victim_first  (victim_first[bank_index*WAY_W+:WAY_W]),
-          .victim_second (victim_second[bank_index*WAY_W+:WAY_W])
+          .victim_second (victim_second[bank_index*WAY_W+:WAY_W]),
+          .fill_freed    (victim_freed[bank_index*WAYS+:WAYS])
       );
     end
   endgenerate
@@ -499,9 +546,6 @@ module af_uop_cache #(
   wire [WAY_W-1:0] way_b = victim_second[head_bank*WAY_W+:WAY_W];
 
   // Evicting a way of a two-way entry also invalidates its other way
-  wire [TAG_W-1:0] victim_tag_a = probe_tags[way_a*TAG_W+:TAG_W];
-  wire [TAG_W-1:0] victim_tag_b = probe_tags[way_b*TAG_W+:TAG_W];
-  reg  [ WAYS-1:0] partner;
   reg  [ WAYS-1:0] fill_ways;
   always @(*) begin
     fill_ways = {WAYS{1'b0}};
@@ -509,15 +553,9 @@ module af_uop_cache #(
     if (head_two) begin
       fill_ways[way_b] = 1'b1;
     end
-    for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
-      partner[partner_way] = fill_row_valid[partner_way] && (
-          (fill_row_valid[way_a] && victim_tag_a[TAG_TWO] &&
-           probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W] == victim_tag_a[0+:ADDR_W+OFF_W]) ||
-          (head_two && fill_row_valid[way_b] && victim_tag_b[TAG_TWO] &&
-           probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W] == victim_tag_b[0+:ADDR_W+OFF_W]));
-    end
   end
-  wire [WAYS-1:0] fill_new_valid = (fill_row_valid & ~partner) | fill_ways;
+  wire [WAYS-1:0] fill_new_valid = (fill_row_valid & ~victim_freed[head_bank*WAYS+:WAYS]) |
+      fill_ways;
 
   // Tag and data rows of the fill
   wire [TAG_SECOND-1:0] fill_tag = {
@@ -651,7 +689,7 @@ module af_uop_cache #(
   // ---------------------------------------------------------------------
 
   wire [1:0] uc_lk_valid = lk_valid_reg;
-  wire [2*P-1:0] uc_lk_pc = lk_pc_reg;
+  wire [2*P-1:0] uc_lk_pc = lk_key_pc;
   wire [2*OFF_W-1:0] uc_lk_end_off = lk_end_reg;
   wire [1:0] uc_lk_priv = lk_priv_reg;
   wire [1:0] uc_lk_hit = lk_hit;
@@ -660,6 +698,8 @@ module af_uop_cache #(
   wire [P-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
   wire [OFF_W-1:0] uc_fill_end_off = head_end;
   wire [OFF_W-1:0] uc_fill_count = head_count;
+  wire [1:0] uc_fill_priv = head_priv;
+  wire [IC_WAY_W-1:0] uc_fill_ic_way = head_ic_way;
   wire [2*WAY_W-1:0] uc_fill_way = {head_two ? way_b : {WAY_W{1'b0}}, way_a};
   wire uc_fill_drop = fill_drop;
 
