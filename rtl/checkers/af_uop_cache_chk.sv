@@ -1,0 +1,217 @@
+// Micro-op cache checker
+
+`include "af_defines.vh"
+
+module af_uop_cache_chk (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 rs_valid,
+    input logic                                 rs_flush,
+    input logic [              `AF_FLUSH_W-1:0] rs_flush_kind,
+    input logic                                 bpu_ovr_valid,
+    input logic [            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [                          1:0] fetch_uc_valid,
+    input logic                                 uc_fetch_ready,
+    input logic [               2*`AF_PC_W-1:0] fetch_uc_pc,
+    input logic                                 fetch_uc_first,
+    input logic [                          1:0] uc_fetch_hit,
+    input logic [                          1:0] uc_uq_valid,
+    input logic                                 uq_uc_take,
+    input logic [          2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input logic [               2*`AF_PC_W-1:0] uc_uq_pc,
+    input logic [                         15:0] uc_uq_uop_valid,
+    input logic [                         15:0] uc_uq_uop_ent,
+    input logic [             16*`AF_UOP_W-1:0] uc_uq_uop,
+    input logic [                          1:0] uc_lk_valid,
+    input logic                                 uc_fill_valid,
+    input logic [                `AF_OFF_W-1:0] uc_fill_count,
+    input logic [           2*`AF_UC_WAY_W-1:0] uc_fill_way,
+    input logic [                          1:0] bank_read,
+    input logic                                 head_bank,
+    input logic [            2*`AF_UC_WAYS-1:0] tag_wr_en,
+    input logic [                          2:0] skid_count,
+    input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] valid_bits
+);
+
+  localparam int I = `AF_FTQ_PTR_W;
+  localparam int P = `AF_PC_W;
+  localparam int WAYS = `AF_UC_WAYS;
+  localparam int SKID_DEPTH = 5;
+
+  function automatic logic younger(input logic [I-1:0] idx, input logic [I-1:0] base);
+    logic [I-1:0] diff;
+    diff = idx - base;
+    return (diff != '0) && !diff[I-1];
+  endfunction
+
+  wire clear = rs_valid && rs_flush &&
+      (rs_flush_kind == `AF_FLUSH_FENCEI || rs_flush_kind == `AF_FLUSH_XLATE);
+  wire offer_take = uc_uq_valid[0] && uq_uc_take;
+  wire [1:0] bank_writes = {|tag_wr_en[WAYS+:WAYS], |tag_wr_en[0+:WAYS]};
+
+  // Lookups from fetch
+  a_lookup_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_uc_valid[1] |-> fetch_uc_valid[0]);
+
+  a_lookup_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_uc_valid == 2'b11 && fetch_uc_pc[5] == fetch_uc_pc[P+5] |->
+      fetch_uc_pc[P-1:5] == fetch_uc_pc[2*P-1:P+5])
+  else $error("af_uop_cache_chk: two lookups of one bank name different blocks");
+
+  a_first_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_uc_valid[0] && fetch_uc_first |-> uc_fetch_ready);
+
+  a_hit_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (uc_fetch_hit & ~uc_lk_valid) == 2'b00);
+
+  // Room behind the offer for every lookup in flight
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_count + uc_lk_valid[0] + uc_lk_valid[1] <= SKID_DEPTH)
+  else $error("af_uop_cache_chk: skid overflow");
+
+  // Offer toward the queue
+  a_offer_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_uq_valid[1] |-> uc_uq_valid[0] && uc_uq_ftq_idx[I+:I] == uc_uq_ftq_idx[0+:I] + 1'b1);
+
+  // Lanes contiguous, entry 0's lanes first
+  wire [15:0] lead_lanes = uc_uq_uop_valid & ~uc_uq_uop_ent;
+
+  a_offer_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (uc_uq_uop_valid & (uc_uq_uop_valid + 1'b1)) == '0 &&
+      (lead_lanes & (lead_lanes + 1'b1)) == '0 && (uc_uq_uop_ent & ~uc_uq_uop_valid) == '0);
+
+  a_offer_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (uc_uq_valid[0] == uc_uq_uop_valid[0]) &&
+      (uc_uq_valid[1] == |(uc_uq_uop_ent & uc_uq_uop_valid)));
+
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_uq_valid[0] && !uq_uc_take && !rs_valid && !bpu_ovr_valid |=>
+      $stable(
+      uc_uq_valid
+  ) && $stable(
+      uc_uq_ftq_idx
+  ) && $stable(
+      uc_uq_pc
+  ) && $stable(
+      uc_uq_uop_valid
+  ) && $stable(
+      uc_uq_uop_ent
+  ) && $stable(
+      uc_uq_uop
+  ))
+  else $error("af_uop_cache_chk: offer changed while not taken");
+
+  a_quiet_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> uc_uq_valid == 2'b00);
+
+  // Offered entries follow the last taken one in FTQ order
+  logic         taken_seen_q;
+  logic [I-1:0] taken_last_q;
+  wire  [I-1:0] offer_last = uc_uq_valid[1] ? uc_uq_ftq_idx[I+:I] : uc_uq_ftq_idx[0+:I];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      taken_seen_q <= 1'b0;
+    end else if (offer_take) begin
+      taken_seen_q <= 1'b1;
+      taken_last_q <= offer_last;
+    end else if (bpu_ovr_valid && taken_seen_q && younger(taken_last_q, bpu_ovr_idx)) begin
+      taken_seen_q <= 1'b0;
+    end
+  end
+
+  a_offer_ftq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_uq_valid[0] && taken_seen_q |-> younger(
+      uc_uq_ftq_idx[0+:I], taken_last_q
+  ))
+  else $error("af_uop_cache_chk: offered entry not after the last taken one");
+
+  // Fill writes
+  a_one_fill_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_writes != 2'b11);
+
+  a_fill_ways :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      tag_wr_en
+  ) <= 2 && (uc_fill_valid == (tag_wr_en != '0)));
+
+  a_fill_two_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_fill_valid && uc_fill_count > `AF_UC_WAY_UOPS |->
+      uc_fill_way[0+:3] != uc_fill_way[3+:3]);
+
+  a_fill_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_fill_valid |-> uc_fill_count >= 1 && uc_fill_count <= `AF_UC_ENTRY_UOPS);
+
+  a_no_fill_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> tag_wr_en == '0)
+  else $error("af_uop_cache_chk: fill written with rs_valid");
+
+  a_fill_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_fill_valid |-> !bank_read[head_bank])
+  else $error("af_uop_cache_chk: fill written in a bank that a lookup takes");
+
+  // A clear wins over a fill in its cycle
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> valid_bits == '0)
+  else $error("af_uop_cache_chk: entry valid after a clear");
+
+  // Nothing offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> uc_uq_valid == 2'b00);
+
+  // Exercise
+  c_pair_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) uc_uq_valid == 2'b11 && uq_uc_take);
+
+  c_pair_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      uc_uq_valid == 2'b11 && uq_uc_take ##1 uc_uq_valid == 2'b11 && uq_uc_take);
+
+  c_two_way_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      uc_fill_valid && uc_fill_count > `AF_UC_WAY_UOPS);
+
+  c_fill_held_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_uc_valid[0] && !uc_fetch_ready);
+
+endmodule
+
+bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rs_valid       (rs_valid),
+    .rs_flush       (rs_flush),
+    .rs_flush_kind  (rs_flush_kind),
+    .bpu_ovr_valid  (bpu_ovr_valid),
+    .bpu_ovr_idx    (bpu_ovr_idx),
+    .fetch_uc_valid (fetch_uc_valid),
+    .uc_fetch_ready (uc_fetch_ready),
+    .fetch_uc_pc    (fetch_uc_pc),
+    .fetch_uc_first (fetch_uc_first),
+    .uc_fetch_hit   (uc_fetch_hit),
+    .uc_uq_valid    (uc_uq_valid),
+    .uq_uc_take     (uq_uc_take),
+    .uc_uq_ftq_idx  (uc_uq_ftq_idx),
+    .uc_uq_pc       (uc_uq_pc),
+    .uc_uq_uop_valid(uc_uq_uop_valid),
+    .uc_uq_uop_ent  (uc_uq_uop_ent),
+    .uc_uq_uop      (uc_uq_uop),
+    .uc_lk_valid    (uc_lk_valid),
+    .uc_fill_valid  (uc_fill_valid),
+    .uc_fill_count  (uc_fill_count),
+    .uc_fill_way    (uc_fill_way),
+    .bank_read      (bank_read),
+    .head_bank      (head_bank),
+    .tag_wr_en      (tag_wr_en),
+    .skid_count     (skid_count),
+    .valid_bits     (valid_reg)
+);
