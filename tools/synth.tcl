@@ -9,7 +9,7 @@ if {$threads eq ""} {
 set top af_ifu
 set filelist $root/rtl/af_ifu.f
 set sdc $root/syn/constraints.sdc
-set macros {fakeram7_64x256 fakeregfile_64x64}
+set macros {fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46}
 set array_limit 4096
 
 # Report progress
