@@ -412,8 +412,12 @@ second       1       This way holds micro-ops 6 to 11 of its entry.
 ============ ======= ==============================================================
 
 The key is the block address and start_off. Tags sit in sixteen 32 x 46
-register files (one per way and bank), data in RAMs behind wrappers, and
-valid bits, ic_way and line_hi in flops.
+register files (one per way and bank), and valid bits, ic_way and line_hi in
+flops. The data of each way and bank sits in three 64 x 256 single-port RAMs
+(``af_ram_sp_64x256``), of which 32 rows are used. A row holds the way's six
+micro-ops and, in a first way, two tables indexed by the requested end that
+are built when the fill is written: whether a fused micro-op is cut there,
+and how many micro-ops have pc_off at or below it.
 
 Lookup
 ~~~~~~
@@ -499,7 +503,8 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   the way with rank 7. With coarse-grain replacement off (not built, or CTRL
   bit 2 set) the second step is skipped, which is plain LRU.
 * A two-way fill chooses its first way, then chooses its second by the same
-  rule with the first way excluded.
+  rule with the first way excluded. When the first way has rank 7, the last
+  step of the second choice takes the way with rank 6.
 * Evicting a way of a two-way entry also invalidates the entry's other way.
   Ways freed by the fill itself (the other way of an evicted two-way entry,
   or the ways of a present entry with the same key) count as invalid for the
@@ -508,9 +513,14 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   first). Two lookups of the same block hit the same set twice.
 
 The hits of the lookups of one cycle are applied before the fill written in
-that cycle. Updates pass through an in-order read-modify-write pipeline per
-bank, behind the lookup compare, with forwarding, so every victim is chosen
-from the state that all earlier operations left.
+that cycle. Each bank updates its state in order, behind the lookup compare,
+so every victim is chosen from the state that all earlier operations left.
+Hits are registered in their result cycle and written into their set's row
+in the next cycle. A fill reads the tags of its set (to find a present entry
+of its key and the other ways of two-way entries) in the cycle before it is
+written, and its bank takes no lookup in that cycle, in the cycle before it,
+or in the write cycle. So no hit of the bank is pending when the fill
+chooses its ways, and the choice needs no forwarding path.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~
