@@ -52,10 +52,11 @@ module af_uc_array #(
             .wr_data(tag_wr_data[way*TAG_W+:TAG_W])
         );
 
-        // Write wins the single port; a read and a write never meet in one bank
-        wire             data_write = data_wr_en[bank*WAYS+way];
-        wire             data_en = data_write | data_rd_en[bank];
-        wire [SET_W-1:0] data_set = data_write ? data_wr_set : data_rd_set[bank*SET_W+:SET_W];
+        // A read and a write never meet in one bank, so the address follows
+        // the read enable alone
+        wire data_write = data_wr_en[bank*WAYS+way];
+        wire data_en = data_write | data_rd_en[bank];
+        wire [SET_W-1:0] data_set = data_rd_en[bank] ? data_rd_set[bank*SET_W+:SET_W] : data_wr_set;
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           af_ram_sp_64x256 u_data (

@@ -6,10 +6,8 @@ module af_uc_out (
     input wire clk,
     input wire rst_n,
 
-    // Restart bus and override
-    input wire                     rs_valid,
-    input wire                     bpu_ovr_valid,
-    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    // Restart bus
+    input wire rs_valid,
 
     // Hit entries of the result cycle, one per lookup
     input wire [                              1:0] hit_valid,
@@ -48,17 +46,6 @@ module af_uc_out (
   integer i;
   integer j;
 
-  // FTQ index after the override's entry
-  function younger;
-    input [I-1:0] idx;
-    input [I-1:0] base;
-    reg [I-1:0] diff;
-    begin
-      diff    = idx - base;
-      younger = (diff != {I{1'b0}}) && !diff[I-1];
-    end
-  endfunction
-
   function [2:0] wrap_add;
     input [2:0] ptr;
     input [2:0] step;
@@ -83,14 +70,9 @@ module af_uc_out (
     hit_pc[P+:P]
   };
 
-  wire [1:0] arrive_live = hit_valid & ~{bpu_ovr_valid && younger(
-      hit_ftq_idx[I+:I], bpu_ovr_idx
-  ), bpu_ovr_valid && younger(
-      hit_ftq_idx[0+:I], bpu_ovr_idx
-  )};
-  wire [ENTRY_W-1:0] arrive0 = arrive_live[0] ? hit_entry0 : hit_entry1;
+  wire [ENTRY_W-1:0] arrive0 = hit_valid[0] ? hit_entry0 : hit_entry1;
   wire [ENTRY_W-1:0] arrive1 = hit_entry1;
-  wire [1:0] arrive_count = {1'b0, arrive_live[0]} + {1'b0, arrive_live[1]};
+  wire [1:0] arrive_count = {1'b0, hit_valid[0]} + {1'b0, hit_valid[1]};
 
   // ---------------------------------------------------------------------
   // Skid and offer state
@@ -118,23 +100,17 @@ module af_uc_out (
   reg [LANES-1:0] offer_ent_next;
   reg [LANES*U-1:0] offer_uop_next;
 
-  // Entries in the skid that the override leaves, and the first two.
-  // Slots are picked by compare so that no index passes the last slot.
-  reg [2:0] skid_live;
+  // The first two entries of the skid. Slots are picked by compare so that
+  // no index passes the last slot.
+  wire [2:0] skid_live = skid_count_reg;
   reg [ENTRY_W-1:0] skid_first;
   reg [ENTRY_W-1:0] skid_second;
   always @(*) begin
-    skid_live   = 3'd0;
     skid_first  = {ENTRY_W{1'b0}};
     skid_second = {ENTRY_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       for (j = 0; j < DEPTH; j = j + 1) begin
         if (wrap_add(skid_head_reg, i[2:0]) == j[2:0]) begin
-          if (i < skid_count_reg && !(bpu_ovr_valid && younger(
-                  skid_reg[j*ENTRY_W+IDX_LSB+:I], bpu_ovr_idx
-              ))) begin
-            skid_live = skid_live + 3'd1;
-          end
           if (i == 0) begin
             skid_first = skid_reg[j*ENTRY_W+:ENTRY_W];
           end
@@ -191,15 +167,6 @@ module af_uc_out (
             offer_ent_next[i]       = 1'b1;
           end
         end
-      end
-    end else if (bpu_ovr_valid) begin
-      // Trim a held offer behind the override
-      if (younger(offer_idx_reg[0+:I], bpu_ovr_idx)) begin
-        offer_valid_next     = 2'b00;
-        offer_uop_valid_next = {LANES{1'b0}};
-      end else if (offer_valid_reg[1] && younger(offer_idx_reg[I+:I], bpu_ovr_idx)) begin
-        offer_valid_next     = 2'b01;
-        offer_uop_valid_next = offer_uop_valid_reg & ~offer_ent_reg;
       end
     end
   end

@@ -13,8 +13,7 @@ module af_uc_replace (
     input wire [               1:0] hit_two,
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
 
-    // Fill written in this cycle
-    input  wire                               fill_valid,
+    // Ways chosen for the head fill
     input  wire [           `AF_UC_SET_W-1:0] fill_set,
     input  wire                               fill_two,
     input  wire [            `AF_UC_WAYS-1:0] fill_row_valid,
@@ -23,7 +22,12 @@ module af_uc_replace (
     input  wire                               coarse_en,
     output wire [           `AF_UC_WAY_W-1:0] victim_first,
     output wire [           `AF_UC_WAY_W-1:0] victim_second,
-    output wire [            `AF_UC_WAYS-1:0] fill_freed
+    output wire [            `AF_UC_WAYS-1:0] victim_freed,
+
+    // Fill written in this cycle, into the ways chosen before
+    input wire                    fill_valid,
+    input wire [`AF_UC_WAY_W-1:0] fill_first,
+    input wire [`AF_UC_WAY_W-1:0] fill_second
 );
 
   localparam WAYS = `AF_UC_WAYS;
@@ -208,11 +212,11 @@ module af_uc_replace (
 
   assign victim_first  = first_way;
   assign victim_second = second_way;
-  assign fill_freed    = first_freed | second_freed;
+  assign victim_freed  = first_freed | second_freed;
 
   // The second way goes to the top first, so the first way ends at 0
   wire [TOUCHES-1:0] fill_moved_valid = {2'b00, 1'b1, fill_two};
-  wire [TOUCHES*WAY_W-1:0] fill_moved_way = {{2 * WAY_W{1'b0}}, victim_first, victim_second};
+  wire [TOUCHES*WAY_W-1:0] fill_moved_way = {{2 * WAY_W{1'b0}}, fill_first, fill_second};
 
   reg [ROW_W-1:0] fill_new_pos;
   reg [ROW_W-1:0] fill_new_rank;

@@ -123,16 +123,6 @@ module af_uop_cache #(
   wire clear = rs_valid && rs_flush &&
       (rs_flush_kind == `AF_FLUSH_FENCEI || rs_flush_kind == `AF_FLUSH_XLATE);
 
-  function younger;
-    input [I-1:0] idx;
-    input [I-1:0] base;
-    reg [I-1:0] diff;
-    begin
-      diff    = idx - base;
-      younger = (diff != {I{1'b0}}) && !diff[I-1];
-    end
-  endfunction
-
   // ---------------------------------------------------------------------
   // Entry state in flops
   // ---------------------------------------------------------------------
@@ -213,8 +203,6 @@ module af_uop_cache #(
 
   wire [2:0] skid_count;
   reg [1:0] lk_valid_reg;
-  reg [1:0] read_prev_reg;
-  reg probe_reg;
 
   wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
   wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
@@ -230,11 +218,7 @@ module af_uop_cache #(
   assign uc_fetch_ready = fetch_uc_first || (space_ok && !bank_held);
 
   wire lk_accept = fetch_uc_valid[0] && uc_fetch_ready && !rs_valid;
-  wire [1:0] lk_live = fetch_uc_valid & {2{lk_accept}} & ~{bpu_ovr_valid && younger(
-      fetch_uc_ftq_idx[I+:I], bpu_ovr_idx
-  ), bpu_ovr_valid && younger(
-      fetch_uc_ftq_idx[0+:I], bpu_ovr_idx
-  )};
+  wire [1:0] lk_live = fetch_uc_valid & {2{lk_accept}};
   wire [1:0] bank_read;
   assign bank_read[0] = lk_accept && ((fetch_uc_valid[0] && !lk_bank[0]) ||
                                       (fetch_uc_valid[1] && !lk_bank[1]));
@@ -248,14 +232,42 @@ module af_uop_cache #(
   assign read_set[SET_W+:SET_W] = (fetch_uc_valid[0] && lk_bank[0]) ?
       lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
 
-  // Probe the tags of the head fill's set. The bank must see no lookup in
-  // this cycle nor the one before, so that no hit of that bank lands
-  // between the victim choice and the write in the next cycle.
-  wire probe = head_valid && !head_drop && !probe_reg && !read_prev_reg[head_bank] &&
-      !bank_read[head_bank] && !rs_valid;
+  // ---------------------------------------------------------------------
+  // Fill sequence
+  // ---------------------------------------------------------------------
 
-  // Write in the cycle after the probe unless a lookup takes the bank
-  assign fill_write = probe_reg && head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
+  // The head fill probes its set's tags, compares them, chooses its ways and
+  // is written, in four cycles in which its bank takes no lookup. Hits of a
+  // lookup before the probe reach the replacement state by the choice, and
+  // no later hit of the bank can land before the write.
+  reg  probe_reg;
+  reg  choose_reg;
+  reg  write_reg;
+  reg  coarse_dis_reg;
+
+  wire fill_go = head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
+  wire fill_busy = probe_reg || choose_reg || write_reg;
+  wire probe = fill_go && !fill_busy;
+  wire compare_ok = probe_reg && fill_go;
+
+  // Start again when an invalidation of the set takes effect after the choice
+  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == head_set;
+  wire choose_ok = choose_reg && fill_go && !set_evicted;
+  assign fill_write = write_reg && fill_go && ctrl_coarse_dis == coarse_dis_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_valid_reg <= 2'b00;
+      probe_reg    <= 1'b0;
+      choose_reg   <= 1'b0;
+      write_reg    <= 1'b0;
+    end else begin
+      lk_valid_reg <= lk_live;
+      probe_reg    <= probe;
+      choose_reg   <= compare_ok;
+      write_reg    <= choose_ok;
+    end
+  end
 
   // Lookup stage registers; the late end offset of a first lookup is used only from here
   reg [2*P-1:0] lk_pc_reg;
@@ -268,18 +280,6 @@ module af_uop_cache #(
   wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[P-1:5] + 1'b1;
   wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[P+1+:OFF_W] == {OFF_W{1'b0}} &&
       fetch_uc_pc[2*P-1:P+5] == lk_next_block;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lk_valid_reg  <= 2'b00;
-      read_prev_reg <= 2'b00;
-      probe_reg     <= 1'b0;
-    end else begin
-      lk_valid_reg  <= lk_live;
-      read_prev_reg <= bank_read;
-      probe_reg     <= probe;
-    end
-  end
 
   always @(posedge clk) begin
     if (lk_accept) begin
@@ -434,8 +434,6 @@ module af_uop_cache #(
       .clk            (clk),
       .rst_n          (rst_n),
       .rs_valid       (rs_valid),
-      .bpu_ovr_valid  (bpu_ovr_valid),
-      .bpu_ovr_idx    (bpu_ovr_idx),
       .hit_valid      (lk_hit),
       .hit_uops       (hit_uops),
       .hit_count      (hit_count),
@@ -479,31 +477,45 @@ module af_uop_cache #(
     rep_two_reg    <= hit_two;
   end
 
-  // Probed tags of the head fill's set
+  // Compare stage: the probed tags of the head fill's set
   wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[head_bank*WAYS*TAG_W+:WAYS*TAG_W];
   wire [WAYS-1:0] probe_valid = valid_reg[{head_bank, head_set}*WAYS+:WAYS];
 
-  // A present entry of the same key is invalidated first
+  // Find a present entry of the same key, and the other way of each two-way entry
   reg [WAYS-1:0] key_match;
+  reg [WAYS*WAYS-1:0] same_entry;
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
       key_match[probe_way] = probe_valid[probe_way] &&
           probe_tags[probe_way*TAG_W+:ADDR_W] == head_addr &&
           probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == head_start;
+      for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
+        same_entry[probe_way*WAYS+partner_way] = probe_way != partner_way &&
+            probe_tags[probe_way*TAG_W+TAG_TWO] &&
+            probe_tags[probe_way*TAG_W+:ADDR_W+OFF_W] ==
+            probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W];
+      end
     end
   end
-  wire [WAYS-1:0] fill_row_valid = probe_valid & ~key_match;
 
-  // Other way of each valid two-way entry in the probed set
+  reg [WAYS-1:0] key_match_reg;
+  reg [WAYS*WAYS-1:0] same_entry_reg;
+
+  always @(posedge clk) begin
+    if (compare_ok) begin
+      key_match_reg  <= key_match;
+      same_entry_reg <= same_entry;
+    end
+  end
+
+  // Choice stage: a present entry of the key is invalidated first, and a
+  // way counts only while its valid bit is still set
+  wire [WAYS-1:0] fill_row_valid = probe_valid & ~key_match_reg;
   reg [WAYS*WAYS-1:0] fill_partner;
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
-      for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
-        fill_partner[probe_way*WAYS+partner_way] = probe_way != partner_way &&
-            fill_row_valid[probe_way] && fill_row_valid[partner_way] &&
-            probe_tags[probe_way*TAG_W+TAG_TWO] &&
-            probe_tags[probe_way*TAG_W+:ADDR_W+OFF_W] == probe_tags[partner_way*TAG_W+:ADDR_W+OFF_W];
-      end
+      fill_partner[probe_way*WAYS+:WAYS] = same_entry_reg[probe_way*WAYS+:WAYS] &
+          fill_row_valid & {WAYS{fill_row_valid[probe_way]}};
     end
   end
 
@@ -512,6 +524,8 @@ module af_uop_cache #(
   wire [2*WAY_W-1:0] victim_first;
   wire [2*WAY_W-1:0] victim_second;
   wire [2*WAYS-1:0] victim_freed;
+  reg [WAY_W-1:0] way_a_reg;
+  reg [WAY_W-1:0] way_b_reg;
 
   genvar bank_index;
   generate
@@ -528,7 +542,6 @@ module af_uop_cache #(
           .hit_first     (rep_first_reg),
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),
-          .fill_valid    (fill_write && head_bank == bank_index[0]),
           .fill_set      (head_set),
           .fill_two      (head_two),
           .fill_row_valid(fill_row_valid),
@@ -537,25 +550,42 @@ module af_uop_cache #(
           .coarse_en     (coarse_en),
           .victim_first  (victim_first[bank_index*WAY_W+:WAY_W]),
           .victim_second (victim_second[bank_index*WAY_W+:WAY_W]),
-          .fill_freed    (victim_freed[bank_index*WAYS+:WAYS])
+          .victim_freed  (victim_freed[bank_index*WAYS+:WAYS]),
+          .fill_valid    (fill_write && head_bank == bank_index[0]),
+          .fill_first    (way_a_reg),
+          .fill_second   (way_b_reg)
       );
     end
   endgenerate
 
-  wire [WAY_W-1:0] way_a = victim_first[head_bank*WAY_W+:WAY_W];
-  wire [WAY_W-1:0] way_b = victim_second[head_bank*WAY_W+:WAY_W];
+  wire [WAY_W-1:0] choice_a = victim_first[head_bank*WAY_W+:WAY_W];
+  wire [WAY_W-1:0] choice_b = victim_second[head_bank*WAY_W+:WAY_W];
 
   // Evicting a way of a two-way entry also invalidates its other way
-  reg  [ WAYS-1:0] fill_ways;
+  reg  [ WAYS-1:0] choice_ways;
   always @(*) begin
-    fill_ways = {WAYS{1'b0}};
-    fill_ways[way_a] = 1'b1;
+    choice_ways = {WAYS{1'b0}};
+    choice_ways[choice_a] = 1'b1;
     if (head_two) begin
-      fill_ways[way_b] = 1'b1;
+      choice_ways[choice_b] = 1'b1;
     end
   end
-  wire [WAYS-1:0] fill_new_valid = (fill_row_valid & ~victim_freed[head_bank*WAYS+:WAYS]) |
-      fill_ways;
+
+  reg [WAYS-1:0] fill_ways;
+  reg [WAYS-1:0] fill_new_valid;
+
+  always @(posedge clk) begin
+    if (choose_ok) begin
+      way_a_reg      <= choice_a;
+      way_b_reg      <= choice_b;
+      fill_ways      <= choice_ways;
+      fill_new_valid <= (fill_row_valid & ~victim_freed[head_bank*WAYS+:WAYS]) | choice_ways;
+      coarse_dis_reg <= ctrl_coarse_dis;
+    end
+  end
+
+  wire [WAY_W-1:0] way_a = way_a_reg;
+  wire [WAY_W-1:0] way_b = way_b_reg;
 
   // Tag and data rows of the fill
   wire [TAG_SECOND-1:0] fill_tag = {
@@ -603,7 +633,7 @@ module af_uop_cache #(
   reg evicted;
   integer slot;
 
-  // A fill'row_set new ways win over a notice that matched their old line
+  // A fill's new ways win over a notice that matched their old line
   always @(*) begin
     valid_next   = valid_reg;
     ic_way_next  = ic_way_reg;

@@ -8,8 +8,8 @@ module af_uc_replace_chk (
     input logic [                                     1:0] hit_valid,
     input logic                                            fill_valid,
     input logic                                            fill_two,
-    input logic [                        `AF_UC_WAY_W-1:0] victim_first,
-    input logic [                        `AF_UC_WAY_W-1:0] victim_second,
+    input logic [                        `AF_UC_WAY_W-1:0] fill_first,
+    input logic [                        `AF_UC_WAY_W-1:0] fill_second,
     input logic [`AF_UC_SETS*`AF_UC_WAYS*`AF_UC_WAY_W-1:0] pos_bits,
     input logic [`AF_UC_SETS*`AF_UC_WAYS*`AF_UC_WAY_W-1:0] rank_bits
 );
@@ -47,18 +47,18 @@ module af_uc_replace_chk (
 
   a_two_ways_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid && fill_two |-> victim_first != victim_second);
+      fill_valid && fill_two |-> fill_first != fill_second);
 
 endmodule
 
 bind af_uc_replace af_uc_replace_chk u_uc_replace_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .hit_valid    (hit_valid),
-    .fill_valid   (fill_valid),
-    .fill_two     (fill_two),
-    .victim_first (victim_first),
-    .victim_second(victim_second),
-    .pos_bits     (pos_reg),
-    .rank_bits    (rank_reg)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hit_valid  (hit_valid),
+    .fill_valid (fill_valid),
+    .fill_two   (fill_two),
+    .fill_first (fill_first),
+    .fill_second(fill_second),
+    .pos_bits   (pos_reg),
+    .rank_bits  (rank_reg)
 );

@@ -2,7 +2,10 @@
 
 `include "af_defines.vh"
 
-module af_uop_cache_chk (
+module af_uop_cache_chk #(
+    parameter int SKID_ENTRY_W = `AF_UC_ENTRY_UOPS * `AF_UOP_W + `AF_OFF_W + `AF_FTQ_PTR_W +
+    `AF_PC_W
+) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 rs_valid,
@@ -30,6 +33,9 @@ module af_uop_cache_chk (
     input logic                                 head_bank,
     input logic [            2*`AF_UC_WAYS-1:0] tag_wr_en,
     input logic [                          2:0] skid_count,
+    input logic [                          2:0] skid_head,
+    input logic [           5*SKID_ENTRY_W-1:0] skid_entries,
+    input logic [          2*`AF_FTQ_PTR_W-1:0] lk_idx,
     input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] valid_bits
 );
 
@@ -92,7 +98,7 @@ module af_uop_cache_chk (
 
   a_offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uc_uq_valid[0] && !uq_uc_take && !rs_valid && !bpu_ovr_valid |=>
+      uc_uq_valid[0] && !uq_uc_take && !rs_valid |=>
       $stable(
       uc_uq_valid
   ) && $stable(
@@ -110,6 +116,34 @@ module af_uop_cache_chk (
 
   a_quiet_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> uc_uq_valid == 2'b00);
+
+  // Fetch sends only entries that P2 has passed, and the first entry after a
+  // restart, so no entry held here is younger than an override
+  function automatic logic skid_younger(input logic [I-1:0] base);
+    logic [2:0] slot;
+    skid_younger = 1'b0;
+    for (int n = 0; n < SKID_DEPTH; n++) begin
+      slot = 3'((int'(skid_head) + n) % SKID_DEPTH);
+      if (n < int'(skid_count) && younger(skid_entries[slot*SKID_ENTRY_W+P+:I], base))
+        skid_younger = 1'b1;
+    end
+  endfunction
+
+  a_nothing_younger_than_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_ovr_valid |->
+      !(uc_uq_valid[0] && younger(
+      uc_uq_ftq_idx[0+:I], bpu_ovr_idx
+  )) && !(uc_uq_valid[1] && younger(
+      uc_uq_ftq_idx[I+:I], bpu_ovr_idx
+  )) && !(uc_lk_valid[0] && younger(
+      lk_idx[0+:I], bpu_ovr_idx
+  )) && !(uc_lk_valid[1] && younger(
+      lk_idx[I+:I], bpu_ovr_idx
+  )) && !skid_younger(
+      bpu_ovr_idx
+  ))
+  else $error("af_uop_cache_chk: entry younger than an override held");
 
   // Offered entries follow the last taken one in FTQ order
   logic         taken_seen_q;
@@ -213,5 +247,8 @@ bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
     .head_bank      (head_bank),
     .tag_wr_en      (tag_wr_en),
     .skid_count     (skid_count),
+    .skid_head      (u_out.skid_head_reg),
+    .skid_entries   (u_out.skid_reg),
+    .lk_idx         (lk_idx_reg),
     .valid_bits     (valid_reg)
 );

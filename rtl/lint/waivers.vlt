@@ -17,5 +17,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ftq_align_end_o
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_lk_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_fill_*"
 
+// An override drops every fill whatever its entry, and the micro-op cache
+// never holds an entry younger than an override, so the index is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*bpu_ovr_idx*"
+
 // Without the escape-point controller the coarse-grain disable bit has no use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ctrl_coarse_dis*"
