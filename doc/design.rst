@@ -516,11 +516,14 @@ The hits of the lookups of one cycle are applied before the fill written in
 that cycle. Each bank updates its state in order, behind the lookup compare,
 so every victim is chosen from the state that all earlier operations left.
 Hits are registered in their result cycle and written into their set's row
-in the next cycle. A fill reads the tags of its set (to find a present entry
-of its key and the other ways of two-way entries) in the cycle before it is
-written, and its bank takes no lookup in that cycle, in the cycle before it,
-or in the write cycle. So no hit of the bank is pending when the fill
-chooses its ways, and the choice needs no forwarding path.
+in the next cycle. A fill takes four cycles in which its bank takes no
+lookup: it reads the tags of its set, compares them (to find a present entry
+of its key and the other ways of two-way entries), chooses its ways, and is
+written. So no hit of the bank is pending when the fill chooses its ways,
+and the choice needs no forwarding path. A fill starts again when a lookup
+takes its bank in one of these cycles, when an invalidation of its set takes
+effect at the end of its choice cycle, or when CTRL bit 2 changes between
+its choice and its write.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~
