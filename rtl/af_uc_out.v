@@ -102,37 +102,33 @@ module af_uc_out (
 
   // The first two entries of the skid. Slots are picked by compare so that
   // no index passes the last slot.
-  wire [2:0] skid_live = skid_count_reg;
   reg [ENTRY_W-1:0] skid_first;
   reg [ENTRY_W-1:0] skid_second;
   always @(*) begin
     skid_first  = {ENTRY_W{1'b0}};
     skid_second = {ENTRY_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      for (j = 0; j < DEPTH; j = j + 1) begin
-        if (wrap_add(skid_head_reg, i[2:0]) == j[2:0]) begin
-          if (i == 0) begin
-            skid_first = skid_reg[j*ENTRY_W+:ENTRY_W];
-          end
-          if (i == 1) begin
-            skid_second = skid_reg[j*ENTRY_W+:ENTRY_W];
-          end
-        end
+      if (skid_head_reg == i[2:0]) begin
+        skid_first = skid_reg[i*ENTRY_W+:ENTRY_W];
+      end
+      if (wrap_add(skid_head_reg, 3'd1) == i[2:0]) begin
+        skid_second = skid_reg[i*ENTRY_W+:ENTRY_W];
       end
     end
   end
 
-  // The first two entries of the skid and the arrivals
+  // Arrivals join the skid behind its entries, and the offer takes the first
+  // one or two of that order. An arrival never pairs with the other arrival
+  // of its cycle, so no lane shift waits for a hit count.
   wire offer_free = !offer_valid_reg[0] || uq_uc_take;
-  wire [2:0] avail = skid_live + {1'b0, arrive_count};
-  wire [ENTRY_W-1:0] lead = skid_live != 3'd0 ? skid_first : arrive0;
-  wire [ENTRY_W-1:0] follow = skid_live >= 3'd2 ? skid_second : arrive0;
-  wire follow_valid = skid_live != 3'd0 && avail >= 3'd2;
-  wire [COUNT_W:0] pair_uops = {1'b0, lead[COUNT_LSB+:COUNT_W]} + {1'b0, follow[COUNT_LSB+:COUNT_W]};
+  wire [2:0] avail = skid_count_reg + {1'b0, arrive_count};
+  wire [ENTRY_W-1:0] lead = skid_count_reg != 3'd0 ? skid_first : arrive0;
+  wire [ENTRY_W-1:0] follow = skid_count_reg >= 3'd2 ? skid_second : arrive0;
+  wire follow_valid = skid_count_reg != 3'd0 && avail >= 3'd2;
+  wire [COUNT_W:0] pair_uops = {1'b0, lead[COUNT_LSB+:COUNT_W]} +
+      {1'b0, follow[COUNT_LSB+:COUNT_W]};
   wire pair = follow_valid && pair_uops <= LANES && follow[IDX_LSB+:I] == lead[IDX_LSB+:I] + 1'b1;
   wire [1:0] load_count = !offer_free || avail == 3'd0 ? 2'd0 : pair ? 2'd2 : 2'd1;
-  wire [2:0] from_skid = {1'b0, load_count} > skid_live ? skid_live : {1'b0, load_count};
-  wire [1:0] from_arrive = load_count - from_skid[1:0];
 
   // Pack the loaded entries into the lanes
   wire [COUNT_W-1:0] lead_count = lead[COUNT_LSB+:COUNT_W];
@@ -171,20 +167,17 @@ module af_uc_out (
     end
   end
 
-  // Move the rest of the arrivals into the skid
-  reg [2:0] push_count;
-  reg [2:0] tail;
+  // Write the arrivals behind the skid's entries and step over the loaded ones
+  wire [2:0] tail = wrap_add(skid_head_reg, skid_count_reg);
   always @(*) begin
     skid_next       = skid_reg;
-    skid_head_next  = wrap_add(skid_head_reg, from_skid);
-    push_count      = {1'b0, arrive_count} - {1'b0, from_arrive};
-    skid_count_next = skid_live - from_skid + push_count;
-    tail            = wrap_add(skid_head_reg, skid_live);
+    skid_head_next  = wrap_add(skid_head_reg, {1'b0, load_count});
+    skid_count_next = avail - {1'b0, load_count};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (push_count != 3'd0 && tail == i[2:0]) begin
-        skid_next[i*ENTRY_W+:ENTRY_W] = push_count == 3'd1 && from_arrive == 2'd1 ? arrive1 : arrive0;
+      if (tail == i[2:0] && arrive_count != 2'd0) begin
+        skid_next[i*ENTRY_W+:ENTRY_W] = arrive0;
       end
-      if (push_count == 3'd2 && wrap_add(tail, 3'd1) == i[2:0]) begin
+      if (wrap_add(tail, 3'd1) == i[2:0] && arrive_count == 2'd2) begin
         skid_next[i*ENTRY_W+:ENTRY_W] = arrive1;
       end
     end

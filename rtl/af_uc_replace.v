@@ -13,7 +13,8 @@ module af_uc_replace (
     input wire [               1:0] hit_two,
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
 
-    // Ways chosen for the head fill
+    // Ways chosen for the head fill, from its set's row captured before
+    input  wire                               fill_capture,
     input  wire [           `AF_UC_SET_W-1:0] fill_set,
     input  wire                               fill_two,
     input  wire [            `AF_UC_WAYS-1:0] fill_row_valid,
@@ -40,10 +41,9 @@ module af_uc_replace (
   integer way_index;
   integer step;
 
-  // Victim order key: class in bits 4:3 (invalid, escape candidate, other,
-  // excluded), then way number, fill-stack position or inverted rank
+  // Victim order key: class in bits 4:3 (invalid, escape candidate, other),
+  // then way number, fill-stack position or inverted rank
   function [5*WAYS-1:0] victim_keys;
-    input [WAYS-1:0] excluded;
     input [WAYS-1:0] row_valid;
     input [ROW_W-1:0] row_pos;
     input [ROW_W-1:0] row_rank;
@@ -57,9 +57,7 @@ module af_uc_replace (
       for (i = 0; i < WAYS; i = i + 1) begin
         pos  = row_pos[i*WAY_W+:WAY_W];
         rank = row_rank[i*WAY_W+:WAY_W];
-        if (excluded[i]) begin
-          victim_keys[i*5+:5] = {2'd3, i[WAY_W-1:0]};
-        end else if (!row_valid[i]) begin
+        if (!row_valid[i]) begin
           victim_keys[i*5+:5] = {2'd0, i[WAY_W-1:0]};
         end else if (use_escape && pos >= esc && !row_hit[i]) begin
           victim_keys[i*5+:5] = {2'd1, pos};
@@ -70,23 +68,24 @@ module af_uc_replace (
     end
   endfunction
 
-  // Way with the smallest key; keys are distinct within a row
-  function [WAY_W-1:0] lowest_key;
+  // Way whose key has exactly `place` smaller keys; keys are distinct
+  function [WAY_W-1:0] way_at_place;
     input [5*WAYS-1:0] keys;
+    input [WAY_W-1:0] place;
     integer i;
     integer j;
-    reg beaten;
+    reg [WAY_W:0] smaller;
     begin
-      lowest_key = {WAY_W{1'b0}};
+      way_at_place = {WAY_W{1'b0}};
       for (i = 0; i < WAYS; i = i + 1) begin
-        beaten = 1'b0;
+        smaller = {(WAY_W + 1) {1'b0}};
         for (j = 0; j < WAYS; j = j + 1) begin
           if (j != i && keys[j*5+:5] < keys[i*5+:5]) begin
-            beaten = 1'b1;
+            smaller = smaller + 1'b1;
           end
         end
-        if (!beaten) begin
-          lowest_key = i[WAY_W-1:0];
+        if (smaller == {1'b0, place}) begin
+          way_at_place = i[WAY_W-1:0];
         end
       end
     end
@@ -189,26 +188,43 @@ module af_uc_replace (
     end
   end
 
-  // Fill row and victims
-  wire [ROW_W-1:0] fill_row_pos = pos_reg[fill_set*ROW_W+:ROW_W];
-  wire [ROW_W-1:0] fill_row_rank = rank_reg[fill_set*ROW_W+:ROW_W];
-  wire [WAYS-1:0] fill_row_hit = hit_reg[fill_set*WAYS+:WAYS];
+  // Capture the fill's row, with a hit written in the same cycle
+  reg [ROW_W-1:0] fill_row_pos;
+  reg [ROW_W-1:0] fill_row_rank;
+  reg [WAYS-1:0] fill_row_hit;
+  wire capture_hit = hit_valid != 2'b00 && hit_set == fill_set;
 
-  wire [5*WAYS-1:0] first_keys = victim_keys(
-      {WAYS{1'b0}}, fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
+  always @(posedge clk) begin
+    if (fill_capture) begin
+      fill_row_pos  <= pos_reg[fill_set*ROW_W+:ROW_W];
+      fill_row_rank <= capture_hit ? hit_new_rank : rank_reg[fill_set*ROW_W+:ROW_W];
+      fill_row_hit  <= capture_hit ? hit_new_hit : hit_reg[fill_set*WAYS+:WAYS];
+    end
+  end
+
+  // Choose both ways at once. When the first way evicts a valid two-way
+  // entry, every other way was valid, so the freed way is the only invalid
+  // one and becomes the second choice.
+  wire [5*WAYS-1:0] keys = victim_keys(
+      fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
   );
-  wire [WAY_W-1:0] first_way = lowest_key(first_keys);
-
-  // The other way of an evicted two-way entry is free for the second choice
-  wire [WAYS-1:0] first_onehot = {{WAYS - 1{1'b0}}, 1'b1} << first_way;
+  wire [WAY_W-1:0] first_way = way_at_place(keys, 3'd0);
+  wire [WAY_W-1:0] next_way = way_at_place(keys, 3'd1);
   wire [WAYS-1:0] first_freed = fill_partner[first_way*WAYS+:WAYS];
-  wire [WAYS-1:0] second_row_valid = fill_row_valid & ~first_freed;
-  wire [5*WAYS-1:0] second_keys = victim_keys(
-      first_onehot, second_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
-  );
-  wire [WAY_W-1:0] second_way = lowest_key(second_keys);
-  wire [WAYS-1:0] second_freed = fill_two ? fill_partner[second_way*WAYS+:WAYS] &
-      second_row_valid : {WAYS{1'b0}};
+
+  reg [WAY_W-1:0] freed_way;
+  always @(*) begin
+    freed_way = {WAY_W{1'b0}};
+    for (step = 0; step < WAYS; step = step + 1) begin
+      if (first_freed[step]) begin
+        freed_way = step[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire [WAY_W-1:0] second_way = first_freed != {WAYS{1'b0}} ? freed_way : next_way;
+  wire [WAYS-1:0] second_freed = fill_two && first_freed == {WAYS{1'b0}} ?
+      fill_partner[second_way*WAYS+:WAYS] : {WAYS{1'b0}};
 
   assign victim_first  = first_way;
   assign victim_second = second_way;

@@ -208,14 +208,14 @@ module af_uop_cache #(
   wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
 
   // A fill that has waited four cycles holds its bank against lookups
-  wire [1:0] fill_hold = {2{head_valid && head_urgent && !head_drop}} & {head_bank, !head_bank};
+  wire [1:0] fill_hold = {2{head_valid && head_urgent}} & {head_bank, !head_bank};
   wire [3:0] in_flight = {1'b0, skid_count} + {2'b00, lk_valid_reg[0]} +
       {2'b00, lk_valid_reg[1]} + 4'd2;
   wire space_ok = in_flight <= SKID_DEPTH;
   wire bank_held = (fetch_uc_valid[0] && fill_hold[lk_bank[0]]) ||
       (fetch_uc_valid[1] && fill_hold[lk_bank[1]]);
 
-  assign uc_fetch_ready = fetch_uc_first || (space_ok && !bank_held);
+  assign uc_fetch_ready = rst_n && (fetch_uc_first || (space_ok && !bank_held));
 
   wire lk_accept = fetch_uc_valid[0] && uc_fetch_ready && !rs_valid;
   wire [1:0] lk_live = fetch_uc_valid & {2{lk_accept}};
@@ -498,19 +498,30 @@ module af_uop_cache #(
     end
   end
 
+  // Ways of the set that an invalidation clears at the end of this cycle
+  reg [WAYS-1:0] probe_evicted;
+  always @(*) begin
+    for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
+      probe_evicted[probe_way] = inv_valid_reg && inv_set_reg[SET_W-1:0] == head_set &&
+          line_hi_reg[{head_bank, head_set}*WAYS+probe_way] == inv_set_reg[SET_W] &&
+          ic_way_reg[({head_bank, head_set}*WAYS+probe_way)*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
+    end
+  end
+
+  reg [WAYS-1:0] row_valid_reg;
   reg [WAYS-1:0] key_match_reg;
   reg [WAYS*WAYS-1:0] same_entry_reg;
 
   always @(posedge clk) begin
     if (compare_ok) begin
+      row_valid_reg  <= probe_valid & ~probe_evicted;
       key_match_reg  <= key_match;
       same_entry_reg <= same_entry;
     end
   end
 
-  // Choice stage: a present entry of the key is invalidated first, and a
-  // way counts only while its valid bit is still set
-  wire [WAYS-1:0] fill_row_valid = probe_valid & ~key_match_reg;
+  // Choice stage: a present entry of the key is invalidated first
+  wire [WAYS-1:0] fill_row_valid = row_valid_reg & ~key_match_reg;
   reg [WAYS*WAYS-1:0] fill_partner;
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
@@ -542,6 +553,7 @@ module af_uop_cache #(
           .hit_first     (rep_first_reg),
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),
+          .fill_capture  (compare_ok),
           .fill_set      (head_set),
           .fill_two      (head_two),
           .fill_row_valid(fill_row_valid),

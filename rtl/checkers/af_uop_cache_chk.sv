@@ -91,10 +91,12 @@ module af_uop_cache_chk #(
       (uc_uq_uop_valid & (uc_uq_uop_valid + 1'b1)) == '0 &&
       (lead_lanes & (lead_lanes + 1'b1)) == '0 && (uc_uq_uop_ent & ~uc_uq_uop_valid) == '0);
 
+  // An entry may bring no micro-op when its requested end is below its key
+  // start, so only entry 1's lanes are tied to its valid bit
   a_offer_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (uc_uq_valid[0] == uc_uq_uop_valid[0]) &&
-      (uc_uq_valid[1] == |(uc_uq_uop_ent & uc_uq_uop_valid)));
+      (uc_uq_uop_valid == '0 || uc_uq_valid[0]) &&
+      ((uc_uq_uop_ent & uc_uq_uop_valid) == '0 || uc_uq_valid[1]));
 
   a_offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
