@@ -535,8 +535,10 @@ of its key and the other ways of two-way entries), chooses its ways, and is
 written. So no hit of the bank is pending when the fill chooses its ways,
 and the choice needs no forwarding path. A fill starts again when a lookup
 takes its bank in one of these cycles, when an invalidation of its set takes
-effect at the end of its choice cycle, or when CTRL bit 2 changes between
-its choice and its write.
+effect at the end of its choice cycle, or when CTRL bit 2 in its write
+cycle differs from the value that its choice used (the value of the cycle
+before the choice). A written fill therefore always follows CTRL bit 2 as it
+is in its write cycle.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,7 +13,8 @@ module af_uc_replace (
     input wire [               1:0] hit_two,
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
 
-    // Ways chosen for the head fill, from its set's row captured before
+    // Ways chosen for the head fill, from its set's row captured in the
+    // cycle before; the fill's way count is already registered
     input  wire                               fill_capture,
     input  wire [           `AF_UC_SET_W-1:0] fill_set,
     input  wire                               fill_two,
@@ -194,8 +195,11 @@ module af_uc_replace (
   reg [WAYS-1:0] fill_row_hit;
   wire capture_hit = hit_valid != 2'b00 && hit_set == fill_set;
 
+  reg [`AF_UC_SET_W-1:0] write_set;
+
   always @(posedge clk) begin
     if (fill_capture) begin
+      write_set     <= fill_set;
       fill_row_pos  <= pos_reg[fill_set*ROW_W+:ROW_W];
       fill_row_rank <= capture_hit ? hit_new_rank : rank_reg[fill_set*ROW_W+:ROW_W];
       fill_row_hit  <= capture_hit ? hit_new_hit : hit_reg[fill_set*WAYS+:WAYS];
@@ -260,9 +264,9 @@ module af_uc_replace (
         hit_reg[hit_set*WAYS+:WAYS]    <= hit_new_hit;
       end
       if (fill_valid) begin
-        pos_reg[fill_set*ROW_W+:ROW_W]  <= fill_new_pos;
-        rank_reg[fill_set*ROW_W+:ROW_W] <= fill_new_rank;
-        hit_reg[fill_set*WAYS+:WAYS]    <= fill_new_hit;
+        pos_reg[write_set*ROW_W+:ROW_W]  <= fill_new_pos;
+        rank_reg[write_set*ROW_W+:ROW_W] <= fill_new_rank;
+        hit_reg[write_set*WAYS+:WAYS]    <= fill_new_hit;
       end
     end
   end

@@ -240,10 +240,14 @@ module af_uop_cache #(
   // is written, in four cycles in which its bank takes no lookup. Hits of a
   // lookup before the probe reach the replacement state by the choice, and
   // no later hit of the bank can land before the write.
-  reg  probe_reg;
-  reg  choose_reg;
-  reg  write_reg;
-  reg  coarse_dis_reg;
+  reg probe_reg;
+  reg choose_reg;
+  reg write_reg;
+  reg coarse_dis_reg;
+  reg coarse_dis_q;
+  reg fill_bank_reg;
+  reg [SET_W-1:0] fill_set_reg;
+  reg fill_two_reg;
 
   wire fill_go = head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
   wire fill_busy = probe_reg || choose_reg || write_reg;
@@ -251,9 +255,14 @@ module af_uop_cache #(
   wire compare_ok = probe_reg && fill_go;
 
   // Start again when an invalidation of the set takes effect after the choice
-  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == head_set;
+  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == fill_set_reg;
   wire choose_ok = choose_reg && fill_go && !set_evicted;
   assign fill_write = write_reg && fill_go && ctrl_coarse_dis == coarse_dis_reg;
+
+  // CTRL bit 2 takes effect at the next choice
+  always @(posedge clk) begin
+    coarse_dis_q <= ctrl_coarse_dis;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,13 +323,13 @@ module af_uop_cache #(
       .tag_rd_set  (tag_rd_set),
       .tag_rd_data (tag_rd_data),
       .tag_wr_en   (tag_wr_en),
-      .tag_wr_set  (head_set),
+      .tag_wr_set  (fill_set_reg),
       .tag_wr_data (tag_wr_data),
       .data_rd_en  (bank_read),
       .data_rd_set (read_set),
       .data_rd_data(data_rd_data),
       .data_wr_en  (tag_wr_en),
-      .data_wr_set (head_set),
+      .data_wr_set (fill_set_reg),
       .data_wr_data(data_wr_data)
   );
 
@@ -517,6 +526,9 @@ module af_uop_cache #(
       row_valid_reg  <= probe_valid & ~probe_evicted;
       key_match_reg  <= key_match;
       same_entry_reg <= same_entry;
+      fill_bank_reg  <= head_bank;
+      fill_set_reg   <= head_set;
+      fill_two_reg   <= head_two;
     end
   end
 
@@ -555,7 +567,7 @@ module af_uop_cache #(
           .hit_second    (rep_second_reg),
           .fill_capture  (compare_ok),
           .fill_set      (head_set),
-          .fill_two      (head_two),
+          .fill_two      (fill_two_reg),
           .fill_row_valid(fill_row_valid),
           .fill_partner  (fill_partner),
           .escape        (escape),
@@ -563,22 +575,22 @@ module af_uop_cache #(
           .victim_first  (victim_first[bank_index*WAY_W+:WAY_W]),
           .victim_second (victim_second[bank_index*WAY_W+:WAY_W]),
           .victim_freed  (victim_freed[bank_index*WAYS+:WAYS]),
-          .fill_valid    (fill_write && head_bank == bank_index[0]),
+          .fill_valid    (fill_write && fill_bank_reg == bank_index[0]),
           .fill_first    (way_a_reg),
           .fill_second   (way_b_reg)
       );
     end
   endgenerate
 
-  wire [WAY_W-1:0] choice_a = victim_first[head_bank*WAY_W+:WAY_W];
-  wire [WAY_W-1:0] choice_b = victim_second[head_bank*WAY_W+:WAY_W];
+  wire [WAY_W-1:0] choice_a = victim_first[fill_bank_reg*WAY_W+:WAY_W];
+  wire [WAY_W-1:0] choice_b = victim_second[fill_bank_reg*WAY_W+:WAY_W];
 
   // Evicting a way of a two-way entry also invalidates its other way
   reg  [ WAYS-1:0] choice_ways;
   always @(*) begin
     choice_ways = {WAYS{1'b0}};
     choice_ways[choice_a] = 1'b1;
-    if (head_two) begin
+    if (fill_two_reg) begin
       choice_ways[choice_b] = 1'b1;
     end
   end
@@ -591,8 +603,8 @@ module af_uop_cache #(
       way_a_reg      <= choice_a;
       way_b_reg      <= choice_b;
       fill_ways      <= choice_ways;
-      fill_new_valid <= (fill_row_valid & ~victim_freed[head_bank*WAYS+:WAYS]) | choice_ways;
-      coarse_dis_reg <= ctrl_coarse_dis;
+      fill_new_valid <= (fill_row_valid & ~victim_freed[fill_bank_reg*WAYS+:WAYS]) | choice_ways;
+      coarse_dis_reg <= coarse_dis_q;
     end
   end
 
@@ -616,8 +628,8 @@ module af_uop_cache #(
       wire is_first = way_a == way_index;
       assign tag_wr_data[way_index*TAG_W+:TAG_W] = {1'b0, !is_first, fill_tag};
       assign data_wr_data[way_index*DATA_W+:DATA_W] = is_first ? fill_first_row : fill_second_row;
-      assign tag_wr_en[way_index] = fill_write && !head_bank && fill_ways[way_index];
-      assign tag_wr_en[WAYS+way_index] = fill_write && head_bank && fill_ways[way_index];
+      assign tag_wr_en[way_index] = fill_write && !fill_bank_reg && fill_ways[way_index];
+      assign tag_wr_en[WAYS+way_index] = fill_write && fill_bank_reg && fill_ways[way_index];
     end
   endgenerate
 
@@ -652,7 +664,7 @@ module af_uop_cache #(
     line_hi_next = line_hi_reg;
     for (row_bank = 0; row_bank < 2; row_bank = row_bank + 1) begin
       for (row_set = 0; row_set < SETS; row_set = row_set + 1) begin
-        fill_here = fill_write && head_bank == row_bank[0] && head_set == row_set[SET_W-1:0];
+        fill_here = fill_write && fill_bank_reg == row_bank[0] && fill_set_reg == row_set[SET_W-1:0];
         for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin
           slot = (row_bank * SETS + row_set) * WAYS + row_way;
           evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == row_set[SET_W-1:0] &&
@@ -713,7 +725,7 @@ module af_uop_cache #(
       );
 
       assign escape           = escape_point;
-      assign coarse_en        = !ctrl_coarse_dis;
+      assign coarse_en        = !coarse_dis_q;
       assign uc_status_escape = escape_point;
       assign uc_status_train  = train;
       assign uc_status_epoch  = epoch;
@@ -742,7 +754,7 @@ module af_uop_cache #(
   wire [OFF_W-1:0] uc_fill_count = head_count;
   wire [1:0] uc_fill_priv = head_priv;
   wire [IC_WAY_W-1:0] uc_fill_ic_way = head_ic_way;
-  wire [2*WAY_W-1:0] uc_fill_way = {head_two ? way_b : {WAY_W{1'b0}}, way_a};
+  wire [2*WAY_W-1:0] uc_fill_way = {fill_two_reg ? way_b : {WAY_W{1'b0}}, way_a};
   wire uc_fill_drop = fill_drop;
 
 endmodule
