@@ -32,7 +32,7 @@ help:
 	@echo "make test   unit and top-level tests, targets measured"
 	@echo "make elab   synthesis read of the whole design (latches, loops, drivers)"
 
-test: test-uq test-ftq test-icache test-decode test-predecode test-bpu-fetch test-top
+test: test-uq test-uc-smoke test-ftq test-icache test-decode test-predecode test-bpu-fetch test-top
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -67,7 +67,7 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch
+.PHONY: test-uq test-uc-smoke test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch
 
 DEC_DIR := $(BUILD)/decode_tb
 
@@ -129,6 +129,9 @@ test-ftq:
 
 test-uq:
 	$(call sim_runs,uop_queue,dv/tb/uop_queue/files.f,tb,)
+
+test-uc-smoke:
+	$(call sim_runs,uop_cache_smoke,dv/tb/uop_cache_smoke/files.f,tb,)
 
 test-top: top-test
 

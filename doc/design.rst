@@ -1005,7 +1005,13 @@ uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 The micro-op cache offers a pair only when both entries' micro-ops fit in
 sixteen lanes and the second entry's index is the first's plus one (a miss
 between them goes to the decode path, so the queue must take it in between);
-otherwise it offers the first alone.
+otherwise it offers the first alone. Two hits of one result cycle are never
+paired with each other, so that no lane shift waits for a hit's micro-op
+count: with nothing waiting, the first is offered alone and the second waits
+behind the offer to pair with the next hit. Up to five hit entries wait
+behind the offer, and ``uc_fetch_ready`` stays high while the waiting
+entries, the lookups in their result cycle and two more fit in those five.
+An entry whose requested end is below its key start hits with no micro-op.
 
 Queue, FTQ and the fill buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
