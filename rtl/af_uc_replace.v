@@ -22,8 +22,8 @@ module af_uc_replace (
     input  wire [`AF_UC_WAYS*`AF_UC_WAYS-1:0] fill_partner,
     input  wire [           `AF_UC_ESC_W-1:0] escape,
     input  wire                               coarse_en,
-    output wire [           `AF_UC_WAY_W-1:0] victim_first,
-    output wire [           `AF_UC_WAY_W-1:0] victim_second,
+    output wire [            `AF_UC_WAYS-1:0] victim_first,
+    output wire [            `AF_UC_WAYS-1:0] victim_second,
     output wire [            `AF_UC_WAYS-1:0] victim_freed,
 
     // Fill written in this cycle, into the ways chosen before
@@ -39,6 +39,9 @@ module af_uc_replace (
   localparam TOUCHES = 4;
 
   integer set_index;
+  integer row_way;
+  integer other_way;
+  integer third_way;
   integer way_index;
   integer step;
 
@@ -69,28 +72,6 @@ module af_uc_replace (
     end
   endfunction
 
-  // Way whose key has exactly `place` smaller keys; keys are distinct
-  function [WAY_W-1:0] way_at_place;
-    input [5*WAYS-1:0] keys;
-    input [WAY_W-1:0] place;
-    integer i;
-    integer j;
-    reg [WAY_W:0] smaller;
-    begin
-      way_at_place = {WAY_W{1'b0}};
-      for (i = 0; i < WAYS; i = i + 1) begin
-        smaller = {(WAY_W + 1) {1'b0}};
-        for (j = 0; j < WAYS; j = j + 1) begin
-          if (j != i && keys[j*5+:5] < keys[i*5+:5]) begin
-            smaller = smaller + 1'b1;
-          end
-        end
-        if (smaller == {1'b0, place}) begin
-          way_at_place = i[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   // Move ways to the front of an order, one after another: the last one
   // named ends at 0, and every other way moves back by the number of moved
@@ -212,26 +193,52 @@ module af_uc_replace (
   wire [5*WAYS-1:0] keys = victim_keys(
       fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
   );
-  wire [WAY_W-1:0] first_way = way_at_place(keys, 3'd0);
-  wire [WAY_W-1:0] next_way = way_at_place(keys, 3'd1);
-  wire [WAYS-1:0] first_freed = fill_partner[first_way*WAYS+:WAYS];
+  reg [WAYS-1:0] first_onehot;
+  reg [WAYS-1:0] next_onehot;
+  reg [WAYS-1:0] smaller;
+  reg [WAYS-1:0] first_freed;
+  reg [WAYS-1:0] second_freed;
+  reg two_smaller;
 
-  reg [WAY_W-1:0] freed_way;
   always @(*) begin
-    freed_way = {WAY_W{1'b0}};
-    for (step = 0; step < WAYS; step = step + 1) begin
-      if (first_freed[step]) begin
-        freed_way = step[WAY_W-1:0];
+    // The first way has no smaller key, the next exactly one
+    for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin
+      for (other_way = 0; other_way < WAYS; other_way = other_way + 1) begin
+        smaller[other_way] = other_way != row_way && keys[other_way*5+:5] < keys[row_way*5+:5];
+      end
+      two_smaller = 1'b0;
+      for (other_way = 0; other_way < WAYS; other_way = other_way + 1) begin
+        for (third_way = other_way + 1; third_way < WAYS; third_way = third_way + 1) begin
+          two_smaller = two_smaller | (smaller[other_way] & smaller[third_way]);
+        end
+      end
+      first_onehot[row_way] = smaller == {WAYS{1'b0}};
+      next_onehot[row_way]  = smaller != {WAYS{1'b0}} && !two_smaller;
+    end
+
+    // Other way of the first way's entry
+    first_freed = {WAYS{1'b0}};
+    for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin
+      if (first_onehot[row_way]) begin
+        first_freed = first_freed | fill_partner[row_way*WAYS+:WAYS];
       end
     end
   end
 
-  wire [WAY_W-1:0] second_way = first_freed != {WAYS{1'b0}} ? freed_way : next_way;
-  wire [WAYS-1:0] second_freed = fill_two && first_freed == {WAYS{1'b0}} ?
-      fill_partner[second_way*WAYS+:WAYS] : {WAYS{1'b0}};
+  wire [WAYS-1:0] second_onehot = first_freed != {WAYS{1'b0}} ? first_freed : next_onehot;
 
-  assign victim_first  = first_way;
-  assign victim_second = second_way;
+  // Other way of the second way's entry, when the second way was valid
+  always @(*) begin
+    second_freed = {WAYS{1'b0}};
+    for (third_way = 0; third_way < WAYS; third_way = third_way + 1) begin
+      if (next_onehot[third_way] && fill_two && first_freed == {WAYS{1'b0}}) begin
+        second_freed = second_freed | fill_partner[third_way*WAYS+:WAYS];
+      end
+    end
+  end
+
+  assign victim_first  = first_onehot;
+  assign victim_second = second_onehot;
   assign victim_freed  = first_freed | second_freed;
 
   // The second way goes to the top first, so the first way ends at 0

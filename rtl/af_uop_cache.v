@@ -248,6 +248,8 @@ module af_uop_cache #(
   reg fill_bank_reg;
   reg [SET_W-1:0] fill_set_reg;
   reg fill_two_reg;
+  reg [HW-1:0] fill_cut_reg;
+  reg [HW*OFF_W-1:0] fill_upto_reg;
 
   wire fill_go = head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
   wire fill_busy = probe_reg || choose_reg || write_reg;
@@ -529,6 +531,8 @@ module af_uop_cache #(
       fill_bank_reg  <= head_bank;
       fill_set_reg   <= head_set;
       fill_two_reg   <= head_two;
+      fill_cut_reg   <= head_cut;
+      fill_upto_reg  <= head_upto;
     end
   end
 
@@ -544,8 +548,8 @@ module af_uop_cache #(
 
   wire [WAY_W-1:0] escape;
   wire coarse_en;
-  wire [2*WAY_W-1:0] victim_first;
-  wire [2*WAY_W-1:0] victim_second;
+  wire [2*WAYS-1:0] victim_first;
+  wire [2*WAYS-1:0] victim_second;
   wire [2*WAYS-1:0] victim_freed;
   reg [WAY_W-1:0] way_a_reg;
   reg [WAY_W-1:0] way_b_reg;
@@ -572,8 +576,8 @@ module af_uop_cache #(
           .fill_partner  (fill_partner),
           .escape        (escape),
           .coarse_en     (coarse_en),
-          .victim_first  (victim_first[bank_index*WAY_W+:WAY_W]),
-          .victim_second (victim_second[bank_index*WAY_W+:WAY_W]),
+          .victim_first  (victim_first[bank_index*WAYS+:WAYS]),
+          .victim_second (victim_second[bank_index*WAYS+:WAYS]),
           .victim_freed  (victim_freed[bank_index*WAYS+:WAYS]),
           .fill_valid    (fill_write && fill_bank_reg == bank_index[0]),
           .fill_first    (way_a_reg),
@@ -582,21 +586,14 @@ module af_uop_cache #(
     end
   endgenerate
 
-  wire [WAY_W-1:0] choice_a = victim_first[fill_bank_reg*WAY_W+:WAY_W];
-  wire [WAY_W-1:0] choice_b = victim_second[fill_bank_reg*WAY_W+:WAY_W];
+  wire [ WAYS-1:0] choice_first = victim_first[fill_bank_reg*WAYS+:WAYS];
+  wire [ WAYS-1:0] choice_second = victim_second[fill_bank_reg*WAYS+:WAYS];
+  wire [ WAYS-1:0] choice_ways = choice_first | (fill_two_reg ? choice_second : {WAYS{1'b0}});
+  wire [WAY_W-1:0] choice_a = encode(choice_first);
+  wire [WAY_W-1:0] choice_b = encode(choice_second);
 
-  // Evicting a way of a two-way entry also invalidates its other way
-  reg  [ WAYS-1:0] choice_ways;
-  always @(*) begin
-    choice_ways = {WAYS{1'b0}};
-    choice_ways[choice_a] = 1'b1;
-    if (fill_two_reg) begin
-      choice_ways[choice_b] = 1'b1;
-    end
-  end
-
-  reg [WAYS-1:0] fill_ways;
-  reg [WAYS-1:0] fill_new_valid;
+  reg  [ WAYS-1:0] fill_ways;
+  reg  [ WAYS-1:0] fill_new_valid;
 
   always @(posedge clk) begin
     if (choose_ok) begin
@@ -616,7 +613,7 @@ module af_uop_cache #(
     head_two, head_count, head_priv, head_spill, head_end, head_start, head_addr
   };
   wire [DATA_W-1:0] fill_first_row = {
-    {DATA_W - DATA_USED{1'b0}}, head_upto, head_cut, head_uops[0+:WAY_UOPS*U]
+    {DATA_W - DATA_USED{1'b0}}, fill_upto_reg, fill_cut_reg, head_uops[0+:WAY_UOPS*U]
   };
   wire [DATA_W-1:0] fill_second_row = {
     {DATA_W - WAY_UOPS * U{1'b0}}, head_uops[WAY_UOPS*U+:WAY_UOPS*U]
