@@ -16,6 +16,10 @@ module af_uc_out (
     input wire [              2*`AF_FTQ_PTR_W-1:0] hit_ftq_idx,
     input wire [                   2*`AF_PC_W-1:0] hit_pc,
 
+    // Each hit entry fits in the lanes that the skid's first entry leaves
+    output wire [`AF_OFF_W:0] pair_room,
+    input  wire [        1:0] hit_fits,
+
     // Entries held behind the offer
     output wire [2:0] skid_count,
 
@@ -124,10 +128,19 @@ module af_uc_out (
   wire [2:0] avail = skid_count_reg + {1'b0, arrive_count};
   wire [ENTRY_W-1:0] lead = skid_count_reg != 3'd0 ? skid_first : arrive0;
   wire [ENTRY_W-1:0] follow = skid_count_reg >= 3'd2 ? skid_second : arrive0;
-  wire follow_valid = skid_count_reg != 3'd0 && avail >= 3'd2;
-  wire [COUNT_W:0] pair_uops = {1'b0, lead[COUNT_LSB+:COUNT_W]} +
-      {1'b0, follow[COUNT_LSB+:COUNT_W]};
-  wire pair = follow_valid && pair_uops <= LANES && follow[IDX_LSB+:I] == lead[IDX_LSB+:I] + 1'b1;
+
+  // A pair of skid entries is decided from registers alone; a skid entry and
+  // an arrival from the arrival's fit, found beside its compare
+  wire [COUNT_W:0] skid_uops = {1'b0, skid_first[COUNT_LSB+:COUNT_W]} +
+      {1'b0, skid_second[COUNT_LSB+:COUNT_W]};
+  wire [I-1:0] skid_next_idx = skid_first[IDX_LSB+:I] + 1'b1;
+  wire skid_pair = skid_uops <= LANES && skid_second[IDX_LSB+:I] == skid_next_idx;
+  wire arrive_pair = (hit_valid[0] ? hit_fits[0] : hit_fits[1]) &&
+      (hit_valid[0] ? hit_ftq_idx[0+:I] : hit_ftq_idx[I+:I]) == skid_next_idx;
+  wire pair = skid_count_reg >= 3'd2 ? skid_pair :
+      skid_count_reg == 3'd1 && arrive_count != 2'd0 && arrive_pair;
+
+  assign pair_room = LANES[COUNT_W:0] - {1'b0, skid_first[COUNT_LSB+:COUNT_W]};
   wire [1:0] load_count = !offer_free || avail == 3'd0 ? 2'd0 : pair ? 2'd2 : 2'd1;
 
   // Pack the loaded entries into the lanes

@@ -202,6 +202,7 @@ module af_uop_cache #(
   // ---------------------------------------------------------------------
 
   wire [2:0] skid_count;
+  wire [OFF_W:0] pair_room;
   reg [1:0] lk_valid_reg;
 
   wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
@@ -348,6 +349,8 @@ module af_uop_cache #(
   reg [COMPARES*WAY_W-1:0] cmp_second;
   reg [COMPARES-1:0] cmp_two;
   reg [COMPARES*OFF_W-1:0] cmp_count;
+  reg [COMPARES-1:0] cmp_fits;
+  reg [WAYS-1:0] way_fits;
   reg [COMPARES*ENTRY_UOPS*U-1:0] cmp_uops;
 
   reg [WAYS*TAG_W-1:0] rd_tags;
@@ -387,6 +390,7 @@ module af_uop_cache #(
             tag_row[TAG_END+:OFF_W] >= req_end &&
             !cut_row[req_end];
         second_match[way] = second_match[way] && tag_row[TAG_SECOND];
+        way_fits[way] = {1'b0, rd_data[way*DATA_W+DATA_UPTO+req_end*OFF_W+:OFF_W]} <= pair_room;
       end
 
       // Select both ways of the hit entry
@@ -404,6 +408,7 @@ module af_uop_cache #(
       end
 
       cmp_hit[compare] = entry_match != {WAYS{1'b0}};
+      cmp_fits[compare] = (entry_match & way_fits) != {WAYS{1'b0}};
       cmp_spill[compare] = tag_row[TAG_SPILL] && (&req_end);
       cmp_first[compare*WAY_W+:WAY_W] = encode(entry_match);
       cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
@@ -424,6 +429,7 @@ module af_uop_cache #(
   wire [2*WAY_W-1:0] hit_first = {cmp_first[pick*WAY_W+:WAY_W], cmp_first[0+:WAY_W]};
   wire [2*WAY_W-1:0] hit_second = {cmp_second[pick*WAY_W+:WAY_W], cmp_second[0+:WAY_W]};
   wire [1:0] hit_two = {cmp_two[pick], cmp_two[0]};
+  wire [1:0] hit_fits = {cmp_fits[pick], cmp_fits[0]};
   wire [2*OFF_W-1:0] hit_count = {cmp_count[pick*OFF_W+:OFF_W], cmp_count[0+:OFF_W]};
   wire [2*ENTRY_UOPS*U-1:0] hit_uops = {
     cmp_uops[pick*ENTRY_UOPS*U+:ENTRY_UOPS*U], cmp_uops[0+:ENTRY_UOPS*U]
@@ -450,6 +456,8 @@ module af_uop_cache #(
       .hit_count      (hit_count),
       .hit_ftq_idx    (lk_idx_reg),
       .hit_pc         (lk_key_pc),
+      .pair_room      (pair_room),
+      .hit_fits       (hit_fits),
       .skid_count     (skid_count),
       .uc_uq_valid    (uc_uq_valid),
       .uq_uc_take     (uq_uc_take),

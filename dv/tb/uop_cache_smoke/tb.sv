@@ -302,6 +302,38 @@ module tb;
       end
     end
 
+    $display("== entries that do not fit sixteen lanes together go alone");
+    rs_valid <= 1'b1;
+    @(posedge clk);
+    rs_valid <= 1'b0;
+    taken_idx.delete();
+    taken_count.delete();
+    begin
+      int next_idx;
+      int pairs;
+      next_idx = 0;
+      pairs = 0;
+      fetch_uc_pc      <= {39'h1020, 39'h1020};
+      fetch_uc_end_off <= {4'd15, 4'd15};
+      while (next_idx < 40) begin
+        fetch_uc_valid   <= 2'b11;
+        fetch_uc_ftq_idx <= {6'(next_idx + 1), 6'(next_idx)};
+        @(posedge clk);
+        if (uc_uq_valid == 2'b11) pairs++;
+        if (uc_fetch_ready) next_idx += 2;
+      end
+      fetch_uc_valid <= '0;
+      repeat (20) @(posedge clk);
+      check(pairs == 0, "no pair of two ten-micro-op entries");
+      check(taken_idx.size() == 40, "every entry of the one-block loop taken");
+      for (int n = 0; n < taken_idx.size(); n++) begin
+        if (taken_idx[n] != n || taken_count[n] != 10) begin
+          check(1'b0, $sformatf("entry %0d index %0d count %0d", n, taken_idx[n], taken_count[n]));
+          break;
+        end
+      end
+    end
+
     $display("== eviction notice of the line of block 0x1000");
     ic_uc_inv_valid <= 1'b1;
     ic_uc_inv_set   <= 6'h00;
