@@ -29,20 +29,20 @@ module af_uc_fill (
     input wire [`AF_IC_WAY_W-1:0] inv_way,
 
     // Head of the buffer
-    input  wire                                   head_write,
-    output wire                                   head_valid,
-    output wire                                   head_urgent,
-    output wire                                   head_drop,
-    output wire [                `AF_BLOCK_W-1:0] head_block,
-    output wire [                  `AF_OFF_W-1:0] head_start,
-    output wire [                  `AF_OFF_W-1:0] head_end,
-    output wire                                   head_spill,
-    output wire [                 `AF_PRIV_W-1:0] head_priv,
-    output wire [               `AF_IC_WAY_W-1:0] head_ic_way,
-    output wire [                  `AF_OFF_W-1:0] head_count,
-    output wire [`AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
-    output wire [               `AF_BLOCK_HW-1:0] head_cut,
-    output wire [     `AF_BLOCK_HW*`AF_OFF_W-1:0] head_upto,
+    input  wire                                      head_write,
+    output wire                                      head_valid,
+    output wire                                      head_urgent,
+    output wire                                      head_drop,
+    output wire [                   `AF_BLOCK_W-1:0] head_block,
+    output wire [                     `AF_OFF_W-1:0] head_start,
+    output wire [                     `AF_OFF_W-1:0] head_end,
+    output wire                                      head_spill,
+    output wire [                    `AF_PRIV_W-1:0] head_priv,
+    output wire [                  `AF_IC_WAY_W-1:0] head_ic_way,
+    output wire [                     `AF_OFF_W-1:0] head_count,
+    output wire [   `AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
+    output wire [                  `AF_BLOCK_HW-1:0] head_cut,
+    output wire [`AF_BLOCK_HW*`AF_UC_ENTRY_UOPS-1:0] head_below,
 
     // A complete fill left without being written
     output wire fill_drop
@@ -378,21 +378,21 @@ module af_uc_fill (
   assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
   assign fill_drop = drop_any;
 
-  // Cut and count tables of the head, one row per requested end
+  // Cut table and micro-op masks of the head, one row per requested end
   reg [HW-1:0] cut;
-  reg [HW*OFF_W-1:0] upto;
+  reg [HW*ENTRY_UOPS-1:0] below;
   reg [OFF_W-1:0] uop_pc_off;
   reg [OFF_W+1:0] uop_after;
 
   always @(*) begin
-    cut  = {HW{1'b0}};
-    upto = {HW * OFF_W{1'b0}};
+    cut   = {HW{1'b0}};
+    below = {HW * ENTRY_UOPS{1'b0}};
     for (i = 0; i < HW; i = i + 1) begin
       for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
         uop_pc_off = head_uops[j*U+102+:OFF_W];
         uop_after  = {2'b00, uop_pc_off} + {3'b000, head_uops[j*U+99+:3]};
         if (j < head_count && uop_pc_off <= i[OFF_W-1:0]) begin
-          upto[i*OFF_W+:OFF_W] = upto[i*OFF_W+:OFF_W] + 1'b1;
+          below[i*ENTRY_UOPS+j] = 1'b1;
           if (head_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
             cut[i] = 1'b1;
           end
@@ -401,7 +401,7 @@ module af_uc_fill (
     end
   end
 
-  assign head_cut  = cut;
-  assign head_upto = upto;
+  assign head_cut   = cut;
+  assign head_below = below;
 
 endmodule

@@ -105,6 +105,8 @@ module af_uop_cache #(
   integer row_way;
   integer probe_way;
   integer partner_way;
+  integer end_row;
+  integer uop_index;
 
   function [WAY_W-1:0] encode;
     input [WAYS-1:0] onehot;
@@ -147,7 +149,7 @@ module af_uop_cache #(
   wire [OFF_W-1:0] head_count;
   wire [ENTRY_UOPS*U-1:0] head_uops;
   wire [HW-1:0] head_cut;
-  wire [HW*OFF_W-1:0] head_upto;
+  wire [HW*ENTRY_UOPS-1:0] head_below;
   wire fill_write;
   wire fill_drop;
 
@@ -187,7 +189,7 @@ module af_uop_cache #(
       .head_count       (head_count),
       .head_uops        (head_uops),
       .head_cut         (head_cut),
-      .head_upto        (head_upto),
+      .head_below       (head_below),
       .fill_drop        (fill_drop)
   );
 
@@ -496,6 +498,28 @@ module af_uop_cache #(
     rep_two_reg    <= hit_two;
   end
 
+  // Count the micro-ops at or below each requested end over two cycles; the
+  // masks are prefixes, because pc_off never decreases along the entry
+  reg [HW*ENTRY_UOPS-1:0] fill_below_reg;
+  reg [HW*OFF_W-1:0] upto;
+
+  always @(posedge clk) begin
+    if (probe) begin
+      fill_below_reg <= head_below;
+    end
+  end
+
+  always @(*) begin
+    upto = {HW * OFF_W{1'b0}};
+    for (end_row = 0; end_row < HW; end_row = end_row + 1) begin
+      for (uop_index = 0; uop_index < ENTRY_UOPS; uop_index = uop_index + 1) begin
+        if (fill_below_reg[end_row*ENTRY_UOPS+uop_index]) begin
+          upto[end_row*OFF_W+:OFF_W] = uop_index[OFF_W-1:0] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Compare stage: the probed tags of the head fill's set
   wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[head_bank*WAYS*TAG_W+:WAYS*TAG_W];
   wire [WAYS-1:0] probe_valid = valid_reg[{head_bank, head_set}*WAYS+:WAYS];
@@ -540,7 +564,7 @@ module af_uop_cache #(
       fill_set_reg   <= head_set;
       fill_two_reg   <= head_two;
       fill_cut_reg   <= head_cut;
-      fill_upto_reg  <= head_upto;
+      fill_upto_reg  <= upto;
     end
   end
 
