@@ -532,8 +532,9 @@ Hits are registered in their result cycle and written into their set's row
 in the next cycle. A fill takes four cycles in which its bank takes no
 lookup: it reads the tags of its set, compares them (to find a present entry
 of its key and the other ways of two-way entries), chooses its ways, and is
-written. So no hit of the bank is pending when the fill chooses its ways,
-and the choice needs no forwarding path. A fill starts again when a lookup
+written. The set's replacement row is copied in the compare cycle, with a
+hit written in that same cycle forwarded into the copy, and no later hit of
+the bank can land before the write. So the choice sees every earlier hit. A fill starts again when a lookup
 takes its bank in one of these cycles, when an invalidation of its set takes
 effect at the end of its choice cycle, or when CTRL bit 2 in its write
 cycle differs from the value that its choice used (the value of the cycle

@@ -170,20 +170,23 @@ module af_uc_replace (
     end
   end
 
-  // Read the fill's row from the state in its choice and write cycles. No
-  // hit of the bank is written in either, because the bank takes no lookup
-  // from the fill's probe on.
+  // Capture the fill's row in its compare cycle, with a hit written in that
+  // cycle. No later hit of the bank is written up to the fill's write,
+  // because the bank takes no lookup from the fill's probe on.
   reg [`AF_UC_SET_W-1:0] write_set;
+  reg [ROW_W-1:0] fill_row_pos;
+  reg [ROW_W-1:0] fill_row_rank;
+  reg [WAYS-1:0] fill_row_hit;
+  wire capture_hit = hit_valid != 2'b00 && hit_set == fill_set;
 
   always @(posedge clk) begin
     if (fill_capture) begin
-      write_set <= fill_set;
+      write_set     <= fill_set;
+      fill_row_pos  <= pos_reg[fill_set*ROW_W+:ROW_W];
+      fill_row_rank <= capture_hit ? hit_new_rank : rank_reg[fill_set*ROW_W+:ROW_W];
+      fill_row_hit  <= capture_hit ? hit_new_hit : hit_reg[fill_set*WAYS+:WAYS];
     end
   end
-
-  wire [ROW_W-1:0] fill_row_pos = pos_reg[write_set*ROW_W+:ROW_W];
-  wire [ROW_W-1:0] fill_row_rank = rank_reg[write_set*ROW_W+:ROW_W];
-  wire [WAYS-1:0] fill_row_hit = hit_reg[write_set*WAYS+:WAYS];
 
   // Choose both ways at once. When the first way evicts a valid two-way
   // entry, every other way was valid, so the freed way is the only invalid
