@@ -108,8 +108,9 @@ module af_uc_fill (
     end
   end
 
+  // Capture every offered group so that the late take enables one flop only
   always @(posedge clk) begin
-    if (dec_uq_valid && uq_dec_take) begin
+    if (dec_uq_valid) begin
       group_uop_valid_reg  <= dec_uq_uop_valid;
       group_uop_reg        <= dec_uq_uop;
       group_idx_reg        <= dec_uq_ftq_idx;
