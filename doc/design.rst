@@ -542,12 +542,15 @@ lookup: it reads the tags of its set, compares them (to find a present entry
 of its key and the other ways of two-way entries), chooses its ways, and is
 written. The set's replacement row is copied in the compare cycle, with a
 hit written in that same cycle forwarded into the copy, and no later hit of
-the bank can land before the write. So the choice sees every earlier hit. A fill starts again when a lookup
-takes its bank in one of these cycles, when an invalidation of its set takes
-effect at the end of its choice cycle, or when CTRL bit 2 in its write
-cycle differs from the value that its choice used (the value of the cycle
-before the choice). A written fill therefore always follows CTRL bit 2 as it
-is in its write cycle.
+the bank can land before the write. So the choice sees every earlier hit.
+
+In its write cycle a fill holds its bank against every lookup but the first
+lookup after a restart. A fill starts again when a lookup takes its bank in
+one of the four cycles, when an invalidation of its set takes effect at the
+end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
+the value that its choice used (the value of the cycle before the choice). A
+written fill therefore always follows CTRL bit 2 as it is in its write
+cycle.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~

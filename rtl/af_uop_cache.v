@@ -206,12 +206,17 @@ module af_uop_cache #(
   wire [2:0] skid_count;
   wire [OFF_W:0] pair_room;
   reg [1:0] lk_valid_reg;
+  reg write_reg;
+  reg fill_bank_reg;
 
   wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
   wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
 
-  // A fill that has waited four cycles holds its bank against lookups
-  wire [1:0] fill_hold = {2{head_valid && head_urgent}} & {head_bank, !head_bank};
+  // A fill that has waited four cycles holds its bank against lookups, and
+  // so does a fill in its write cycle, which a lookup would otherwise send
+  // back to its probe after three cycles of work
+  wire [1:0] fill_hold = ({2{head_valid && head_urgent}} & {head_bank, !head_bank}) |
+      ({2{write_reg}} & {fill_bank_reg, !fill_bank_reg});
   wire [3:0] in_flight = {1'b0, skid_count} + {2'b00, lk_valid_reg[0]} +
       {2'b00, lk_valid_reg[1]} + 4'd2;
   wire space_ok = in_flight <= SKID_DEPTH;
@@ -245,10 +250,8 @@ module af_uop_cache #(
   // no later hit of the bank can land before the write.
   reg probe_reg;
   reg choose_reg;
-  reg write_reg;
   reg coarse_dis_reg;
   reg coarse_dis_q;
-  reg fill_bank_reg;
   reg [SET_W-1:0] fill_set_reg;
   reg fill_two_reg;
   reg [HW-1:0] fill_cut_reg;
@@ -262,7 +265,11 @@ module af_uop_cache #(
   // Start again when an invalidation of the set takes effect after the choice
   wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == fill_set_reg;
   wire choose_ok = choose_reg && fill_go && !set_evicted;
-  assign fill_write = write_reg && fill_go && ctrl_coarse_dis == coarse_dis_reg;
+  // Only a first lookup can take the bank in the write cycle
+  wire first_in_bank = fetch_uc_first && fetch_uc_valid[0] && !rs_valid &&
+      (lk_bank[0] == fill_bank_reg || (fetch_uc_valid[1] && lk_bank[1] == fill_bank_reg));
+  assign fill_write = write_reg && head_valid && !head_drop && !rs_valid && !first_in_bank &&
+      ctrl_coarse_dis == coarse_dis_reg;
 
   // CTRL bit 2 takes effect at the next choice
   always @(posedge clk) begin
