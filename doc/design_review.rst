@@ -180,3 +180,119 @@ does not exist yet says so.
      - A fill that has waited four cycles takes its bank ahead of lookups,
        except the first lookup after a restart.
      - Not built yet (micro-op cache). Case in the test plan.
+
+Review of the L0, micro-op cache and path switch
+------------------------------------------------
+
+The sections on prediction, the micro-op cache, the path switch and the entry
+boundary check were reviewed in the same way before their RTL was written.
+The rows below keep the faults found and the changes made to the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - N1
+     - A spilling micro-op cache entry hit with a smaller requested end, or a
+       first access read to offset 15 past its real end, makes the next
+       block start at halfword 1 although the branch skipped the straddler.
+     - high
+     - A hit reports spill only when its requested end is 15. Predecode
+       takes the first entry's real end from fetch. A successor starts at the
+       larger of its start offset and 1.
+     - Top-level programs ``uc_spill`` and ``straddle`` on every build.
+   * - N2
+     - The kill in cycle 2 drops an access of the entry after the first,
+       and the queue waits for it forever.
+     - high
+     - The kill drops only the first entry's accesses, and no later entry
+       is sent to a path before the first entry's result.
+     - Instruction cache unit testbench (kill cases) and the top-level
+       suite.
+   * - N3
+     - The micro-op cache offers entries k+1 and k+3 as a pair while k+2 is
+       on the decode path, and the queue can take neither.
+     - high
+     - A pair is offered only when its indexes are consecutive.
+     - Micro-op cache unit testbench and the top-level suite.
+   * - N4
+     - The boundary check's redirect names an entry that commit has already
+       freed.
+     - high
+     - The check raises a trap flush of the failing entry, which is still
+       live.
+     - Queue unit testbench (boundary cases).
+   * - N5
+     - CTRL bit 0 set and cleared while an entry's groups arrive leaves a
+       fill with a gap.
+     - high
+     - A fill that lost a group to the bit is dropped.
+     - Top-level program ``uc_switch`` (CTRL toggled in mid-loop).
+   * - N6
+     - After a fetch fault the boundary check restarts the path again and
+       again until the trap flush.
+     - medium
+     - No check while the queue is stopped after an exception.
+     - Top-level programs ``traps`` and ``straddle_fault``.
+   * - N7
+     - A spilling entry and its successor are looked up in one cycle, so
+       the successor always misses.
+     - medium
+     - The second lookup of the cycle is compared with key start 1 when the
+       first hits with spill.
+     - Micro-op cache unit testbench (spilling pair).
+   * - N8
+     - After a refused FTQ write, port 1 follows a link that no longer
+       belongs to P1's PC and misses a block that the L0 holds.
+     - medium
+     - P1's state, its link included, advances only on an FTQ write, and
+       the link is not followed after an L0 write.
+     - Prediction reference model in every top-level run, L0 unit
+       testbench.
+   * - N9
+     - A straddling taken exit at halfword 15 hashes halfword 14 into the
+       history.
+     - medium
+     - The trained hw_len is clipped to the block, so the exit PC is its
+       own first halfword.
+     - Prediction reference model (history checkpoints compared).
+   * - N10
+     - Victim choice within one fill, and the order of two hits of one
+       cycle, are not defined, so the model's victims can differ.
+     - medium
+     - Ways freed by the fill count as invalid, and hits apply in lookup
+       order.
+     - Micro-op cache reference model in every top-level run.
+   * - N11
+     - An eviction notice misses a fill that is still being collected, so
+       an entry outlives its line.
+     - medium
+     - The notice drops complete and collecting fills of its line. A read
+       of the old line that reaches the decode path after the notice can
+       still start a fill (listed as a known issue).
+     - Micro-op cache unit testbench (notice racing a fill).
+   * - N12
+     - The escape-point hit counters have no width, so the winner depends
+       on the implementation.
+     - medium
+     - 16-bit saturating counters.
+     - Micro-op cache unit testbench (controller cases).
+   * - N13
+     - A fill write and a lookup's read of one bank in one cycle have no
+       stated order.
+     - medium
+     - Every effect is timed against the lookup's result cycle, and no fill
+       is written in a cycle in which a lookup of its bank is taken.
+     - Micro-op cache reference model in every top-level run.
+   * - N14
+     - Reset value of the hit bits, and the STATUS epoch field against
+       large HOLD_EPOCHS, are not stated.
+     - low
+     - Hit bits reset to 0. HOLD_EPOCHS is at most 256.
+     - Specification only.
