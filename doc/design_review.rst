@@ -68,9 +68,11 @@ does not exist yet says so.
      - P2 compares every candidate target with the L0 in parallel and ends in
        a register read by P1. Links are cleared when their target entry is
        replaced, and in steady state port 1 follows the previous link.
-     - ``make synth``: the P1 loop back into the prediction registers has
-       128 ps of slack through the compare of all blocks and 441 ps from the
-       link register, before layout. P2 has no predictor tables yet.
+     - ``make synth``, before layout with ideal wires: the P1 loop back into
+       the prediction registers has -40 ps of slack through the compare of
+       all blocks and 332 ps from the link register. The layout estimate,
+       which buffers the PC register's fan-out, meets the clock. P2 has no
+       predictor tables yet.
    * - R6
      - An override of entry k while block k+1 of the old pair is fetched: the
        stale block is accepted under the reused index, so micro-ops are
