@@ -63,9 +63,9 @@ module af_ftq (
     input  wire                                     ic_pf_take,
     // Slot reads ignore the wrap bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                `AF_FTQ_PTR_W-1:0] uq_align_idx,
-    output wire [                    `AF_OFF_W-1:0] ftq_align_end_off,
-    output wire                                     ftq_align_taken,
+    input  wire [              3*`AF_FTQ_PTR_W-1:0] uq_align_idx,
+    output wire [                  3*`AF_OFF_W-1:0] ftq_align_end_off,
+    output wire [                              2:0] ftq_align_taken,
     input  wire [`AF_GRP_ENTRIES*`AF_FTQ_PTR_W-1:0] uq_grp_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
@@ -486,14 +486,15 @@ module af_ftq (
   assign ftq_pf_pc          = start_pc_reg[prefetch_reg[X-1:0]];
 
   // Serve the queue read ports
-  wire [X-1:0] align_slot = uq_align_idx[X-1:0];
-  wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
-
-  assign ftq_align_end_off = align_held ? redir_end_off_reg : end_off_reg[align_slot];
-  assign ftq_align_taken   = align_held ? redir_taken_reg : taken_reg[align_slot];
-
   genvar g;
   generate
+    for (g = 0; g < 3; g = g + 1) begin : g_align
+      wire [X-1:0] align_slot = uq_align_idx[g*I+X-1:g*I];
+      wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
+      assign ftq_align_end_off[g*O+:O] = align_held ? redir_end_off_reg : end_off_reg[align_slot];
+      assign ftq_align_taken[g] = align_held ? redir_taken_reg : taken_reg[align_slot];
+    end
+
     for (g = 0; g < G; g = g + 1) begin : g_grp
       wire [X-1:0] grp_slot = uq_grp_idx[g*I+X-1:g*I];
       wire grp_held = redir_valid_reg && redir_slot_reg == grp_slot;
