@@ -6,9 +6,9 @@ module af_uop_queue_formal_sva (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               rs_valid,
-    input logic                               grp_write,
-    input logic [          `AF_DEC_LANES-1:0] keep,
-    input logic [`AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
+    input logic                                 any_write,
+    input logic [          2*`AF_DEC_LANES-1:0] keep,
+    input logic [2*`AF_DEC_LANES*`AF_UOP_W-1:0] in_uop,
     input logic [          `AF_DEC_LANES-1:0] m_uop_valid,
     input logic                               m_uop_ready,
     input logic [`AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data
@@ -47,10 +47,10 @@ module af_uop_queue_formal_sva (
       end
       if (rs_valid) begin
         accepted.delete();
-      end else if (grp_write) begin
-        for (int lane = 0; lane < L; lane++) begin
+      end else if (any_write) begin
+        for (int lane = 0; lane < 2 * L; lane++) begin
           if (keep[lane]) begin
-            accepted.push_back('{uop: dec_uq_uop[lane*U+:U], stamp: ready_cycles + int'(m_uop_ready)});
+            accepted.push_back('{uop: in_uop[lane*U+:U], stamp: ready_cycles + int'(m_uop_ready)});
           end
         end
       end
@@ -91,9 +91,9 @@ bind af_uop_queue af_uop_queue_formal_sva u_formal_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .rs_valid   (rs_valid),
-    .grp_write  (grp_write),
+    .any_write  (any_write),
     .keep       (keep),
-    .dec_uq_uop (dec_uq_uop),
+    .in_uop     (in_uop),
     .m_uop_valid(m_uop_valid),
     .m_uop_ready(m_uop_ready),
     .m_uop_data (m_uop_data)

@@ -20,8 +20,8 @@ module af_uop_queue_props #(
     input wire                                     dec_uq_entry_done,
     input wire [                 `AF_IC_WAY_W-1:0] dec_uq_way,
     input wire                                     dec_uq_first,
-    input wire [                    `AF_OFF_W-1:0] ftq_align_end_off,
-    input wire                                     ftq_align_taken,
+    input wire [                  3*`AF_OFF_W-1:0] ftq_align_end_off,
+    input wire [                              2:0] ftq_align_taken,
     input wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
     input wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
     input wire                                     m_uop_ready,
@@ -38,7 +38,9 @@ module af_uop_queue_props #(
   localparam PCOFF_LSB = 102;
 
   wire           uq_dec_ready;
-  wire [  I-1:0] uq_align_idx;
+  wire           uq_dec_take;
+  wire           uq_uc_take;
+  wire [3*I-1:0] uq_align_idx;
   wire [G*I-1:0] uq_grp_idx;
   wire [  L-1:0] m_uop_valid;
   wire [L*U-1:0] m_uop_data;
@@ -59,6 +61,7 @@ module af_uop_queue_props #(
       .bpu_ovr_idx      (bpu_ovr_idx),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
+      .uq_dec_take      (uq_dec_take),
       .dec_uq_uop_valid (dec_uq_uop_valid),
       .dec_uq_uop       (dec_uq_uop),
       .dec_uq_ftq_idx   (dec_uq_ftq_idx),
@@ -67,12 +70,24 @@ module af_uop_queue_props #(
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
+      .uc_uq_valid      (2'b00),
+      .uq_uc_take       (uq_uc_take),
+      .uc_uq_ftq_idx    ({2 * I{1'b0}}),
+      .uc_uq_pc         ({2 * P{1'b0}}),
+      .uc_uq_uop_valid  ({2 * L{1'b0}}),
+      .uc_uq_uop_ent    ({2 * L{1'b0}}),
+      .uc_uq_uop        ({2 * L * U{1'b0}}),
       .uq_align_idx     (uq_align_idx),
       .ftq_align_end_off(ftq_align_end_off),
       .ftq_align_taken  (ftq_align_taken),
       .uq_grp_idx       (uq_grp_idx),
       .ftq_grp_start_pc (ftq_grp_start_pc),
       .ftq_grp_target   (ftq_grp_target),
+      .uq_bnd_valid     (),
+      .uq_bnd_ftq_idx   (),
+      .uq_bnd_pc_off    (),
+      .uq_bnd_hw_len    (),
+      .uq_bnd_target    (),
       .m_uop_valid      (m_uop_valid),
       .m_uop_ready      (m_uop_ready),
       .m_uop_data       (m_uop_data),
@@ -107,7 +122,8 @@ module af_uop_queue_props #(
 
   // Number the micro-ops that the queue keeps. Only the fields that
   // alignment reads stay free, so the payload below them carries the number.
-  wire [L-1:0] keep = dut.keep;
+  // The micro-op cache path is idle here, so only the decode lanes are kept
+  wire [L-1:0] keep = dut.keep[L-1:0];
   wire         grp_write = dut.grp_write;
   reg  [SEQ_W-1:0] in_seq;
   reg  [L*SEQ_W-1:0] lane_seq;

@@ -9,8 +9,11 @@ module af_uop_queue (
     input  wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
     input  wire                                     bpu_ovr_valid,
     input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+
+    // Decode path
     input  wire                                     dec_uq_valid,
     output wire                                     uq_dec_ready,
+    output wire                                     uq_dec_take,
     input  wire [                `AF_DEC_LANES-1:0] dec_uq_uop_valid,
     input  wire [      `AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
     input  wire [                `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
@@ -19,12 +22,32 @@ module af_uop_queue (
     input  wire                                     dec_uq_entry_done,
     input  wire [                 `AF_IC_WAY_W-1:0] dec_uq_way,
     input  wire                                     dec_uq_first,
-    output wire [                `AF_FTQ_PTR_W-1:0] uq_align_idx,
-    input  wire [                    `AF_OFF_W-1:0] ftq_align_end_off,
-    input  wire                                     ftq_align_taken,
+
+    // Micro-op cache path
+    input  wire [                              1:0] uc_uq_valid,
+    output wire                                     uq_uc_take,
+    input  wire [              2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input  wire [                   2*`AF_PC_W-1:0] uc_uq_pc,
+    input  wire [              2*`AF_DEC_LANES-1:0] uc_uq_uop_valid,
+    input  wire [              2*`AF_DEC_LANES-1:0] uc_uq_uop_ent,
+    input  wire [    2*`AF_DEC_LANES*`AF_UOP_W-1:0] uc_uq_uop,
+
+    // FTQ reads
+    output wire [              3*`AF_FTQ_PTR_W-1:0] uq_align_idx,
+    input  wire [                  3*`AF_OFF_W-1:0] ftq_align_end_off,
+    input  wire [                              2:0] ftq_align_taken,
     output reg  [`AF_GRP_ENTRIES*`AF_FTQ_PTR_W-1:0] uq_grp_idx,
     input  wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
     input  wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
+
+    // Internal redirect
+    output wire                                     uq_bnd_valid,
+    output wire [                `AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx,
+    output wire [                    `AF_OFF_W-1:0] uq_bnd_pc_off,
+    output wire [                              2:0] uq_bnd_hw_len,
+    output wire [                     `AF_PC_W-1:0] uq_bnd_target,
+
+    // Rename lanes
     output wire [                `AF_DEC_LANES-1:0] m_uop_valid,
     input  wire                                     m_uop_ready,
     output wire [      `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
@@ -37,133 +60,265 @@ module af_uop_queue (
     output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] m_grp_target
 );
 
-  localparam L = `AF_DEC_LANES;
-  localparam U = `AF_UOP_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam X = `AF_FTQ_IDX_W;
-  localparam G = `AF_GRP_ENTRIES;
-  localparam P = `AF_PC_W;
+  localparam LANES = `AF_DEC_LANES;
+  localparam WIDE = 2 * `AF_DEC_LANES;
+  localparam UOP_W = `AF_UOP_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam IDX_W = `AF_FTQ_IDX_W;
+  localparam ENTRIES = `AF_GRP_ENTRIES;
+  localparam PC_W = `AF_PC_W;
   localparam OFF_W = `AF_OFF_W;
   localparam EXC_W = `AF_EXC_W;
   localparam DEPTH = `AF_UQ_DEPTH;
   localparam ROWS = `AF_UQ_DEPTH / `AF_DEC_LANES;
   localparam CNT_W = `AF_UQ_CNT_W;
   localparam [2:0] LAST_ROW = ROWS[2:0] - 3'd1;
+  localparam BLOCK_LSB = 5;
+  localparam BLOCK_W = PC_W - BLOCK_LSB;
+  localparam HW_W = PC_W - 1;
 
   // Slot layout: payload, FTQ index, first slot of its entry, last, taken
-  localparam SLOT_IDX = U;
-  localparam SLOT_START = U + I;
-  localparam SLOT_LAST = U + I + 1;
-  localparam SLOT_TAKEN = U + I + 2;
-  localparam SLOT_W = U + I + 3;
+  localparam SLOT_IDX = UOP_W;
+  localparam SLOT_START = UOP_W + PTR_W;
+  localparam SLOT_LAST = UOP_W + PTR_W + 1;
+  localparam SLOT_TAKEN = UOP_W + PTR_W + 2;
+  localparam SLOT_W = UOP_W + PTR_W + 3;
 
   // Head window: FTQ index and entry start of the eight slots at the head
-  localparam WIN_W = I + 1;
+  localparam WIN_W = PTR_W + 1;
   localparam WIN_START = SLOT_START - SLOT_IDX;
 
   // Position of a slot as {row, bank}
   localparam POS_W = 6;
 
-  // These ports carry what the micro-op cache fill will need. The fill
-  // buffer is not built yet, so the queue leaves them unconnected.
+  // These ports carry what the micro-op cache fill needs, which watches them
+  // beside the queue. Bit 0 of a PC is always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire fill_unused = ^{dec_uq_pc, dec_uq_done, dec_uq_way, dec_uq_first};
+  wire fill_unused = ^{dec_uq_done, dec_uq_way, dec_uq_first, dec_uq_pc[0], uc_uq_pc[PC_W], uc_uq_pc[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Younger means (p - ref) mod 64 in 1..32
   function younger;
-    input [I-1:0] p;
-    input [I-1:0] ref_idx;
-    reg [I-1:0] diff;
+    input [PTR_W-1:0] p;
+    input [PTR_W-1:0] ref_idx;
+    reg [PTR_W-1:0] diff;
     begin
       diff    = p - ref_idx;
-      younger = (diff != {I{1'b0}}) && (diff <= (1 << (I - 1)));
+      younger = (diff != {PTR_W{1'b0}}) && (diff <= (1 << (PTR_W - 1)));
     end
   endfunction
 
-  function [3:0] count_ones;
-    input [L-1:0] bits;
+  function [4:0] count_ones;
+    input [WIDE-1:0] bits;
     integer n;
     begin
-      count_ones = 4'd0;
-      for (n = 0; n < L; n = n + 1) begin
-        count_ones = count_ones + {3'd0, bits[n]};
+      count_ones = 5'd0;
+      for (n = 0; n < WIDE; n = n + 1) begin
+        count_ones = count_ones + {4'd0, bits[n]};
       end
     end
   endfunction
 
-  // Step a {row, bank} position forward by 0 to 8 slots
+  function [2:0] row_after;
+    input [2:0] row;
+    begin
+      row_after = (row == LAST_ROW) ? 3'd0 : row + 3'd1;
+    end
+  endfunction
+
+  // Step a {row, bank} position forward by 0 to 16 slots
   function [POS_W-1:0] advance;
     input [POS_W-1:0] pos;
-    input [3:0] step;
-    reg [3:0] bank_sum;
+    input [4:0] step;
+    reg [4:0] bank_sum;
     reg [2:0] row;
     begin
-      bank_sum = {1'b0, pos[2:0]} + step;
+      bank_sum = {2'd0, pos[2:0]} + step;
       row      = pos[5:3];
-      if (bank_sum[3]) begin
-        row = (row == LAST_ROW) ? 3'd0 : row + 3'd1;
+      if (bank_sum[4]) begin
+        row = row_after(row_after(row));
+      end else if (bank_sum[3]) begin
+        row = row_after(row);
       end
       advance = {row, bank_sum[2:0]};
     end
   endfunction
 
+  // The address after a micro-op, in halfwords
+  function [HW_W-1:0] after_uop;
+    input [BLOCK_W-1:0] block;
+    input [BLOCK_W-1:0] block_next;
+    input [OFF_W-1:0] pc_off;
+    input [2:0] hw_len;
+    reg [OFF_W:0] reach;
+    begin
+      reach     = {1'b0, pc_off} + {2'd0, hw_len};
+      after_uop = {reach[OFF_W] ? block_next : block, reach[OFF_W-1:0]};
+    end
+  endfunction
+
+  // An entry continues the previous one when it starts at the address after
+  // the previous entry's last micro-op, or at halfword 0 of the block whose
+  // halfword 1 that is
+  function continues;
+    input [HW_W-1:0] after;
+    input [HW_W-1:0] start;
+    begin
+      continues = (start == after) ||
+                  ((after[OFF_W-1:0] == 4'd1) && (start[OFF_W-1:0] == 4'd0) &&
+                   (start[HW_W-1:OFF_W] == after[HW_W-1:OFF_W]));
+    end
+  endfunction
+
   // State
-  reg  [  POS_W-1:0] head_reg;
-  reg  [  POS_W-1:0] head_next;
-  reg  [  POS_W-1:0] tail_reg;
-  reg  [  POS_W-1:0] tail_next;
-  reg  [  CNT_W-1:0] count_reg;
-  reg  [  CNT_W-1:0] count_next;
-  reg                ready_reg;
-  reg                ready_next;
-  reg  [      I-1:0] last_write_reg;
-  reg  [      I-1:0] last_write_next;
-  reg  [      I-1:0] expect_reg;
-  reg  [      I-1:0] expect_next;
-  reg                sync_reg;
-  reg                sync_next;
-  reg                stop_reg;
-  reg                stop_next;
-  reg  [      L-1:0] out_valid_reg;
-  reg  [      L-1:0] out_valid_next;
-  reg  [      G-1:0] out_grp_valid_reg;
-  reg  [      G-1:0] out_grp_valid_next;
-  reg  [L*WIN_W-1:0] window_reg;
-  reg  [L*WIN_W-1:0] window_next;
+  reg  [    POS_W-1:0] head_reg;
+  reg  [    POS_W-1:0] head_next;
+  reg  [    POS_W-1:0] tail_reg;
+  reg  [    POS_W-1:0] tail_next;
+  reg  [    CNT_W-1:0] count_reg;
+  reg  [    CNT_W-1:0] count_next;
+  reg                  ready_reg;
+  reg                  ready_next;
+  reg                  ready_wide_reg;
+  reg                  ready_wide_next;
+  reg  [    PTR_W-1:0] last_write_reg;
+  reg  [    PTR_W-1:0] last_write_next;
+  reg  [    PTR_W-1:0] expect_reg;
+  reg  [    PTR_W-1:0] expect_next;
+  reg                  sync_reg;
+  reg                  sync_next;
+  reg                  stop_reg;
+  reg                  stop_next;
+  reg  [    LANES-1:0] out_valid_reg;
+  reg  [    LANES-1:0] out_valid_next;
+  reg  [  ENTRIES-1:0] out_grp_valid_reg;
+  reg  [  ENTRIES-1:0] out_grp_valid_next;
+  reg  [LANES*WIN_W-1:0] window_reg;
+  reg  [LANES*WIN_W-1:0] window_next;
+
+  // Boundary check state: the last micro-op written and the entry it ended
+  reg                  check_reg;
+  reg                  check_next;
+  reg                  open_any_reg;
+  reg                  open_any_next;
+  reg  [     HW_W-1:0] after_reg;
+  reg  [     HW_W-1:0] after_next;
+  reg  [    OFF_W-1:0] last_pc_off_reg;
+  reg  [    OFF_W-1:0] last_pc_off_next;
+  reg  [          2:0] last_hw_len_reg;
+  reg  [          2:0] last_hw_len_next;
+
+  // Internal redirect
+  reg                  bnd_valid_reg;
+  reg                  bnd_valid_next;
+  reg  [    IDX_W-1:0] bnd_idx_reg;
+  reg  [    IDX_W-1:0] bnd_idx_next;
+  reg  [    OFF_W-1:0] bnd_pc_off_reg;
+  reg  [    OFF_W-1:0] bnd_pc_off_next;
+  reg  [          2:0] bnd_hw_len_reg;
+  reg  [          2:0] bnd_hw_len_next;
+  reg  [     HW_W-1:0] bnd_target_reg;
+  reg  [     HW_W-1:0] bnd_target_next;
 
   // Output data registers, loaded whenever the lanes are free
-  reg  [    L*U-1:0] out_uop_reg;
-  reg  [    L*X-1:0] out_idx_reg;
-  reg  [      L-1:0] out_last_reg;
-  reg  [      L-1:0] out_taken_reg;
-  reg  [    G*X-1:0] out_grp_idx_reg;
-  reg  [    G*P-1:0] out_grp_start_pc_reg;
-  reg  [    G*P-1:0] out_grp_target_reg;
+  reg  [  LANES*UOP_W-1:0] out_uop_reg;
+  reg  [  LANES*IDX_W-1:0] out_idx_reg;
+  reg  [        LANES-1:0] out_last_reg;
+  reg  [        LANES-1:0] out_taken_reg;
+  reg  [ENTRIES*IDX_W-1:0] out_grp_idx_reg;
+  reg  [ ENTRIES*PC_W-1:0] out_grp_start_pc_reg;
+  reg  [ ENTRIES*PC_W-1:0] out_grp_target_reg;
 
-  // Group acceptance
-  wire [      I-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
-  wire               dec_fire = dec_uq_valid && uq_dec_ready;
-  wire               in_order = (dec_uq_ftq_idx == expect_idx);
-  wire               ovr_drop = bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx);
-  wire               grp_write = dec_fire && !rs_valid && !stop_reg && !ovr_drop && in_order;
+  // Pick the entry expected next
+  wire [PTR_W-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
 
-  assign uq_align_idx = dec_uq_ftq_idx;
+  wire [PTR_W-1:0] uc_idx0 = uc_uq_ftq_idx[PTR_W-1:0];
+  wire [PTR_W-1:0] uc_idx1 = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
+  wire [HW_W-1:0] dec_start_hw = dec_uq_pc[PC_W-1:1];
+  wire [HW_W-1:0] uc_start_hw0 = uc_uq_pc[PC_W-1:1];
+  wire [HW_W-1:0] uc_start_hw1 = uc_uq_pc[2*PC_W-1:PC_W+1];
 
-  // Split the lanes into the fields alignment needs
-  reg     [L*OFF_W-1:0] lane_pc_off;
-  reg     [    L*3-1:0] lane_hw_len;
-  reg     [      L-1:0] lane_last;
-  reg     [L*EXC_W-1:0] lane_exc;
-  // Only the alignment fields of this copy are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [      U-1:0] lane_uop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer               lane;
+  assign uq_align_idx = {uc_idx1, uc_idx0, dec_uq_ftq_idx};
+
+  wire [OFF_W-1:0] dec_end = ftq_align_end_off[OFF_W-1:0];
+  wire [OFF_W-1:0] uc_end0 = ftq_align_end_off[2*OFF_W-1:OFF_W];
+  wire [OFF_W-1:0] uc_end1 = ftq_align_end_off[3*OFF_W-1:2*OFF_W];
+  wire dec_taken = ftq_align_taken[0];
+  wire uc_taken0 = ftq_align_taken[1];
+  wire uc_taken1 = ftq_align_taken[2];
+
+  // Check the order of both paths. A group or entry that is not the one
+  // expected waits on its path, unless the queue has stopped.
+  wire dec_in_order = (dec_uq_ftq_idx == expect_idx);
+  wire uc_in_order = (uc_idx0 == expect_idx);
+  wire dec_ovr_drop = bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx);
+  wire start_entry = (dec_uq_ftq_idx != last_write_reg);
+  wire uc_start = (uc_idx0 != last_write_reg);
+
+  // Check the first group or entry that continues the previous entry
+  wire dec_bnd_fail = check_reg && start_entry && !continues(after_reg, dec_start_hw);
+  wire uc_bnd_fail = check_reg && uc_start && !continues(after_reg, uc_start_hw0);
+
+  wire dec_offer = dec_uq_valid && ready_reg && dec_in_order && !stop_reg && !dec_ovr_drop;
+  wire uc_offer = uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg && !bpu_ovr_valid;
+  wire grp_write = dec_offer && !dec_bnd_fail && !rs_valid;
+  wire uc_write = uc_offer && !uc_bnd_fail && !rs_valid;
+  wire any_write = grp_write || uc_write;
+  wire uc_select = uc_uq_valid[0] && uc_in_order;
+
+  assign uq_dec_ready = rst_n && ready_reg && (dec_in_order || stop_reg);
+  assign uq_dec_take = rst_n && grp_write;
+  assign uq_uc_take = rst_n && (uc_write || (uc_uq_valid[0] && stop_reg && !rs_valid));
+
+  // Merge the two paths into one write of up to sixteen lanes
+  wire    [      WIDE-1:0] dec_valid_wide = {{LANES{1'b0}}, dec_uq_uop_valid};
+  wire    [WIDE*UOP_W-1:0] dec_uop_wide = {{LANES * UOP_W{1'b0}}, dec_uq_uop};
+  wire    [      WIDE-1:0] ent_before = {uc_uq_uop_ent[WIDE-2:0], 1'b0};
+  reg     [      WIDE-1:0] in_valid;
+  reg     [WIDE*UOP_W-1:0] in_uop;
+  reg     [WIDE*PTR_W-1:0] in_idx;
+  reg     [      WIDE-1:0] in_ent;
+  reg     [      WIDE-1:0] in_start;
+  reg     [WIDE*OFF_W-1:0] in_end_off;
+  reg     [      WIDE-1:0] in_taken;
+  integer                  lane;
 
   always @* begin
-    for (lane = 0; lane < L; lane = lane + 1) begin
-      lane_uop                       = dec_uq_uop[lane*U+:U];
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      if (uc_select) begin
+        in_valid[lane]                = uc_uq_uop_valid[lane];
+        in_uop[lane*UOP_W+:UOP_W]     = uc_uq_uop[lane*UOP_W+:UOP_W];
+        in_ent[lane]                  = uc_uq_uop_ent[lane];
+        in_idx[lane*PTR_W+:PTR_W]     = uc_uq_uop_ent[lane] ? uc_idx1 : uc_idx0;
+        in_end_off[lane*OFF_W+:OFF_W] = uc_uq_uop_ent[lane] ? uc_end1 : uc_end0;
+        in_taken[lane]                = uc_uq_uop_ent[lane] ? uc_taken1 : uc_taken0;
+        in_start[lane]                = ((lane == 0) && uc_start) ||
+                                        (uc_uq_uop_ent[lane] && !ent_before[lane]);
+      end else begin
+        in_valid[lane]                = dec_valid_wide[lane];
+        in_uop[lane*UOP_W+:UOP_W]     = dec_uop_wide[lane*UOP_W+:UOP_W];
+        in_ent[lane]                  = 1'b0;
+        in_idx[lane*PTR_W+:PTR_W]     = dec_uq_ftq_idx;
+        in_end_off[lane*OFF_W+:OFF_W] = dec_end;
+        in_taken[lane]                = dec_taken;
+        in_start[lane]                = (lane == 0) && start_entry;
+      end
+    end
+  end
+
+  // Split the lanes into the fields alignment needs
+  reg [WIDE*OFF_W-1:0] lane_pc_off;
+  reg [    WIDE*3-1:0] lane_hw_len;
+  reg [      WIDE-1:0] lane_last;
+  reg [WIDE*EXC_W-1:0] lane_exc;
+  // Only the alignment fields of this copy are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [     UOP_W-1:0] lane_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      lane_uop                       = in_uop[lane*UOP_W+:UOP_W];
       lane_pc_off[lane*OFF_W+:OFF_W] = lane_uop[`AF_UOP_PCOFF];
       lane_hw_len[lane*3+:3]         = lane_uop[`AF_UOP_HWLEN];
       lane_last[lane]                = lane_uop[`AF_UOP_LAST];
@@ -171,52 +326,124 @@ module af_uop_queue (
     end
   end
 
-  // Trim the group to the entry's current range
-  wire [L-1:0] keep;
-  wire [L-1:0] keep_last;
-  wire [L-1:0] keep_taken;
-  wire         keep_exc;
+  // Trim each entry to its current range
+  wire [WIDE-1:0] keep;
+  wire [WIDE-1:0] keep_last;
+  wire [WIDE-1:0] keep_taken;
+  wire            keep_exc;
 
-  af_uop_queue_align u_align (
-      .lane_valid (dec_uq_uop_valid),
-      .lane_pc_off(lane_pc_off),
-      .lane_hw_len(lane_hw_len),
-      .lane_last  (lane_last),
-      .lane_exc   (lane_exc),
-      .end_off    (ftq_align_end_off),
-      .taken      (ftq_align_taken),
-      .keep       (keep),
-      .keep_last  (keep_last),
-      .keep_taken (keep_taken),
-      .keep_exc   (keep_exc)
+  af_uop_queue_align #(
+      .LANES(WIDE)
+  ) u_align (
+      .lane_valid  (in_valid),
+      .lane_pc_off (lane_pc_off),
+      .lane_hw_len (lane_hw_len),
+      .lane_last   (lane_last),
+      .lane_exc    (lane_exc),
+      .lane_end_off(in_end_off),
+      .lane_taken  (in_taken),
+      .keep        (keep),
+      .keep_last   (keep_last),
+      .keep_taken  (keep_taken),
+      .keep_exc    (keep_exc)
   );
 
-  wire [         3:0] keep_count = count_ones(keep);
+  wire [4:0] keep_count = count_ones(keep);
 
-  // Decide where the group goes
-  wire                queue_empty = (count_reg == {CNT_W{1'b0}});
-  wire                out_free = !out_valid_reg[0] || m_uop_ready;
-  wire                bypass = queue_empty && out_free;
-  wire                store_write = grp_write && !bypass;
-
-  // Decode write port. The entry boundary is marked on write, which keeps
-  // the index compare off the path from the head pointer to the FTQ read.
-  wire                start_entry = (dec_uq_ftq_idx != last_write_reg);
-  reg  [L*SLOT_W-1:0] wr_data;
+  // Find the last kept micro-op, and the last one of entry 0 of a pair
+  reg [WIDE-1:0] last_lane;
+  reg [WIDE-1:0] last_lane0;
   always @* begin
-    for (lane = 0; lane < L; lane = lane + 1) begin
-      wr_data[lane*SLOT_W+:SLOT_W] = {
-        keep_taken[lane],
-        keep_last[lane],
-        (lane == 0) && start_entry,
-        dec_uq_ftq_idx,
-        dec_uq_uop[lane*U+:U]
-      };
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      if (lane == WIDE - 1) begin
+        last_lane[lane]  = keep[lane];
+        last_lane0[lane] = 1'b0;
+      end else begin
+        last_lane[lane]  = keep[lane] && !keep[lane+1];
+        last_lane0[lane] = in_valid[lane] && !in_ent[lane] && in_ent[lane+1];
+      end
     end
   end
 
-  wire [L*SLOT_W-1:0] rd_data;
-  wire [L*WIN_W-1:0] window_read;
+  reg [OFF_W-1:0] last_pc_off;
+  reg [      2:0] last_hw_len;
+  reg             last_ent;
+  reg [OFF_W-1:0] pair_pc_off;
+  reg [      2:0] pair_hw_len;
+  always @* begin
+    last_pc_off = {OFF_W{1'b0}};
+    last_hw_len = 3'd0;
+    last_ent    = 1'b0;
+    pair_pc_off = {OFF_W{1'b0}};
+    pair_hw_len = 3'd0;
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      last_pc_off = last_pc_off | ({OFF_W{last_lane[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
+      last_hw_len = last_hw_len | ({3{last_lane[lane]}} & lane_hw_len[lane*3+:3]);
+      last_ent    = last_ent | (last_lane[lane] && in_ent[lane]);
+      pair_pc_off = pair_pc_off | ({OFF_W{last_lane0[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
+      pair_hw_len = pair_hw_len | ({3{last_lane0[lane]}} & lane_hw_len[lane*3+:3]);
+    end
+  end
+
+  // Step each block to its successor ahead of the late alignment result
+  wire [BLOCK_W-1:0] dec_block = dec_start_hw[HW_W-1:OFF_W];
+  wire [BLOCK_W-1:0] uc_block0 = uc_start_hw0[HW_W-1:OFF_W];
+  wire [BLOCK_W-1:0] uc_block1 = uc_start_hw1[HW_W-1:OFF_W];
+  wire [BLOCK_W-1:0] dec_block_next = dec_block + 1'b1;
+  wire [BLOCK_W-1:0] uc_block0_next = uc_block0 + 1'b1;
+  wire [BLOCK_W-1:0] uc_block1_next = uc_block1 + 1'b1;
+
+  reg [HW_W-1:0] after_now;
+  always @* begin
+    if (!uc_select) begin
+      after_now = after_uop(dec_block, dec_block_next, last_pc_off, last_hw_len);
+    end else if (last_ent) begin
+      after_now = after_uop(uc_block1, uc_block1_next, last_pc_off, last_hw_len);
+    end else begin
+      after_now = after_uop(uc_block0, uc_block0_next, last_pc_off, last_hw_len);
+    end
+  end
+
+  // Check entry 1 of a pair against entry 0. It is taken with its pair but
+  // never reaches the lanes, and the restart in the next cycle discards it.
+  wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
+  wire pair_fail = uc_uq_valid[1] && !uc_taken0 && !continues(pair_after, uc_start_hw1);
+  wire [LANES-1:0] out_keep = keep[LANES-1:0] & ~(in_ent[LANES-1:0] & {LANES{pair_fail}});
+
+  // Decide where the write goes. Into an empty queue, the first eight lanes
+  // go straight to the output registers and the rest to the store. The store
+  // then writes from one row back, so lanes 8 to 15 land at the tail and
+  // lanes 0 to 7 in free slots, which keeps a shifter off the write.
+  wire queue_empty = (count_reg == {CNT_W{1'b0}});
+  wire out_free = !out_valid_reg[0] || m_uop_ready;
+  wire bypass = queue_empty && out_free;
+  wire [WIDE-1:0] store_mask = bypass ? {{LANES{1'b1}}, {LANES{1'b0}}} : {WIDE{1'b1}};
+  wire [WIDE-1:0] store_lanes = keep & store_mask & {WIDE{any_write}};
+  wire [POS_W-1:0] write_pos = bypass ? {(tail_reg[5:3] == 3'd0) ? LAST_ROW : tail_reg[5:3] - 3'd1, tail_reg[2:0]} : tail_reg;
+  wire [4:0] store_count = !any_write ? 5'd0 :
+                           !bypass ? keep_count :
+                           keep_count[4] ? {1'b0, keep_count[3:0]} + 5'd8 :
+                           keep_count[3] ? {2'd0, keep_count[2:0]} : 5'd0;
+
+  // Write data. The entry boundary is marked on write, which keeps the
+  // index compare off the path from the head pointer to the FTQ read.
+  reg  [WIDE*SLOT_W-1:0] wr_data;
+  reg  [ WIDE*WIN_W-1:0] wr_window;
+  always @* begin
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      wr_data[lane*SLOT_W+:SLOT_W] = {
+        keep_taken[lane],
+        keep_last[lane],
+        in_start[lane],
+        in_idx[lane*PTR_W+:PTR_W],
+        in_uop[lane*UOP_W+:UOP_W]
+      };
+      wr_window[lane*WIN_W+:WIN_W] = {in_start[lane], in_idx[lane*PTR_W+:PTR_W]};
+    end
+  end
+
+  wire [LANES*SLOT_W-1:0] rd_data;
+  wire [LANES*WIN_W-1:0] window_read;
   wire [POS_W-1:0] head_step;
 
   af_uop_queue_store #(
@@ -224,49 +451,50 @@ module af_uop_queue (
       .WIN_LSB(SLOT_IDX),
       .WIN_W  (WIN_W)
   ) u_store (
-      .clk          (clk),
-      .wr_lane_valid(keep & {L{store_write}}),
-      .wr_bank      (tail_reg[2:0]),
-      .wr_row       (tail_reg[5:3]),
-      .wr_data      (wr_data),
-      .rd_bank      (head_reg[2:0]),
-      .rd_row       (head_reg[5:3]),
-      .rd_data      (rd_data),
-      .win_forward  (ready_reg),
-      .win_bank     (head_step[2:0]),
-      .win_row      (head_step[5:3]),
-      .win_data     (window_read)
+      .clk             (clk),
+      .wr_lane_valid   (store_lanes),
+      .wr_bank         (write_pos[2:0]),
+      .wr_row          (write_pos[5:3]),
+      .wr_data         (wr_data),
+      .rd_bank         (head_reg[2:0]),
+      .rd_row          (head_reg[5:3]),
+      .rd_data         (rd_data),
+      .win_forward     (ready_reg),
+      .win_forward_high(ready_wide_reg),
+      .win_bank        (head_step[2:0]),
+      .win_row         (head_step[5:3]),
+      .win_data        (window_read)
   );
 
   // Form a group of up to four entries from the registered head window, so
   // the FTQ reads behind uq_grp_idx start from a register
-  reg     [  L-1:0] store_take;
-  reg     [  G-1:0] store_grp_valid;
-  reg     [G*I-1:0] store_grp_idx;
-  reg     [  I-1:0] slot_idx;
-  reg               new_entry;
-  integer           entries;
+  reg     [        LANES-1:0] store_take;
+  reg     [      ENTRIES-1:0] store_grp_valid;
+  reg     [ENTRIES*PTR_W-1:0] store_grp_idx;
+  reg     [        PTR_W-1:0] slot_idx;
+  reg                         new_entry;
+  integer                     entries;
 
   always @* begin
-    store_take      = {L{1'b0}};
-    store_grp_valid = {G{1'b0}};
-    store_grp_idx   = {G * I{1'b0}};
+    store_take      = {LANES{1'b0}};
+    store_grp_valid = {ENTRIES{1'b0}};
+    store_grp_idx   = {ENTRIES * PTR_W{1'b0}};
     entries         = 0;
-    for (lane = 0; lane < L; lane = lane + 1) begin
-      slot_idx  = window_reg[lane*WIN_W+:I];
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      slot_idx  = window_reg[lane*WIN_W+:PTR_W];
       new_entry = (lane == 0) || window_reg[lane*WIN_W+WIN_START];
       if (new_entry) begin
         entries = entries + 1;
       end
-      store_take[lane] = (lane < count_reg) && (entries <= G);
+      store_take[lane] = (lane < count_reg) && (entries <= ENTRIES);
       if (new_entry && store_take[lane]) begin
         store_grp_valid[entries-1] = 1'b1;
-        store_grp_idx[(entries-1)*I+:I] = slot_idx;
+        store_grp_idx[(entries-1)*PTR_W+:PTR_W] = slot_idx;
       end
     end
   end
 
-  wire [3:0] take_count = count_ones(store_take);
+  wire [4:0] take_count = count_ones({{LANES{1'b0}}, store_take});
 
   // Step the head past the group that leaves the store. The window is read at
   // the stepped head whether or not the lanes are free, because m_uop_ready
@@ -275,14 +503,15 @@ module af_uop_queue (
   assign head_step = advance(head_reg, take_count);
 
   // Load the window for the next head. A held head keeps its live lanes and
-  // takes the lanes written at the tail, which follow the count.
-  reg [L*WIN_W-1:0] window_hold;
+  // takes the lanes written at the tail, which follow the count. After a
+  // bypass the store holds the write from lane 8 on.
+  reg [LANES*WIN_W-1:0] window_hold;
+  reg [            3:0] hold_lane;
   always @* begin
-    for (lane = 0; lane < L; lane = lane + 1) begin
-      if (ready_reg && (lane[CNT_W-1:0] >= count_reg)) begin
-        window_hold[lane*WIN_W+:WIN_W] = {
-          (lane[CNT_W-1:0] == count_reg) && start_entry, dec_uq_ftq_idx
-        };
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      hold_lane = lane[3:0] - count_reg[3:0] + {bypass, 3'd0};
+      if (lane[CNT_W-1:0] >= count_reg) begin
+        window_hold[lane*WIN_W+:WIN_W] = wr_window[hold_lane*WIN_W+:WIN_W];
       end else begin
         window_hold[lane*WIN_W+:WIN_W] = window_reg[lane*WIN_W+:WIN_W];
       end
@@ -291,38 +520,46 @@ module af_uop_queue (
   end
 
   // Select the next output group
-  reg [  L-1:0] form_valid;
-  reg [L*U-1:0] form_uop;
-  reg [L*X-1:0] form_idx;
-  reg [  L-1:0] form_last;
-  reg [  L-1:0] form_taken;
-  reg [  G-1:0] form_grp_valid;
+  reg [      LANES-1:0] form_valid;
+  reg [LANES*UOP_W-1:0] form_uop;
+  reg [LANES*IDX_W-1:0] form_idx;
+  reg [      LANES-1:0] form_last;
+  reg [      LANES-1:0] form_taken;
+  reg [    ENTRIES-1:0] form_grp_valid;
+  wire [PTR_W-1:0] bypass_idx1 = uc_select ? uc_idx1 : dec_uq_ftq_idx;
+  wire bypass_second = uc_select && |(out_keep & in_ent[LANES-1:0]);
 
   always @* begin
     if (queue_empty) begin
-      form_valid     = keep & {L{grp_write}};
-      form_uop       = dec_uq_uop;
-      form_idx       = {L{dec_uq_ftq_idx[X-1:0]}};
-      form_last      = keep_last;
-      form_taken     = keep_taken;
-      form_grp_valid = {{(G - 1) {1'b0}}, grp_write && keep[0]};
-      uq_grp_idx     = {G{dec_uq_ftq_idx}};
+      form_valid     = out_keep & {LANES{any_write}};
+      form_uop       = in_uop[LANES*UOP_W-1:0];
+      form_last      = keep_last[LANES-1:0];
+      form_taken     = keep_taken[LANES-1:0];
+      form_grp_valid = {{(ENTRIES - 2) {1'b0}}, any_write && bypass_second, any_write && keep[0]};
+      uq_grp_idx     = {{(ENTRIES - 1) {bypass_idx1}}, in_idx[PTR_W-1:0]};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        form_idx[lane*IDX_W+:IDX_W] = in_idx[lane*PTR_W+:IDX_W];
+      end
     end else begin
       form_valid     = store_take;
       form_grp_valid = store_grp_valid;
       uq_grp_idx     = store_grp_idx;
-      for (lane = 0; lane < L; lane = lane + 1) begin
-        form_uop[lane*U+:U] = rd_data[lane*SLOT_W+:U];
-        form_idx[lane*X+:X] = rd_data[lane*SLOT_W+SLOT_IDX+:X];
-        form_last[lane]     = rd_data[lane*SLOT_W+SLOT_LAST];
-        form_taken[lane]    = rd_data[lane*SLOT_W+SLOT_TAKEN];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        form_uop[lane*UOP_W+:UOP_W] = rd_data[lane*SLOT_W+:UOP_W];
+        form_idx[lane*IDX_W+:IDX_W] = rd_data[lane*SLOT_W+SLOT_IDX+:IDX_W];
+        form_last[lane]             = rd_data[lane*SLOT_W+SLOT_LAST];
+        form_taken[lane]            = rd_data[lane*SLOT_W+SLOT_TAKEN];
       end
     end
   end
 
-  wire [CNT_W-1:0] room_bound = count_reg
-                              + (store_write ? L[CNT_W-1:0] : {CNT_W{1'b0}})
-                              - ((out_free && !queue_empty) ? {{(CNT_W - 4) {1'b0}}, take_count} : {CNT_W{1'b0}});
+  // Count a write as a full group of its path, so the alignment result stays
+  // off the path into the ready registers
+  wire [CNT_W:0] leave_count = (out_free && !queue_empty) ? {{(CNT_W - 4) {1'b0}}, take_count} : {(CNT_W + 1) {1'b0}};
+  wire [CNT_W:0] room_bound = {1'b0, count_reg}
+                            + ((grp_write && !bypass) ? LANES[CNT_W:0] : {(CNT_W + 1) {1'b0}})
+                            + (uc_write ? (bypass ? LANES[CNT_W:0] : WIDE[CNT_W:0]) : {(CNT_W + 1) {1'b0}})
+                            - leave_count;
 
   // Next state
   always @* begin
@@ -335,16 +572,28 @@ module af_uop_queue (
     sync_next          = 1'b0;
     expect_next        = expect_idx;
     last_write_next    = last_write_reg;
+    check_next         = check_reg;
+    open_any_next      = open_any_reg;
+    after_next         = after_reg;
+    last_pc_off_next   = last_pc_off_reg;
+    last_hw_len_next   = last_hw_len_reg;
+    bnd_valid_next     = 1'b0;
+    bnd_idx_next       = bnd_idx_reg;
+    bnd_pc_off_next    = bnd_pc_off_reg;
+    bnd_hw_len_next    = bnd_hw_len_reg;
+    bnd_target_next    = bnd_target_reg;
 
     if (rs_valid) begin
       // Empty everything at the end of the restart cycle
       head_next          = {POS_W{1'b0}};
       tail_next          = {POS_W{1'b0}};
       count_next         = {CNT_W{1'b0}};
-      out_valid_next     = {L{1'b0}};
-      out_grp_valid_next = {G{1'b0}};
+      out_valid_next     = {LANES{1'b0}};
+      out_grp_valid_next = {ENTRIES{1'b0}};
       stop_next          = 1'b0;
       sync_next          = 1'b1;
+      check_next         = 1'b0;
+      open_any_next      = 1'b0;
     end else begin
       if (head_moves) begin
         head_next = head_step;
@@ -354,33 +603,63 @@ module af_uop_queue (
         out_grp_valid_next = form_grp_valid;
       end
 
-      if (store_write) begin
-        tail_next = advance(tail_reg, keep_count);
+      tail_next  = advance(tail_reg, store_count);
+      count_next = count_reg + {1'b0, store_count} - leave_count[CNT_W-1:0];
+
+      if (any_write && keep[0]) begin
+        last_write_next = (uc_select && last_ent) ? uc_idx1 : in_idx[PTR_W-1:0];
       end
 
-      count_next = count_reg
-                 + (store_write ? {{(CNT_W - 4) {1'b0}}, keep_count} : {CNT_W{1'b0}})
-                 - ((out_free && !queue_empty) ? {{(CNT_W - 4) {1'b0}}, take_count} : {CNT_W{1'b0}});
-
-      if (grp_write && keep[0]) begin
-        last_write_next = dec_uq_ftq_idx;
-      end
-
-      if (grp_write && keep_exc) begin
+      if (any_write && keep_exc) begin
         stop_next = 1'b1;
       end
 
-      // Track the entry expected next
+      // Remember the last micro-op written for the boundary check
+      if (any_write && (keep != {WIDE{1'b0}})) begin
+        after_next       = after_now;
+        last_pc_off_next = last_pc_off;
+        last_hw_len_next = last_hw_len;
+      end
+
+      // Track the entry expected next, and whether the one after the entry
+      // just ended must be checked
       if (grp_write && dec_uq_entry_done) begin
-        expect_next = dec_uq_ftq_idx + 1'b1;
+        expect_next   = dec_uq_ftq_idx + 1'b1;
+        check_next    = (open_any_reg || keep[0]) && !dec_taken;
+        open_any_next = 1'b0;
+      end else if (grp_write) begin
+        open_any_next = open_any_reg || keep[0];
+      end else if (uc_write) begin
+        expect_next   = (uc_uq_valid[1] ? uc_idx1 : uc_idx0) + 1'b1;
+        check_next    = uc_uq_valid[1] ? (last_ent && !uc_taken1) : (keep[0] && !uc_taken0);
+        open_any_next = 1'b0;
       end else if (bpu_ovr_valid && younger(expect_idx, bpu_ovr_idx)) begin
         expect_next = bpu_ovr_idx + 1'b1;
       end
+
+      // An override of the entry before the next one changes its end
+      if (bpu_ovr_valid && !younger(bpu_ovr_idx, last_write_next)) begin
+        check_next = 1'b0;
+      end
+
+      // Raise the internal redirect for the entry before the one that failed
+      if (uc_write && pair_fail) begin
+        bnd_valid_next  = 1'b1;
+        bnd_idx_next    = uc_idx0[IDX_W-1:0];
+        bnd_pc_off_next = pair_pc_off;
+        bnd_hw_len_next = pair_hw_len;
+        bnd_target_next = pair_after;
+      end else if ((dec_offer && dec_bnd_fail) || (uc_offer && uc_bnd_fail)) begin
+        bnd_valid_next  = 1'b1;
+        bnd_idx_next    = last_write_reg[IDX_W-1:0];
+        bnd_pc_off_next = last_pc_off_reg;
+        bnd_hw_len_next = last_hw_len_reg;
+        bnd_target_next = after_reg;
+      end
     end
 
-    // Count a stored group as a full eight, so the alignment result stays
-    // off the path into the ready register
-    ready_next = rs_valid || (room_bound <= DEPTH - L);
+    ready_next      = rs_valid || (room_bound <= DEPTH - LANES);
+    ready_wide_next = rs_valid || (room_bound <= DEPTH - WIDE);
   end
 
   // Control registers
@@ -390,18 +669,23 @@ module af_uop_queue (
       tail_reg          <= {POS_W{1'b0}};
       count_reg         <= {CNT_W{1'b0}};
       ready_reg         <= 1'b0;
-      expect_reg        <= {I{1'b0}};
-      last_write_reg    <= {I{1'b0}};
+      ready_wide_reg    <= 1'b0;
+      expect_reg        <= {PTR_W{1'b0}};
+      last_write_reg    <= {PTR_W{1'b0}};
       sync_reg          <= 1'b1;
       stop_reg          <= 1'b0;
-      out_valid_reg     <= {L{1'b0}};
-      out_grp_valid_reg <= {G{1'b0}};
-      window_reg        <= {L * WIN_W{1'b0}};
+      out_valid_reg     <= {LANES{1'b0}};
+      out_grp_valid_reg <= {ENTRIES{1'b0}};
+      window_reg        <= {LANES * WIN_W{1'b0}};
+      check_reg         <= 1'b0;
+      open_any_reg      <= 1'b0;
+      bnd_valid_reg     <= 1'b0;
     end else begin
       head_reg          <= head_next;
       tail_reg          <= tail_next;
       count_reg         <= count_next;
       ready_reg         <= ready_next;
+      ready_wide_reg    <= ready_wide_next;
       expect_reg        <= expect_next;
       last_write_reg    <= last_write_next;
       sync_reg          <= sync_next;
@@ -409,7 +693,21 @@ module af_uop_queue (
       out_valid_reg     <= out_valid_next;
       out_grp_valid_reg <= out_grp_valid_next;
       window_reg        <= window_next;
+      check_reg         <= check_next;
+      open_any_reg      <= open_any_next;
+      bnd_valid_reg     <= bnd_valid_next;
     end
+  end
+
+  // Boundary data registers, read only behind check_reg and bnd_valid_reg
+  always @(posedge clk) begin
+    after_reg       <= after_next;
+    last_pc_off_reg <= last_pc_off_next;
+    last_hw_len_reg <= last_hw_len_next;
+    bnd_idx_reg     <= bnd_idx_next;
+    bnd_pc_off_reg  <= bnd_pc_off_next;
+    bnd_hw_len_reg  <= bnd_hw_len_next;
+    bnd_target_reg  <= bnd_target_next;
   end
 
   // Output data registers hold while the lanes stall
@@ -427,22 +725,28 @@ module af_uop_queue (
   integer slot;
   always @(posedge clk) begin
     if (out_free) begin
-      for (slot = 0; slot < G; slot = slot + 1) begin
-        out_grp_idx_reg[slot*X+:X] <= uq_grp_idx[slot*I+:X];
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        out_grp_idx_reg[slot*IDX_W+:IDX_W] <= uq_grp_idx[slot*PTR_W+:IDX_W];
       end
     end
   end
 
   // Lanes
-  assign uq_dec_ready   = rst_n && ready_reg;
-  assign m_uop_valid    = out_valid_reg & {L{rst_n}};
+  assign m_uop_valid    = out_valid_reg & {LANES{rst_n}};
   assign m_uop_data     = out_uop_reg;
   assign m_uop_ftq_idx  = out_idx_reg;
   assign m_uop_last     = out_last_reg & out_valid_reg;
   assign m_uop_taken    = out_taken_reg & out_valid_reg;
-  assign m_grp_valid    = out_grp_valid_reg & {G{rst_n}};
+  assign m_grp_valid    = out_grp_valid_reg & {ENTRIES{rst_n}};
   assign m_grp_ftq_idx  = out_grp_idx_reg;
   assign m_grp_start_pc = out_grp_start_pc_reg;
   assign m_grp_target   = out_grp_target_reg;
+
+  // Internal redirect
+  assign uq_bnd_valid   = bnd_valid_reg & rst_n;
+  assign uq_bnd_ftq_idx = bnd_idx_reg;
+  assign uq_bnd_pc_off  = bnd_pc_off_reg;
+  assign uq_bnd_hw_len  = bnd_hw_len_reg;
+  assign uq_bnd_target  = {bnd_target_reg, 1'b0};
 
 endmodule

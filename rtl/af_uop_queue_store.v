@@ -7,21 +7,22 @@ module af_uop_queue_store #(
     parameter WIN_LSB = 0,
     parameter WIN_W   = 1
 ) (
-    input  wire                            clk,
-    input  wire [       `AF_DEC_LANES-1:0] wr_lane_valid,
-    input  wire [                     2:0] wr_bank,
-    input  wire [                     2:0] wr_row,
-    input  wire [`AF_DEC_LANES*SLOT_W-1:0] wr_data,
-    input  wire [                     2:0] rd_bank,
-    input  wire [                     2:0] rd_row,
-    output reg  [`AF_DEC_LANES*SLOT_W-1:0] rd_data,
-    input  wire                            win_forward,
-    input  wire [                     2:0] win_bank,
-    input  wire [                     2:0] win_row,
-    output reg  [ `AF_DEC_LANES*WIN_W-1:0] win_data
+    input  wire                              clk,
+    input  wire [     2*`AF_DEC_LANES-1:0]   wr_lane_valid,
+    input  wire [                     2:0]   wr_bank,
+    input  wire [                     2:0]   wr_row,
+    input  wire [2*`AF_DEC_LANES*SLOT_W-1:0] wr_data,
+    input  wire [                     2:0]   rd_bank,
+    input  wire [                     2:0]   rd_row,
+    output reg  [  `AF_DEC_LANES*SLOT_W-1:0] rd_data,
+    input  wire                              win_forward,
+    input  wire                              win_forward_high,
+    input  wire [                     2:0]   win_bank,
+    input  wire [                     2:0]   win_row,
+    output reg  [   `AF_DEC_LANES*WIN_W-1:0] win_data
 );
 
-  localparam L = `AF_DEC_LANES;
+  localparam LANES = `AF_DEC_LANES;
   localparam ROWS = `AF_UQ_DEPTH / `AF_DEC_LANES;
   localparam [2:0] LAST_ROW = ROWS[2:0] - 3'd1;
 
@@ -29,15 +30,16 @@ module af_uop_queue_store #(
   wire [2:0] rd_row_next = (rd_row == LAST_ROW) ? 3'd0 : rd_row + 3'd1;
   wire [2:0] win_row_next = (win_row == LAST_ROW) ? 3'd0 : win_row + 3'd1;
 
-  wire [L*SLOT_W-1:0] bank_rd_data;
-  wire [L*WIN_W-1:0] bank_win_data;
+  wire [LANES*SLOT_W-1:0] bank_rd_data;
+  wire [LANES*WIN_W-1:0] bank_win_data;
 
   // Slot s sits in bank s mod 8, row s / 8. Eight consecutive slots touch
   // every bank once, so each lane needs a six-way read and an eight-way
-  // rotate instead of a 48-way mux.
+  // rotate instead of a 48-way mux. A write of sixteen lanes touches every
+  // bank twice, in two rows, so each bank has a low and a high write port.
   genvar bank;
   generate
-    for (bank = 0; bank < L; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
       localparam [2:0] BANK_ID = bank;
 
       reg  [SLOT_W-1:0] mem                                                     [0:ROWS-1];
@@ -49,11 +51,17 @@ module af_uop_queue_store #(
       wire [       2:0] row_w = (wr_lane > ~wr_bank) ? wr_row_next : wr_row;
       wire [       2:0] row_r = (rd_lane > ~rd_bank) ? rd_row_next : rd_row;
       wire [       2:0] row_v = (win_lane > ~win_bank) ? win_row_next : win_row;
+      wire [       2:0] row_high = (row_w == LAST_ROW) ? 3'd0 : row_w + 3'd1;
+      wire [       3:0] low_lane = {1'b0, wr_lane};
+      wire [       3:0] high_lane = {1'b1, wr_lane};
 
-      // Write the lane that lands in this bank
+      // Write the low and the high lane that land in this bank
       always @(posedge clk) begin
-        if (wr_lane_valid[wr_lane]) begin
-          mem[row_w] <= wr_data[wr_lane*SLOT_W+:SLOT_W];
+        if (wr_lane_valid[low_lane]) begin
+          mem[row_w] <= wr_data[low_lane*SLOT_W+:SLOT_W];
+        end
+        if (wr_lane_valid[high_lane]) begin
+          mem[row_high] <= wr_data[high_lane*SLOT_W+:SLOT_W];
         end
       end
 
@@ -69,12 +77,15 @@ module af_uop_queue_store #(
           win_field = win_field | ({WIN_W{row_v == row[2:0]}} & mem[row][WIN_LSB+:WIN_W]);
         end
 
-        // Forward the slot written in this cycle. The lane valids are left
-        // out because they come late from alignment. While the write port is
-        // open the eight slots at the tail are free, so a forwarded lane that
-        // is not written is never counted live.
+        // Forward the slots written in this cycle. The lane valids are left
+        // out because they come late from alignment. While a write port is
+        // open the slots it may write are free, so a forwarded lane that is
+        // not written is never counted live.
         if (win_forward && (row_v == row_w)) begin
-          win_field = wr_data[wr_lane*SLOT_W+WIN_LSB+:WIN_W];
+          win_field = wr_data[low_lane*SLOT_W+WIN_LSB+:WIN_W];
+        end
+        if (win_forward_high && (row_v == row_high)) begin
+          win_field = wr_data[high_lane*SLOT_W+WIN_LSB+:WIN_W];
         end
       end
 
@@ -88,7 +99,7 @@ module af_uop_queue_store #(
   reg [2:0] lane_bank;
   reg [2:0] win_lane_bank;
   always @* begin
-    for (lane = 0; lane < L; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_bank = rd_bank + lane[2:0];
       win_lane_bank = win_bank + lane[2:0];
       rd_data[lane*SLOT_W+:SLOT_W] = bank_rd_data[lane_bank*SLOT_W+:SLOT_W];

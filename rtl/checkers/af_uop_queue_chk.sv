@@ -11,8 +11,16 @@ module af_uop_queue_chk (
     input logic [                            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input logic                                                 dec_uq_valid,
     input logic                                                 uq_dec_ready,
+    input logic                                                 uq_dec_take,
     input logic [                            `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
     input logic                                                 dec_uq_entry_done,
+    input logic [                                          1:0] uc_uq_valid,
+    input logic                                                 uq_uc_take,
+    input logic [                          2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input logic [                          2*`AF_DEC_LANES-1:0] uc_uq_uop_valid,
+    input logic [                          2*`AF_DEC_LANES-1:0] uc_uq_uop_ent,
+    input logic [                          2*`AF_DEC_LANES-1:0] keep_wide,
+    input logic                                                 uq_bnd_valid,
     input logic [                            `AF_DEC_LANES-1:0] m_uop_valid,
     input logic                                                 m_uop_ready,
     input logic [                  `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
@@ -31,35 +39,36 @@ module af_uop_queue_chk (
     input logic [`AF_DEC_LANES*(`AF_UOP_W+`AF_FTQ_PTR_W+3)-1:0] head_slots
 );
 
-  localparam int L = `AF_DEC_LANES;
-  localparam int G = `AF_GRP_ENTRIES;
-  localparam int X = `AF_FTQ_IDX_W;
-  localparam int I = `AF_FTQ_PTR_W;
+  localparam int LANES = `AF_DEC_LANES;
+  localparam int WIDE = 2 * `AF_DEC_LANES;
+  localparam int ENTRIES = `AF_GRP_ENTRIES;
+  localparam int IDX_W = `AF_FTQ_IDX_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
 
-  function automatic logic younger(input logic [I-1:0] p, input logic [I-1:0] ref_idx);
-    logic [I-1:0] diff;
+  function automatic logic younger(input logic [PTR_W-1:0] p, input logic [PTR_W-1:0] ref_idx);
+    logic [PTR_W-1:0] diff;
     diff = p - ref_idx;
-    return (diff != '0) && (diff <= (1 << (I - 1)));
+    return (diff != '0) && (diff <= (1 << (PTR_W - 1)));
   endfunction
 
   // Every valid lane names a valid slot, and every valid slot has a lane
   function automatic logic lanes_match_slots(
-      input logic [L-1:0] valid, input logic [L*X-1:0] lane_idx, input logic [G-1:0] grp_valid,
-      input logic [G*X-1:0] grp_idx);
+      input logic [LANES-1:0] valid, input logic [LANES*IDX_W-1:0] lane_idx, input logic [ENTRIES-1:0] grp_valid,
+      input logic [ENTRIES*IDX_W-1:0] grp_idx);
     logic ok;
     logic found;
     ok = 1'b1;
-    for (int lane = 0; lane < L; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       found = 1'b0;
-      for (int slot = 0; slot < G; slot++) begin
-        if (grp_valid[slot] && grp_idx[slot*X+:X] == lane_idx[lane*X+:X]) found = 1'b1;
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        if (grp_valid[slot] && grp_idx[slot*IDX_W+:IDX_W] == lane_idx[lane*IDX_W+:IDX_W]) found = 1'b1;
       end
       if (valid[lane] && !found) ok = 1'b0;
     end
-    for (int slot = 0; slot < G; slot++) begin
+    for (int slot = 0; slot < ENTRIES; slot++) begin
       found = 1'b0;
-      for (int lane = 0; lane < L; lane++) begin
-        if (valid[lane] && grp_idx[slot*X+:X] == lane_idx[lane*X+:X]) found = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (valid[lane] && grp_idx[slot*IDX_W+:IDX_W] == lane_idx[lane*IDX_W+:IDX_W]) found = 1'b1;
       end
       if (grp_valid[slot] && !found) ok = 1'b0;
     end
@@ -67,42 +76,42 @@ module af_uop_queue_chk (
   endfunction
 
   // Slots strictly in FTQ order, and lanes never step back to an older slot
-  function automatic logic in_ftq_order(input logic [L-1:0] valid, input logic [L*X-1:0] lane_idx,
-                                        input logic [G-1:0] grp_valid,
-                                        input logic [G*X-1:0] grp_idx);
+  function automatic logic in_ftq_order(input logic [LANES-1:0] valid, input logic [LANES*IDX_W-1:0] lane_idx,
+                                        input logic [ENTRIES-1:0] grp_valid,
+                                        input logic [ENTRIES*IDX_W-1:0] grp_idx);
     logic         ok;
-    logic [X-1:0] base;
-    logic [X-1:0] distance;
-    logic [X-1:0] prev;
+    logic [IDX_W-1:0] base;
+    logic [IDX_W-1:0] distance;
+    logic [IDX_W-1:0] prev;
     ok   = 1'b1;
-    base = grp_idx[0+:X];
+    base = grp_idx[0+:IDX_W];
     prev = '0;
-    for (int slot = 1; slot < G; slot++) begin
-      distance = grp_idx[slot*X+:X] - base;
-      if (grp_valid[slot] && distance <= grp_idx[(slot-1)*X+:X] - base) ok = 1'b0;
+    for (int slot = 1; slot < ENTRIES; slot++) begin
+      distance = grp_idx[slot*IDX_W+:IDX_W] - base;
+      if (grp_valid[slot] && distance <= grp_idx[(slot-1)*IDX_W+:IDX_W] - base) ok = 1'b0;
     end
-    for (int lane = 0; lane < L; lane++) begin
-      distance = lane_idx[lane*X+:X] - base;
+    for (int lane = 0; lane < LANES; lane++) begin
+      distance = lane_idx[lane*IDX_W+:IDX_W] - base;
       if (valid[lane] && distance < prev) ok = 1'b0;
       if (valid[lane]) prev = distance;
     end
     return ok;
   endfunction
 
-  // Reference order of accepted groups
+  // Reference order of accepted groups and entries, on both paths
   logic         sync_q;
-  logic [I-1:0] expect_q;
-  logic [I-1:0] expect_now;
+  logic [PTR_W-1:0] expect_q;
+  logic [PTR_W-1:0] expect_now;
   logic         youngest_valid_q;
-  logic [I-1:0] youngest_q;
+  logic [PTR_W-1:0] youngest_q;
   logic         busy;
-  logic         dec_take;
+  logic         uc_write;
+  wire [PTR_W-1:0] uc_idx0 = uc_uq_ftq_idx[PTR_W-1:0];
+  wire [PTR_W-1:0] uc_idx1 = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
+  wire [PTR_W-1:0] uc_newest = uc_uq_valid[1] ? uc_idx1 : uc_idx0;
 
   assign expect_now = sync_q ? ftq_tail : expect_q;
-  assign dec_take = dec_uq_valid && uq_dec_ready && !rs_valid && !stop &&
-      !(bpu_ovr_valid && younger(
-      dec_uq_ftq_idx, bpu_ovr_idx
-  ));
+  assign uc_write = uq_uc_take && !stop && !rs_valid;
   assign busy = (count != '0) || m_uop_valid[0];
 
   always_ff @(posedge clk) begin
@@ -113,14 +122,19 @@ module af_uop_queue_chk (
     end else begin
       sync_q   <= 1'b0;
       expect_q <= expect_now;
-      if (dec_take && dec_uq_entry_done) begin
+      if (uq_dec_take && dec_uq_entry_done) begin
         expect_q <= dec_uq_ftq_idx + 1'b1;
+      end else if (uc_write) begin
+        expect_q <= uc_newest + 1'b1;
       end else if (bpu_ovr_valid && younger(expect_now, bpu_ovr_idx)) begin
         expect_q <= bpu_ovr_idx + 1'b1;
       end
       if (grp_write && keep_any) begin
         youngest_valid_q <= 1'b1;
         youngest_q       <= dec_uq_ftq_idx;
+      end else if (uc_write && keep_wide != '0) begin
+        youngest_valid_q <= 1'b1;
+        youngest_q       <= uc_newest;
       end
     end
   end
@@ -188,9 +202,56 @@ module af_uop_queue_chk (
   a_restart_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> m_uop_valid == '0);
 
-  // Accepted groups in order
+  // Both paths accept only the entry expected next in FTQ order, so nothing
+  // is accepted out of order or twice, and one path at a time
   a_group_order :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> dec_uq_ftq_idx == expect_now);
+  assert property (@(posedge clk) disable iff (!rst_n) uq_dec_take |-> dec_uq_ftq_idx == expect_now)
+  else $error("af_uop_queue_chk: decode-path group accepted out of FTQ order");
+
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_write |-> uc_idx0 == expect_now)
+  else $error("af_uop_queue_chk: micro-op cache entry accepted out of FTQ order");
+
+  a_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n) !(uq_dec_take && uq_uc_take))
+  else $error("af_uop_queue_chk: both paths accepted in one cycle");
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (uq_dec_take |-> dec_uq_valid && uq_dec_ready) and (uq_uc_take |-> uc_uq_valid[0]))
+  else $error("af_uop_queue_chk: take without an offer");
+
+  a_no_take_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> !uq_dec_take && !uq_uc_take)
+  else $error("af_uop_queue_chk: take in a restart cycle");
+
+  // Pairs from the micro-op cache are consecutive entries, and entry 0 of a
+  // pair is never trimmed, so the lanes written stay contiguous
+  a_pair_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_uq_valid[1] |-> uc_uq_valid[0] && uc_idx1 == uc_idx0 + 1'b1)
+  else $error("af_uop_queue_chk: micro-op cache pair of entries that do not follow each other");
+
+  a_pair_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_write && uc_uq_valid[1] |-> ((uc_uq_uop_valid & ~uc_uq_uop_ent) & ~keep_wide) == '0)
+  else $error("af_uop_queue_chk: entry 0 of a pair trimmed");
+
+  a_wide_room :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_write |-> count <= `AF_UQ_DEPTH - WIDE)
+  else $error("af_uop_queue_chk: micro-op cache entries taken without sixteen free slots");
+
+  // A group waiting on its path is never older than the entry expected
+  a_wait_younger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_uq_valid && !stop && !rs_valid && !sync_q && dec_uq_ftq_idx != expect_now |->
+      younger(dec_uq_ftq_idx, expect_now))
+  else $error("af_uop_queue_chk: waiting group older than the entry expected");
+
+  // The internal redirect is one cycle long
+  a_bnd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) uq_bnd_valid |=> !uq_bnd_valid)
+  else $error("af_uop_queue_chk: internal redirect longer than one cycle");
 
   // Nothing queued beyond an override
   a_override_younger :
@@ -201,12 +262,12 @@ module af_uop_queue_chk (
   ));
 
   // Check the head window against the store for every live lane
-  localparam int SLOT_W = `AF_UOP_W + I + 3;
+  localparam int SLOT_W = `AF_UOP_W + PTR_W + 3;
   logic window_match;
   always_comb begin
     window_match = 1'b1;
-    for (int lane = 0; lane < L; lane++) begin
-      if (lane < int'(count) && window[lane*(I+1)+:I+1] !== head_slots[lane*SLOT_W+`AF_UOP_W+:I+1])
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < int'(count) && window[lane*(PTR_W+1)+:PTR_W+1] !== head_slots[lane*SLOT_W+`AF_UOP_W+:PTR_W+1])
         window_match = 1'b0;
     end
   end
@@ -217,10 +278,19 @@ module af_uop_queue_chk (
 
   // Exercise
   c_full_group :
-  cover property (@(posedge clk) disable iff (!rst_n) m_uop_valid[L-1] && m_uop_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) m_uop_valid[LANES-1] && m_uop_ready);
 
   c_four_entries :
-  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid[G-1] && m_uop_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid[ENTRIES-1] && m_uop_ready);
+
+  c_pair_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) uc_write && uc_uq_valid[1]);
+
+  c_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_uq_valid && dec_uq_ftq_idx != expect_now && !stop);
+
+  c_internal_redirect :
+  cover property (@(posedge clk) disable iff (!rst_n) uq_bnd_valid);
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) count > `AF_UQ_DEPTH - `AF_DEC_LANES);
@@ -236,8 +306,16 @@ bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
     .bpu_ovr_idx      (bpu_ovr_idx),
     .dec_uq_valid     (dec_uq_valid),
     .uq_dec_ready     (uq_dec_ready),
+    .uq_dec_take      (uq_dec_take),
     .dec_uq_ftq_idx   (dec_uq_ftq_idx),
     .dec_uq_entry_done(dec_uq_entry_done),
+    .uc_uq_valid      (uc_uq_valid),
+    .uq_uc_take       (uq_uc_take),
+    .uc_uq_ftq_idx    (uc_uq_ftq_idx),
+    .uc_uq_uop_valid  (uc_uq_uop_valid),
+    .uc_uq_uop_ent    (uc_uq_uop_ent),
+    .keep_wide        (keep),
+    .uq_bnd_valid     (uq_bnd_valid),
     .m_uop_valid      (m_uop_valid),
     .m_uop_ready      (m_uop_ready),
     .m_uop_data       (m_uop_data),

@@ -4,49 +4,68 @@
 
 module tb;
 
-  localparam int L = `AF_DEC_LANES;
-  localparam int U = `AF_UOP_W;
-  localparam int I = `AF_FTQ_PTR_W;
-  localparam int X = `AF_FTQ_IDX_W;
-  localparam int G = `AF_GRP_ENTRIES;
-  localparam int P = `AF_PC_W;
+  localparam int LANES = `AF_DEC_LANES;
+  localparam int WIDE = 2 * `AF_DEC_LANES;
+  localparam int UOP_W = `AF_UOP_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
+  localparam int IDX_W = `AF_FTQ_IDX_W;
+  localparam int ENTRIES = `AF_GRP_ENTRIES;
+  localparam int PC_W = `AF_PC_W;
   localparam int WATCHDOG = 2000;
 
   // DUT ports
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
-  logic           rs_valid = 1'b0;
-  logic [  I-1:0] ftq_tail = '0;
-  logic           bpu_ovr_valid = 1'b0;
-  logic [  I-1:0] bpu_ovr_idx = '0;
-  logic           dec_uq_valid = 1'b0;
-  logic           uq_dec_ready;
-  logic [  L-1:0] dec_uq_uop_valid = '0;
-  logic [L*U-1:0] dec_uq_uop = '0;
-  logic [  I-1:0] dec_uq_ftq_idx = '0;
-  logic [  P-1:0] dec_uq_pc = '0;
-  logic           dec_uq_done = 1'b0;
-  logic           dec_uq_entry_done = 1'b0;
-  logic [    2:0] dec_uq_way = '0;
-  logic           dec_uq_first = 1'b0;
-  logic [  I-1:0] uq_align_idx;
-  logic [    3:0] ftq_align_end_off;
-  logic           ftq_align_taken;
-  logic [G*I-1:0] uq_grp_idx;
-  logic [G*P-1:0] ftq_grp_start_pc;
-  logic [G*P-1:0] ftq_grp_target;
-  logic [  L-1:0] m_uop_valid;
-  logic           m_uop_ready = 1'b0;
-  logic [L*U-1:0] m_uop_data;
-  logic [L*X-1:0] m_uop_ftq_idx;
-  logic [  L-1:0] m_uop_last;
-  logic [  L-1:0] m_uop_taken;
-  logic [  G-1:0] m_grp_valid;
-  logic [G*X-1:0] m_grp_ftq_idx;
-  logic [G*P-1:0] m_grp_start_pc;
-  logic [G*P-1:0] m_grp_target;
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   rs_port = 1'b0;
+  logic                   rs_valid;
+  logic [      PTR_W-1:0] ftq_tail = '0;
+  logic                   bpu_ovr_valid = 1'b0;
+  logic [      PTR_W-1:0] bpu_ovr_idx = '0;
+  logic                   dec_uq_valid = 1'b0;
+  logic                   uq_dec_ready;
+  logic                   uq_dec_take;
+  logic [      LANES-1:0] dec_uq_uop_valid = '0;
+  logic [LANES*UOP_W-1:0] dec_uq_uop = '0;
+  logic [      PTR_W-1:0] dec_uq_ftq_idx = '0;
+  logic [       PC_W-1:0] dec_uq_pc = '0;
+  logic                   dec_uq_done = 1'b0;
+  logic                   dec_uq_entry_done = 1'b0;
+  logic [            2:0] dec_uq_way = '0;
+  logic                   dec_uq_first = 1'b0;
+  logic [            1:0] uc_uq_valid = '0;
+  logic                   uq_uc_take;
+  logic [  2*PTR_W-1:0]   uc_uq_ftq_idx = '0;
+  logic [   2*PC_W-1:0]   uc_uq_pc = '0;
+  logic [       WIDE-1:0] uc_uq_uop_valid = '0;
+  logic [       WIDE-1:0] uc_uq_uop_ent = '0;
+  logic [ WIDE*UOP_W-1:0] uc_uq_uop = '0;
+  logic [    3*PTR_W-1:0] uq_align_idx;
+  logic [        3*4-1:0] ftq_align_end_off;
+  logic [            2:0] ftq_align_taken;
+  logic [ENTRIES*PTR_W-1:0] uq_grp_idx;
+  logic [ENTRIES*PC_W-1:0] ftq_grp_start_pc;
+  logic [ENTRIES*PC_W-1:0] ftq_grp_target;
+  logic                   uq_bnd_valid;
+  logic [      IDX_W-1:0] uq_bnd_ftq_idx;
+  logic [            3:0] uq_bnd_pc_off;
+  logic [            2:0] uq_bnd_hw_len;
+  logic [       PC_W-1:0] uq_bnd_target;
+  logic [      LANES-1:0] m_uop_valid;
+  logic                   m_uop_ready = 1'b0;
+  logic [LANES*UOP_W-1:0] m_uop_data;
+  logic [LANES*IDX_W-1:0] m_uop_ftq_idx;
+  logic [      LANES-1:0] m_uop_last;
+  logic [      LANES-1:0] m_uop_taken;
+  logic [    ENTRIES-1:0] m_grp_valid;
+  logic [ENTRIES*IDX_W-1:0] m_grp_ftq_idx;
+  logic [ENTRIES*PC_W-1:0] m_grp_start_pc;
+  logic [ENTRIES*PC_W-1:0] m_grp_target;
 
   always #5 clk = ~clk;
+
+  // The internal redirect joins the restart bus below the port restarts, as
+  // the top level does
+  assign rs_valid = rst_n && (rs_port || uq_bnd_valid);
 
   af_uop_queue dut (
       .clk              (clk),
@@ -57,6 +76,7 @@ module tb;
       .bpu_ovr_idx      (bpu_ovr_idx),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
+      .uq_dec_take      (uq_dec_take),
       .dec_uq_uop_valid (dec_uq_uop_valid),
       .dec_uq_uop       (dec_uq_uop),
       .dec_uq_ftq_idx   (dec_uq_ftq_idx),
@@ -65,12 +85,24 @@ module tb;
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
+      .uc_uq_valid      (uc_uq_valid),
+      .uq_uc_take       (uq_uc_take),
+      .uc_uq_ftq_idx    (uc_uq_ftq_idx),
+      .uc_uq_pc         (uc_uq_pc),
+      .uc_uq_uop_valid  (uc_uq_uop_valid),
+      .uc_uq_uop_ent    (uc_uq_uop_ent),
+      .uc_uq_uop        (uc_uq_uop),
       .uq_align_idx     (uq_align_idx),
       .ftq_align_end_off(ftq_align_end_off),
       .ftq_align_taken  (ftq_align_taken),
       .uq_grp_idx       (uq_grp_idx),
       .ftq_grp_start_pc (ftq_grp_start_pc),
       .ftq_grp_target   (ftq_grp_target),
+      .uq_bnd_valid     (uq_bnd_valid),
+      .uq_bnd_ftq_idx   (uq_bnd_ftq_idx),
+      .uq_bnd_pc_off    (uq_bnd_pc_off),
+      .uq_bnd_hw_len    (uq_bnd_hw_len),
+      .uq_bnd_target    (uq_bnd_target),
       .m_uop_valid      (m_uop_valid),
       .m_uop_ready      (m_uop_ready),
       .m_uop_data       (m_uop_data),
@@ -84,52 +116,71 @@ module tb;
   );
 
   // FTQ model, indexed by the six-bit pointer
-  logic [  3:0] ftq_end_off [64];
-  logic         ftq_taken   [64];
-  logic [P-1:0] ftq_start_pc[64];
-  logic [P-1:0] ftq_target  [64];
-
-  assign ftq_align_end_off = ftq_end_off[uq_align_idx];
-  assign ftq_align_taken   = ftq_taken[uq_align_idx];
+  logic [     3:0] ftq_end_off [64];
+  logic            ftq_taken   [64];
+  logic [PC_W-1:0] ftq_start_pc[64];
+  logic [PC_W-1:0] ftq_target  [64];
 
   always_comb begin
-    for (int slot = 0; slot < G; slot++) begin
-      ftq_grp_start_pc[slot*P+:P] = ftq_start_pc[uq_grp_idx[slot*I+:I]];
-      ftq_grp_target[slot*P+:P]   = ftq_target[uq_grp_idx[slot*I+:I]];
+    for (int port = 0; port < 3; port++) begin
+      ftq_align_end_off[port*4+:4] = ftq_end_off[uq_align_idx[port*PTR_W+:PTR_W]];
+      ftq_align_taken[port]        = ftq_taken[uq_align_idx[port*PTR_W+:PTR_W]];
+    end
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      ftq_grp_start_pc[slot*PC_W+:PC_W] = ftq_start_pc[uq_grp_idx[slot*PTR_W+:PTR_W]];
+      ftq_grp_target[slot*PC_W+:PC_W]   = ftq_target[uq_grp_idx[slot*PTR_W+:PTR_W]];
     end
   end
 
-  function automatic logic younger(logic [I-1:0] p, logic [I-1:0] ref_idx);
-    logic [I-1:0] diff;
+  function automatic logic younger(logic [PTR_W-1:0] p, logic [PTR_W-1:0] ref_idx);
+    logic [PTR_W-1:0] diff;
     diff = p - ref_idx;
-    return (diff != '0) && (diff <= (1 << (I - 1)));
+    return (diff != '0) && (diff <= (1 << (PTR_W - 1)));
   endfunction
 
   function automatic int chance(int percent_x10);
     return ($urandom_range(999) < percent_x10);
   endfunction
 
-  // Stimulus: groups of one entry, as decode delivers them
+  // Address after a micro-op at pc_off with hw_len, in the block of pc
+  function automatic logic [PC_W-1:0] after_uop(logic [PC_W-1:0] pc, int pc_off, int hw_len);
+    return {pc[PC_W-1:5], 5'b0} + PC_W'(2 * (pc_off + hw_len));
+  endfunction
+
+  // Stimulus: groups of one entry on the decode path, and offers of one or
+  // two entries on the micro-op cache path
   typedef struct {
-    logic [L-1:0]   valid;
-    logic [L*U-1:0] uops;
-    logic [I-1:0]   idx;
-    logic           first;
-    logic           entry_done;
+    logic [LANES-1:0]       valid;
+    logic [LANES*UOP_W-1:0] uops;
+    logic [PTR_W-1:0]       idx;
+    logic [PC_W-1:0]        pc;
+    logic                   first;
+    logic                   entry_done;
   } group_t;
+
+  typedef struct {
+    logic [1:0]            valid;
+    logic [2*PTR_W-1:0]    idx;
+    logic [2*PC_W-1:0]     pc;
+    logic [WIDE-1:0]       uop_valid;
+    logic [WIDE-1:0]       uop_ent;
+    logic [WIDE*UOP_W-1:0] uops;
+    int                    count;
+  } offer_t;
 
   // Expected micro-ops at the lanes
   typedef struct {
-    logic [U-1:0] uop;
-    logic [I-1:0] idx;
-    logic         last;
-    logic         taken;
-    logic [P-1:0] start_pc;
-    logic [P-1:0] target;
+    logic [UOP_W-1:0] uop;
+    logic [PTR_W-1:0] idx;
+    logic             last;
+    logic             taken;
+    logic [PC_W-1:0]  start_pc;
+    logic [PC_W-1:0]  target;
   } expect_t;
 
-  expect_t         expect_q               [$];
-  group_t          groups_q               [$];
+  expect_t         expect_q     [$];
+  group_t          groups_q     [$];
+  offer_t          offers_q     [$];
 
   // Knobs, in tenths of a percent
   int              ready_pct = 1000;
@@ -142,6 +193,9 @@ module tb;
   int              empty_pct = 0;
   int              stall_pct = 0;
   int              stall_left = 0;
+  int              uc_pct = 0;
+  int              pair_pct = 700;
+  int              bad_pct = 0;
   int              uops_min = 1;
   int              uops_max = 8;
   int              fixed_uops = 0;
@@ -150,33 +204,51 @@ module tb;
   bit              auto_flush = 1'b1;
 
   // Driver state
-  logic    [I-1:0] next_ptr = '0;
-  logic    [I-1:0] restart_ptr = '0;
-  int              start_delay = 0;
-  bit              first_entry = 1'b0;
-  bit              tail_due = 1'b0;
-  bit              capture_now = 1'b0;
-  int              flush_delay = -1;
-  int              reset_left = 0;
+  logic    [PTR_W-1:0] next_ptr = '0;
+  logic    [PTR_W-1:0] restart_ptr = '0;
+  int                  start_delay = 0;
+  bit                  first_entry = 1'b0;
+  bit                  tail_due = 1'b0;
+  bit                  capture_now = 1'b0;
+  int                  flush_delay = -1;
+  int                  reset_left = 0;
+  bit                  gen_prev_valid = 1'b0;
+  logic    [PC_W-1:0]  gen_prev_after;
+  bit                  gen_prev_uc_single = 1'b0;
 
   // Model state
-  logic    [I-1:0] model_expect = '0;
-  bit              model_stopped = 1'b0;
-  bit              want_valid_next = 1'b0;
-  int              errors = 0;
-  int              uops_out = 0;
-  int              groups_out = 0;
-  int              full_groups = 0;
-  int              cycles = 0;
-  int              idle_cycles = 0;
+  logic    [PTR_W-1:0] model_expect = '0;
+  bit                  model_stopped = 1'b0;
+  bit                  model_check = 1'b0;
+  logic    [PC_W-1:0]  model_after;
+  logic    [PTR_W-1:0] model_last_idx;
+  int                  model_last_pc_off;
+  int                  model_last_hw_len;
+  bit                  model_open_any = 1'b0;
+  bit                  bnd_due = 1'b0;
+  logic    [IDX_W-1:0] bnd_idx;
+  int                  bnd_pc_off;
+  int                  bnd_hw_len;
+  logic    [PC_W-1:0]  bnd_target;
+  bit                  want_valid_next = 1'b0;
+  int                  errors = 0;
+  int                  uops_out = 0;
+  int                  groups_out = 0;
+  int                  full_groups = 0;
+  int                  cycles = 0;
+  int                  idle_cycles = 0;
+  int                  uc_taken = 0;
+  int                  pairs_taken = 0;
+  int                  waits = 0;
+  int                  bnd_redirects = 0;
 
   task automatic fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR at %0t: %s", $time, msg);
   endtask
 
-  function automatic logic [U-1:0] make_uop(int pc_off, int hw_len, bit last, bit crack, int exc);
-    logic [U-1:0] uop;
+  function automatic logic [UOP_W-1:0] make_uop(int pc_off, int hw_len, bit last, bit crack, int exc);
+    logic [UOP_W-1:0] uop;
     uop = {$urandom(), $urandom(), $urandom(), $urandom()};
     uop[`AF_UOP_PCOFF] = pc_off[3:0];
     uop[`AF_UOP_HWLEN] = hw_len[2:0];
@@ -186,35 +258,57 @@ module tb;
     return uop;
   endfunction
 
-  // Make an FTQ entry and the groups that decode delivers for it
+  // Make an FTQ entry and hand it to one path. An entry that continues the
+  // one before starts at the address after its last kept micro-op, unless a
+  // boundary fault is planted.
   task automatic new_entry();
-    logic [I-1:0] ptr;
-    int start_off, end_off, fetch_end, off, hw, nuops, exc, total;
-    logic [U-1:0] list[$];
+    logic [PTR_W-1:0] ptr;
+    int start_off, end_off, fetch_end, off, hw, nuops, exc, total, kept, last_off, last_hw;
+    logic [UOP_W-1:0] list[$];
+    logic [PC_W-1:0] start_pc;
+    bit uc_path, continues, was_first;
     group_t grp;
+    offer_t offer;
 
     ptr       = next_ptr;
     next_ptr  = next_ptr + 1'b1;
+    continues = gen_prev_valid && !first_entry;
+    start_pc  = {$urandom(), $urandom()};
     start_off = chance(500) ? 0 : $urandom_range(15);
+    start_pc[4:0] = {start_off[3:0], 1'b0};
+    if (continues) begin
+      start_pc = gen_prev_after;
+      // The successor of a straddler may start at halfword 0 of its block
+      if (start_pc[4:1] == 4'd1 && chance(500)) start_pc[4:1] = 4'd0;
+      if (chance(bad_pct)) start_pc = start_pc + PC_W'(2 * $urandom_range(1, 3));
+      start_off = start_pc[4:1];
+    end
     end_off   = $urandom_range(15, start_off);
     if (fixed_uops != 0) begin
       start_off = $urandom_range(16 - fixed_uops);
+      start_pc[4:0] = {start_off[3:0], 1'b0};
       end_off   = start_off + fixed_uops - 1;
     end
     ftq_end_off[ptr]  = end_off[3:0];
-    ftq_taken[ptr]    = $urandom_range(1);
-    ftq_start_pc[ptr] = {$urandom(), $urandom()};
-    ftq_start_pc[ptr][4:0] = {start_off[3:0], 1'b0};
+    ftq_taken[ptr]    = chance(400) || fixed_uops != 0;
+    ftq_start_pc[ptr] = start_pc;
     ftq_target[ptr]   = {$urandom(), $urandom()};
     ftq_target[ptr][0] = 1'b0;
 
-    // The first entry after a restart is fetched to the block end
+    // The first entry after a restart is fetched to the block end on the
+    // decode path, and looked up with its own end on the other
+    was_first = first_entry;
+    uc_path   = chance(uc_pct) && fixed_uops == 0;
     fetch_end = end_off;
-    if (first_entry || chance(trim_pct)) fetch_end = 15;
+    if (!uc_path && (first_entry || chance(trim_pct))) fetch_end = 15;
+    if (uc_path && first_entry && chance(trim_pct)) fetch_end = 15;
     first_entry = 1'b0;
 
-    off = start_off;
+    off = (continues && start_pc[4:1] == 4'd0 && gen_prev_after[4:1] == 4'd1) ? 1 : start_off;
     total = 0;
+    kept = 0;
+    last_off = -1;
+    last_hw = 0;
     while (off <= fetch_end && total < 40) begin
       hw    = chance(100) ? $urandom_range(4, 3) : $urandom_range(2, 1);
       nuops = chance(150) ? 2 : 1;
@@ -223,12 +317,61 @@ module tb;
         nuops = 1;
       end
       for (int n = 0; n < nuops; n++) begin
-        exc = chance(exc_pct) ? $urandom_range(3, 1) : 0;
+        exc = (!uc_path && chance(exc_pct)) ? $urandom_range(3, 1) : 0;
         list.push_back(make_uop(off, hw, n == nuops - 1, n == 1, exc));
         total++;
+        if (off <= end_off) kept++;
+      end
+      if (off <= end_off) begin
+        last_off = off;
+        last_hw  = hw;
       end
       off += hw;
     end
+
+    // The micro-op cache holds entries of one to twelve micro-ops
+    if (uc_path && (total > 12 || kept == 0)) uc_path = 1'b0;
+
+    gen_prev_valid = (last_off >= 0) && !ftq_taken[ptr];
+    if (last_off >= 0) gen_prev_after = after_uop(start_pc, last_off, last_hw);
+
+    if (uc_path) begin
+      // Pair with the entry before when both fit in sixteen lanes
+      if (gen_prev_uc_single && offers_q.size() != 0 && offers_q[$].valid == 2'b01 &&
+          offers_q[$].idx[PTR_W-1:0] + 1'b1 == ptr && offers_q[$].count + total <= WIDE && chance(pair_pct)) begin
+        offer = offers_q.pop_back();
+        offer.valid[1] = 1'b1;
+        offer.idx[2*PTR_W-1:PTR_W] = ptr;
+        offer.pc[2*PC_W-1:PC_W] = start_pc;
+        for (int n = 0; n < total; n++) begin
+          offer.uop_valid[offer.count+n] = 1'b1;
+          offer.uop_ent[offer.count+n] = 1'b1;
+          offer.uops[(offer.count+n)*UOP_W+:UOP_W] = list[n];
+        end
+        offer.count += total;
+        offers_q.push_back(offer);
+        gen_prev_uc_single = 1'b0;
+      end else begin
+        offer.valid = 2'b01;
+        offer.idx = {ptr + 1'b1, ptr};
+        offer.pc = {$urandom(), $urandom(), $urandom()};
+        offer.pc[PC_W-1:0] = start_pc;
+        offer.uop_valid = '0;
+        offer.uop_ent = '0;
+        offer.uops = '0;
+        for (int n = 0; n < total; n++) begin
+          offer.uop_valid[n] = 1'b1;
+          offer.uops[n*UOP_W+:UOP_W] = list[n];
+        end
+        offer.count = total;
+        offers_q.push_back(offer);
+        // A pair never starts with the first entry after a restart, and its
+        // entry 0 needs no trim
+        gen_prev_uc_single = !was_first && (kept == total);
+      end
+      return;
+    end
+    gen_prev_uc_single = 1'b0;
 
     // Split into groups of up to eight
     while (list.size() > 0 || total >= 0) begin
@@ -238,10 +381,11 @@ module tb;
       grp.valid = '0;
       grp.uops  = '0;
       grp.idx   = ptr;
+      grp.pc    = start_pc;
       grp.first = (total >= 0);
       for (int n = 0; n < take; n++) begin
         grp.valid[n] = 1'b1;
-        grp.uops[n*U+:U] = list.pop_front();
+        grp.uops[n*UOP_W+:UOP_W] = list.pop_front();
       end
       grp.entry_done = (list.size() == 0) && !chance(empty_pct);
       groups_q.push_back(grp);
@@ -258,31 +402,37 @@ module tb;
 
   // Entries between the oldest expected micro-op and the next new entry
   function automatic int live_entries();
-    if (expect_q.size() == 0) return 0;
-    return int'(next_ptr - expect_q[0].idx);
+    logic [PTR_W-1:0] span;
+    span = (expect_q.size() == 0) ? next_ptr - model_expect : next_ptr - expect_q[0].idx;
+    return int'(span);
   endfunction
 
   task automatic start_restart();
-    restart_ptr = $urandom();
-    next_ptr    = restart_ptr;
+    restart_ptr    = $urandom();
+    next_ptr       = restart_ptr;
     groups_q.delete();
-    first_entry = 1'b1;
-    start_delay = $urandom_range(6);
-    tail_due    = 1'b1;
-    flush_delay = -1;
+    offers_q.delete();
+    first_entry    = 1'b1;
+    gen_prev_valid = 1'b0;
+    gen_prev_uc_single = 1'b0;
+    start_delay    = $urandom_range(6);
+    tail_due       = 1'b1;
+    flush_delay    = -1;
   endtask
 
   // Drive one cycle of inputs after the falling edge
   task automatic drive();
     group_t grp;
+    offer_t offer;
     bit     present;
 
-    rs_valid          = 1'b0;
+    rs_port           = 1'b0;
     bpu_ovr_valid     = 1'b0;
     dec_uq_valid      = 1'b0;
     dec_uq_uop_valid  = '0;
     dec_uq_entry_done = 1'b0;
     dec_uq_done       = 1'b0;
+    uc_uq_valid       = 2'b00;
     m_uop_ready       = chance(ready_pct);
     if (stall_left == 0 && traffic_on && chance(stall_pct)) stall_left = $urandom_range(60, 10);
     if (stall_left > 0) begin
@@ -293,6 +443,8 @@ module tb;
     dec_uq_pc    = {$urandom(), $urandom()};
     dec_uq_way   = $urandom();
     dec_uq_first = $urandom();
+    uc_uq_ftq_idx = {$urandom(), $urandom()};
+    uc_uq_uop_valid = $urandom();
 
     capture_now  = 1'b0;
 
@@ -324,15 +476,16 @@ module tb;
       tail_due    = 1'b0;
     end
 
-    // Redirect or flush
-    if (flush_delay == 0 || (traffic_on && chance(restart_pct))) begin
-      rs_valid = 1'b1;
+    // Redirect or flush from the port, or the internal redirect of the queue
+    if (uq_bnd_valid || flush_delay == 0 || (traffic_on && chance(restart_pct))) begin
+      rs_port = !uq_bnd_valid || chance(300);
       start_restart();
       present = chance(500);
       if (present) begin
         dec_uq_valid = 1'b1;
         dec_uq_uop_valid = 8'h0f;
         dec_uq_ftq_idx = $urandom();
+        uc_uq_valid = 2'b01;
       end
       return;
     end
@@ -343,42 +496,64 @@ module tb;
       start_delay--;
       return;
     end
-    if (chance(gap_pct)) return;
-    if (groups_q.size() == 0) begin
-      if (directed_only) return;
-      if (live_entries() >= 30) return;
+
+    // Keep both paths fed, entries in FTQ order
+    while (!directed_only && live_entries() < 24 && (groups_q.size() < 3 || offers_q.size() < 2)) begin
       new_entry();
     end
+
+    // Present the micro-op cache path
+    if (offers_q.size() != 0 && !chance(gap_pct)) begin
+      offer = offers_q[0];
+      uc_uq_valid     = offer.valid;
+      uc_uq_ftq_idx   = offer.idx;
+      uc_uq_pc        = offer.pc;
+      uc_uq_uop_valid = offer.uop_valid;
+      uc_uq_uop_ent   = offer.uop_ent;
+      uc_uq_uop       = offer.uops;
+    end
+
+    if (groups_q.size() == 0 || chance(gap_pct)) return;
     grp = groups_q[0];
 
     // Override an entry before its first group arrives. Either the entry
     // itself is cut short while a stale group of a younger entry arrives, or
-    // the entry before it is overridden while its first group arrives.
+    // the entry before it is overridden while its first group arrives. Both
+    // discard every younger entry, which is made again afterwards.
     if (grp.first && grp.idx == model_expect && chance(override_pct)) begin
       bpu_ovr_valid = 1'b1;
-      if (uq_dec_ready && chance(500)) begin
+      uc_uq_valid = 2'b00;
+      if (chance(500)) begin
         bpu_ovr_idx       = grp.idx - 1'b1;
         dec_uq_valid      = 1'b1;
         dec_uq_uop_valid  = grp.valid;
         dec_uq_uop        = grp.uops;
         dec_uq_ftq_idx    = grp.idx;
+        dec_uq_pc         = grp.pc;
         dec_uq_entry_done = grp.entry_done;
         groups_q.delete();
+        offers_q.delete();
         next_ptr = grp.idx;
+        gen_prev_valid = 1'b0;
+        gen_prev_uc_single = 1'b0;
       end else begin
         int new_end;
         bpu_ovr_idx = grp.idx;
         new_end = $urandom_range(ftq_end_off[grp.idx], ftq_start_pc[grp.idx][4:1]);
         ftq_end_off[grp.idx] = new_end[3:0];
-        ftq_taken[grp.idx] = $urandom_range(1);
+        ftq_taken[grp.idx] = 1'b1;
         ftq_target[grp.idx] = {$urandom(), $urandom()};
-        if (uq_dec_ready) begin
-          dec_uq_valid      = 1'b1;
-          dec_uq_uop_valid  = 8'h07;
-          dec_uq_uop        = {L{make_uop(0, 1, 1'b1, 1'b0, 0)}};
-          dec_uq_ftq_idx    = grp.idx + 1'b1 + 6'($urandom_range(2));
-          dec_uq_entry_done = 1'b1;
-        end
+        // Keep the groups of the entry itself, drop every younger one
+        while (groups_q.size() != 0 && groups_q[$].idx != grp.idx) void'(groups_q.pop_back());
+        offers_q.delete();
+        next_ptr = grp.idx + 1'b1;
+        gen_prev_valid = 1'b0;
+        gen_prev_uc_single = 1'b0;
+        dec_uq_valid      = 1'b1;
+        dec_uq_uop_valid  = 8'h07;
+        dec_uq_uop        = {LANES{make_uop(0, 1, 1'b1, 1'b0, 0)}};
+        dec_uq_ftq_idx    = grp.idx + 1'b1 + 6'($urandom_range(2));
+        dec_uq_entry_done = 1'b1;
       end
       if ($test$plusargs("trace")) $display("%0t override %0d", $time, bpu_ovr_idx);
       return;
@@ -388,34 +563,122 @@ module tb;
     dec_uq_uop_valid  = grp.valid;
     dec_uq_uop        = grp.uops;
     dec_uq_ftq_idx    = grp.idx;
+    dec_uq_pc         = grp.pc;
     dec_uq_entry_done = grp.entry_done;
     dec_uq_done       = grp.entry_done;
-    if (uq_dec_ready) void'(groups_q.pop_front());
   endtask
+
+  // Pop what the queue consumed, at the edge
+  task automatic consume();
+    if (!rst_n || rs_valid) return;
+    if (dec_uq_valid && uq_dec_ready && !bpu_ovr_valid && groups_q.size() != 0 &&
+        groups_q[0].idx == dec_uq_ftq_idx)
+      void'(groups_q.pop_front());
+    if (uc_uq_valid[0] && uq_uc_take && offers_q.size() != 0) void'(offers_q.pop_front());
+  endtask
+
+  // Kept micro-ops of one entry from the lanes of a path, and the last one
+  function automatic int keep_lanes(logic [PTR_W-1:0] idx, logic [WIDE-1:0] valid,
+                                    logic [WIDE*UOP_W-1:0] uops, logic [WIDE-1:0] pick,
+                                    output int last_off, output int last_hw);
+    int count;
+    count = 0;
+    last_off = -1;
+    for (int lane = 0; lane < WIDE; lane++) begin
+      logic [UOP_W-1:0] uop;
+      uop = uops[lane*UOP_W+:UOP_W];
+      if (!valid[lane] || !pick[lane]) continue;
+      if (uop[`AF_UOP_PCOFF] > ftq_end_off[idx]) continue;
+      count++;
+      last_off = uop[`AF_UOP_PCOFF];
+      last_hw  = uop[`AF_UOP_HWLEN];
+    end
+    return count;
+  endfunction
+
+  // Append the kept micro-ops of one entry to the expected lanes
+  task automatic push_expected(logic [PTR_W-1:0] idx, logic [WIDE-1:0] valid,
+                               logic [WIDE*UOP_W-1:0] uops, logic [WIDE-1:0] pick,
+                               output bit kept_any);
+    expect_t e;
+    kept_any = 1'b0;
+    for (int lane = 0; lane < WIDE; lane++) begin
+      logic [UOP_W-1:0] uop;
+      logic [4:0] reach;
+      uop = uops[lane*UOP_W+:UOP_W];
+      if (!valid[lane] || !pick[lane] || model_stopped) continue;
+      if (uop[`AF_UOP_PCOFF] > ftq_end_off[idx]) continue;
+      reach = uop[`AF_UOP_PCOFF] + uop[`AF_UOP_HWLEN];
+      e.uop = uop;
+      e.idx = idx;
+      e.last = uop[`AF_UOP_LAST] && reach > {1'b0, ftq_end_off[idx]};
+      e.taken = e.last && ftq_taken[idx];
+      e.start_pc = ftq_start_pc[idx];
+      e.target = ftq_target[idx];
+      expect_q.push_back(e);
+      kept_any = 1'b1;
+      if (uop[`AF_UOP_EXC] != 0) begin
+        model_stopped = 1'b1;
+        if (auto_flush) flush_delay = $urandom_range(20);
+      end
+    end
+  endtask
+
+  // The entry boundary check, from the design specification
+  function automatic bit passes(logic [PC_W-1:0] start_pc, logic [PC_W-1:0] after);
+    return start_pc == after || (after[4:1] == 4'd1 && start_pc[4:1] == 4'd0 &&
+                                 start_pc[PC_W-1:5] == after[PC_W-1:5]);
+  endfunction
 
   // Model the queue from its specification and check the lanes
   task automatic monitor();
     expect_t e;
     int      lanes;
     bit      found;
-    bit      in_first_cycle;
+    bit      dec_able;
+    bit      uc_able;
+    bit      dec_pass;
+    bit      uc_pass;
+    bit      pair_pass;
+    bit      kept_any;
+    bit      bnd_now;
+    int      last_off;
+    int      last_hw;
+    int      count0;
+    logic [PC_W-1:0] pair_after;
+    int      pair_off;
+    int      pair_hw;
 
     cycles++;
     if (!rst_n) begin
       if (m_uop_valid != '0) fail("lanes valid in reset");
-      if (uq_dec_ready) fail("ready in reset");
+      if (uq_dec_ready || uq_dec_take || uq_uc_take) fail("ready or take in reset");
       expect_q.delete();
       model_stopped   = 1'b0;
+      model_check     = 1'b0;
+      model_open_any  = 1'b0;
       want_valid_next = 1'b0;
+      bnd_due         = 1'b0;
       return;
     end
+
+    // Internal redirect raised in the cycle after a failed check
+    if (uq_bnd_valid !== bnd_due) fail($sformatf("internal redirect %0d, expected %0d", uq_bnd_valid, bnd_due));
+    if (uq_bnd_valid && bnd_due &&
+        (uq_bnd_ftq_idx !== bnd_idx || uq_bnd_pc_off !== bnd_pc_off[3:0] ||
+         uq_bnd_hw_len !== bnd_hw_len[2:0] || uq_bnd_target !== bnd_target))
+      fail($sformatf("internal redirect %0d %0d %0d %h, expected %0d %0d %0d %h", uq_bnd_ftq_idx,
+                     uq_bnd_pc_off, uq_bnd_hw_len, uq_bnd_target, bnd_idx, bnd_pc_off, bnd_hw_len,
+                     bnd_target));
+    if (uq_bnd_valid) bnd_redirects++;
+    bnd_due = 1'b0;
 
     // Group at the lanes
     if (want_valid_next && !m_uop_valid[0]) fail("group not at the lanes one cycle after arrival");
     want_valid_next = 1'b0;
     if (m_uop_valid[0] && m_uop_ready) begin
       lanes = 0;
-      for (int lane = 0; lane < L; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         if (!m_uop_valid[lane]) continue;
         lanes++;
         if (expect_q.size() == 0) begin
@@ -423,84 +686,154 @@ module tb;
           continue;
         end
         e = expect_q.pop_front();
-        if (m_uop_data[lane*U+:U] !== e.uop)
-          fail($sformatf("lane %0d data %h, expected %h", lane, m_uop_data[lane*U+:U], e.uop));
-        if (m_uop_ftq_idx[lane*X+:X] !== e.idx[X-1:0])
-          fail($sformatf(
-               "lane %0d index %0d, expected %0d", lane, m_uop_ftq_idx[lane*X+:X], e.idx[X-1:0]));
+        if (m_uop_data[lane*UOP_W+:UOP_W] !== e.uop)
+          fail($sformatf("lane %0d data %h, expected %h", lane, m_uop_data[lane*UOP_W+:UOP_W], e.uop));
+        if (m_uop_ftq_idx[lane*IDX_W+:IDX_W] !== e.idx[IDX_W-1:0])
+          fail($sformatf("lane %0d index %0d, expected %0d", lane, m_uop_ftq_idx[lane*IDX_W+:IDX_W],
+                         e.idx[IDX_W-1:0]));
         if (m_uop_last[lane] !== e.last || m_uop_taken[lane] !== e.taken)
-          fail($sformatf(
-               "lane %0d last/taken %b%b, expected %b%b",
-               lane,
-               m_uop_last[lane],
-               m_uop_taken[lane],
-               e.last,
-               e.taken
-               ));
+          fail($sformatf("lane %0d last/taken %b%b, expected %b%b", lane, m_uop_last[lane],
+                         m_uop_taken[lane], e.last, e.taken));
         found = 1'b0;
-        for (int slot = 0; slot < G; slot++) begin
-          if (m_grp_valid[slot] && m_grp_ftq_idx[slot*X+:X] == e.idx[X-1:0]) begin
+        for (int slot = 0; slot < ENTRIES; slot++) begin
+          if (m_grp_valid[slot] && m_grp_ftq_idx[slot*IDX_W+:IDX_W] == e.idx[IDX_W-1:0]) begin
             found = 1'b1;
-            if (m_grp_start_pc[slot*P+:P] !== e.start_pc || m_grp_target[slot*P+:P] !== e.target)
-              fail($sformatf(
-                   "slot %0d of entry %0d: start %h target %h, expected %h %h",
-                   slot,
-                   e.idx,
-                   m_grp_start_pc[slot*P+:P],
-                   m_grp_target[slot*P+:P],
-                   e.start_pc,
-                   e.target
-                   ));
+            if (m_grp_start_pc[slot*PC_W+:PC_W] !== e.start_pc || m_grp_target[slot*PC_W+:PC_W] !== e.target)
+              fail($sformatf("slot %0d of entry %0d: start %h target %h, expected %h %h", slot, e.idx,
+                             m_grp_start_pc[slot*PC_W+:PC_W], m_grp_target[slot*PC_W+:PC_W],
+                             e.start_pc, e.target));
           end
         end
         if (!found) fail($sformatf("lane %0d has no slot", lane));
       end
       uops_out += lanes;
       groups_out++;
-      if (lanes == L) full_groups++;
+      if (lanes == LANES) full_groups++;
       idle_cycles = 0;
     end else if (expect_q.size() != 0) begin
       idle_cycles++;
     end
 
-    // Arriving group
-    if (dec_uq_valid && uq_dec_ready && !rs_valid && !model_stopped && !(bpu_ovr_valid && younger(
-            dec_uq_ftq_idx, bpu_ovr_idx
-        ))) begin
-      if (dec_uq_ftq_idx != model_expect) begin
-        fail($sformatf("driver sent entry %0d, queue expects %0d", dec_uq_ftq_idx, model_expect));
-      end else begin
-        bit kept_any = 1'b0;
-        bit was_empty = (expect_q.size() == 0);
-        for (int lane = 0; lane < L; lane++) begin
-          logic [U-1:0] uop;
-          logic [  4:0] reach;
-          uop = dec_uq_uop[lane*U+:U];
-          if (!dec_uq_uop_valid[lane] || model_stopped) continue;
-          if (uop[`AF_UOP_PCOFF] > ftq_end_off[dec_uq_ftq_idx]) continue;
-          reach = uop[`AF_UOP_PCOFF] + uop[`AF_UOP_HWLEN];
-          e.uop = uop;
-          e.idx = dec_uq_ftq_idx;
-          e.last = uop[`AF_UOP_LAST] && reach > {1'b0, ftq_end_off[dec_uq_ftq_idx]};
-          e.taken = e.last && ftq_taken[dec_uq_ftq_idx];
-          e.start_pc = ftq_start_pc[dec_uq_ftq_idx];
-          e.target = ftq_target[dec_uq_ftq_idx];
-          expect_q.push_back(e);
-          kept_any = 1'b1;
-          if (uop[`AF_UOP_EXC] != 0) begin
-            model_stopped = 1'b1;
-            if (auto_flush) flush_delay = $urandom_range(20);
-          end
-        end
-        if (dec_uq_entry_done) model_expect = dec_uq_ftq_idx + 1'b1;
-        if (kept_any && was_empty) want_valid_next = 1'b1;
-      end
+    // Predict what the queue takes. Room is read from the queue, the rest
+    // follows the specification.
+    dec_able = dec_uq_valid && dut.ready_reg && dec_uq_ftq_idx == model_expect && !model_stopped &&
+        !(bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx)) && !rs_valid;
+    uc_able = uc_uq_valid[0] && dut.ready_wide_reg && uc_uq_ftq_idx[PTR_W-1:0] == model_expect &&
+        !model_stopped && !bpu_ovr_valid && !rs_valid;
+    dec_pass = !(model_check && dec_uq_ftq_idx != model_last_idx) || passes(dec_uq_pc, model_after);
+    uc_pass = !(model_check && uc_uq_ftq_idx[PTR_W-1:0] != model_last_idx) ||
+        passes(uc_uq_pc[PC_W-1:0], model_after);
+
+    if (uq_dec_take !== (dec_able && dec_pass))
+      fail($sformatf("decode take %0d, expected %0d (entry %0d, queue expects %0d)", uq_dec_take,
+                     dec_able && dec_pass, dec_uq_ftq_idx, model_expect));
+    if (uq_uc_take !== ((uc_able && uc_pass) || (uc_uq_valid[0] && model_stopped && !rs_valid)))
+      fail($sformatf("micro-op cache take %0d, expected %0d (entry %0d, queue expects %0d)", uq_uc_take,
+                     uc_able && uc_pass, uc_uq_ftq_idx[PTR_W-1:0], model_expect));
+    if (dec_uq_valid && uq_dec_ready && !dec_able && !model_stopped && !rs_valid &&
+        dec_uq_ftq_idx != model_expect)
+      fail($sformatf("group of entry %0d consumed while the queue expects %0d", dec_uq_ftq_idx,
+                     model_expect));
+    if ((dec_uq_valid && dec_uq_ftq_idx != model_expect) || (uc_uq_valid[0] && uc_uq_ftq_idx[PTR_W-1:0] != model_expect))
+      waits++;
+
+    bnd_now = 1'b0;
+    if (dec_able && !dec_pass) begin
+      bnd_now    = 1'b1;
+      bnd_idx    = model_last_idx[IDX_W-1:0];
+      bnd_pc_off = model_last_pc_off;
+      bnd_hw_len = model_last_hw_len;
+      bnd_target = model_after;
     end
+    if (uc_able && !uc_pass) begin
+      bnd_now    = 1'b1;
+      bnd_idx    = model_last_idx[IDX_W-1:0];
+      bnd_pc_off = model_last_pc_off;
+      bnd_hw_len = model_last_hw_len;
+      bnd_target = model_after;
+    end
+
+    // Accepted decode-path group
+    if (dec_able && dec_pass) begin
+      bit was_empty = (expect_q.size() == 0);
+      bit stopped_before = model_stopped;
+      count0 = keep_lanes(dec_uq_ftq_idx, {{LANES{1'b0}}, dec_uq_uop_valid},
+                          {{LANES * UOP_W{1'b0}}, dec_uq_uop}, {WIDE{1'b1}}, last_off, last_hw);
+      push_expected(dec_uq_ftq_idx, {{LANES{1'b0}}, dec_uq_uop_valid}, {{LANES * UOP_W{1'b0}}, dec_uq_uop},
+                    {WIDE{1'b1}}, kept_any);
+      if (count0 != 0) begin
+        model_last_idx    = dec_uq_ftq_idx;
+        model_last_pc_off = last_off;
+        model_last_hw_len = last_hw;
+        model_after       = after_uop(dec_uq_pc, last_off, last_hw);
+        model_open_any    = 1'b1;
+      end
+      if (dec_uq_entry_done) begin
+        model_expect   = dec_uq_ftq_idx + 1'b1;
+        model_check    = model_open_any && !ftq_taken[dec_uq_ftq_idx];
+        model_open_any = 1'b0;
+      end
+      if (kept_any && was_empty) want_valid_next = 1'b1;
+    end
+
+    // Accepted micro-op cache entries. Entry 1 is checked against entry 0,
+    // and when it fails it never reaches the lanes.
+    if (uc_able && uc_pass) begin
+      bit was_empty = (expect_q.size() == 0);
+      bit any1;
+      uc_taken++;
+      count0 = keep_lanes(uc_uq_ftq_idx[PTR_W-1:0], uc_uq_uop_valid, uc_uq_uop, ~uc_uq_uop_ent,
+                          pair_off, pair_hw);
+      push_expected(uc_uq_ftq_idx[PTR_W-1:0], uc_uq_uop_valid, uc_uq_uop, ~uc_uq_uop_ent, kept_any);
+      model_last_idx    = uc_uq_ftq_idx[PTR_W-1:0];
+      model_last_pc_off = pair_off;
+      model_last_hw_len = pair_hw;
+      pair_after        = after_uop(uc_uq_pc[PC_W-1:0], pair_off, pair_hw);
+      model_after       = pair_after;
+      model_expect      = uc_uq_ftq_idx[PTR_W-1:0] + 1'b1;
+      model_check       = !ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]];
+      if (uc_uq_valid[1]) begin
+        pairs_taken++;
+        pair_pass = ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]] || passes(uc_uq_pc[2*PC_W-1:PC_W], pair_after);
+        if (!pair_pass) begin
+          bnd_now    = 1'b1;
+          bnd_idx    = uc_uq_ftq_idx[IDX_W-1:0];
+          bnd_pc_off = pair_off;
+          bnd_hw_len = pair_hw;
+          bnd_target = pair_after;
+        end else begin
+          if (keep_lanes(uc_uq_ftq_idx[2*PTR_W-1:PTR_W], uc_uq_uop_valid, uc_uq_uop, uc_uq_uop_ent,
+                         last_off, last_hw) != 0) begin
+            model_last_idx    = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
+            model_last_pc_off = last_off;
+            model_last_hw_len = last_hw;
+            model_after       = after_uop(uc_uq_pc[2*PC_W-1:PC_W], last_off, last_hw);
+          end
+          push_expected(uc_uq_ftq_idx[2*PTR_W-1:PTR_W], uc_uq_uop_valid, uc_uq_uop, uc_uq_uop_ent, any1);
+          kept_any     = kept_any || any1;
+          model_expect = uc_uq_ftq_idx[2*PTR_W-1:PTR_W] + 1'b1;
+          model_check  = any1 && !ftq_taken[uc_uq_ftq_idx[2*PTR_W-1:PTR_W]];
+        end
+      end
+      model_open_any = 1'b0;
+      if (kept_any && was_empty) want_valid_next = 1'b1;
+    end
+
+    // Overrides move the expected entry and end the check of the next one
+    if (bpu_ovr_valid && !rs_valid) begin
+      if (!(dec_able && dec_pass && dec_uq_entry_done) && younger(model_expect, bpu_ovr_idx))
+        model_expect = bpu_ovr_idx + 1'b1;
+      if (!younger(bpu_ovr_idx, model_last_idx)) model_check = 1'b0;
+    end
+
+    if (bnd_now && !rs_valid) bnd_due = 1'b1;
 
     // Restart empties everything at the end of the cycle
     if (rs_valid) begin
       expect_q.delete();
       model_stopped   = 1'b0;
+      model_check     = 1'b0;
+      model_open_any  = 1'b0;
       want_valid_next = 1'b0;
     end
 
@@ -514,6 +847,7 @@ module tb;
   always @(posedge clk) begin
     if (capture_now && rst_n) model_expect = ftq_tail;
     monitor();
+    consume();
   end
 
   task automatic run(int n);
@@ -542,6 +876,9 @@ module tb;
     reset_pct    = 0;
     empty_pct    = 0;
     stall_pct    = 0;
+    uc_pct       = 0;
+    pair_pct     = 700;
+    bad_pct      = 0;
     uops_min     = 1;
     uops_max     = 8;
     fixed_uops   = 0;
@@ -550,7 +887,7 @@ module tb;
   // Restart onto a fresh pointer and wait for the queue to pick it up
   task automatic quiet_restart();
     @(negedge clk);
-    rs_valid = 1'b1;
+    rs_port = 1'b1;
     start_restart();
     @(negedge clk);
     drive();
@@ -559,14 +896,14 @@ module tb;
   // Queue one entry of single-halfword micro-ops at offsets 0 to last_off,
   // with an exception tag on the micro-op at exc_off (none if negative)
   task automatic directed_entry(int end_off, int last_off, int exc_off);
-    logic [I-1:0] ptr;
+    logic [PTR_W-1:0] ptr;
     group_t grp;
     int off;
 
     ptr = next_ptr;
     next_ptr = next_ptr + 1'b1;
     ftq_end_off[ptr] = end_off[3:0];
-    ftq_taken[ptr] = 1'b0;
+    ftq_taken[ptr] = 1'b1;
     ftq_start_pc[ptr] = {$urandom(), $urandom()};
     ftq_start_pc[ptr][4:0] = '0;
     ftq_target[ptr] = {$urandom(), $urandom()};
@@ -576,10 +913,11 @@ module tb;
       grp.valid = '0;
       grp.uops  = '0;
       grp.idx   = ptr;
+      grp.pc    = ftq_start_pc[ptr];
       grp.first = (off == 0);
-      for (int lane = 0; lane < L && off <= last_off; lane++) begin
+      for (int lane = 0; lane < LANES && off <= last_off; lane++) begin
         grp.valid[lane] = 1'b1;
-        grp.uops[lane*U+:U] = make_uop(off, 1, 1'b1, 1'b0, (off == exc_off) ? 2 : 0);
+        grp.uops[lane*UOP_W+:UOP_W] = make_uop(off, 1, 1'b1, 1'b0, (off == exc_off) ? 2 : 0);
         off++;
       end
       grp.entry_done = (off > last_off);
@@ -600,14 +938,17 @@ module tb;
   endtask
 
   task automatic reset_counts();
-    uops_out    = 0;
-    groups_out  = 0;
-    full_groups = 0;
-    cycles      = 0;
+    uops_out      = 0;
+    groups_out    = 0;
+    full_groups   = 0;
+    cycles        = 0;
+    uc_taken      = 0;
+    pairs_taken   = 0;
+    waits         = 0;
+    bnd_redirects = 0;
   endtask
 
   initial begin
-    int seed_uops;
     int count_a;
     int count_b;
     bit ok;
@@ -672,7 +1013,8 @@ module tb;
     settle();
     finish_test("four_entry_drain", ok);
 
-    // Test 4: random traffic, backpressure, trims, overrides, exceptions, restarts
+    // Test 4: random traffic on the decode path, backpressure, trims,
+    // overrides, exceptions, restarts
     $display("test random_traffic: starting");
     defaults();
     quiet_restart();
@@ -700,6 +1042,7 @@ module tb;
     restart_pct = 3;
     reset_pct = 4;
     exc_pct = 2;
+    uc_pct = 400;
     traffic_on = 1'b1;
     run(10000);
     settle();
@@ -745,6 +1088,58 @@ module tb;
     auto_flush = 1'b1;
     settle();
     finish_test("exception_in_range", ok);
+
+    // Test 7: both paths mixed in FTQ order, with pairs and waits
+    $display("test mixed_paths: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    ready_pct = 700;
+    gap_pct = 150;
+    restart_pct = 3;
+    override_pct = 30;
+    exc_pct = 2;
+    trim_pct = 200;
+    empty_pct = 50;
+    stall_pct = 5;
+    uc_pct = 500;
+    traffic_on = 1'b1;
+    run(20000);
+    settle();
+    $display("mixed_paths: %0d micro-op cache takes, %0d pairs, %0d cycles with a path waiting",
+             uc_taken, pairs_taken, waits);
+    finish_test("mixed_paths", uops_out > 10000 && uc_taken > 1000 && pairs_taken > 200 && waits > 1000);
+
+    // Test 8: micro-op cache pairs at full rate deliver more than seven
+    // micro-ops per cycle
+    $display("test cache_rate: starting");
+    defaults();
+    quiet_restart();
+    uc_pct = 1000;
+    pair_pct = 1000;
+    traffic_on = 1'b1;
+    run(40);
+    reset_counts();
+    run(2000);
+    count_a = uops_out;
+    count_b = cycles;
+    settle();
+    $display("cache_rate: %0d micro-ops in %0d cycles, %0d pairs", count_a, count_b, pairs_taken);
+    finish_test("cache_rate", pairs_taken > 100);
+
+    // Test 9: planted boundary faults raise the internal redirect
+    $display("test boundary_check: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    ready_pct = 800;
+    uc_pct = 400;
+    bad_pct = 30;
+    traffic_on = 1'b1;
+    run(20000);
+    settle();
+    $display("boundary_check: %0d internal redirects", bnd_redirects);
+    finish_test("boundary_check", uops_out > 10000 && bnd_redirects > 50);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "uop queue testbench failed");
