@@ -2,7 +2,9 @@
 
 `include "af_defines.vh"
 
-module af_fetch (
+module af_fetch #(
+    parameter UOP_CACHE_EN = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -11,26 +13,36 @@ module af_fetch (
     input wire rs_flush,
     input wire [`AF_PC_W-1:0] rs_target,
     input wire [`AF_PRIV_W-1:0] rs_priv,
-    // The micro-op cache path is not built, so every entry takes the decode path.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire ctrl_uc_dis,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // FTQ read
     input wire [`AF_FTQ_PTR_W-1:0] ftq_tail,
     input wire ftq_restart_ok,
-    // The decode path takes one entry per cycle, so only entry 0 of the read is used.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [1:0] ftq_fetch_valid,
     input wire [`AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
     input wire [2*`AF_PC_W-1:0] ftq_fetch_start_pc,
     input wire [2*`AF_OFF_W-1:0] ftq_fetch_end_off,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [1:0] fetch_ftq_take,
+
+    // End offset that P1 writes for the first entry of a restart
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2*`AF_OFF_W-1:0] bpu_wr_end_off,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Override
     input wire bpu_ovr_valid,
     input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+
+    // Micro-op cache lookups
+    output wire [1:0] fetch_uc_valid,
+    input wire uc_fetch_ready,
+    output wire [2*`AF_PC_W-1:0] fetch_uc_pc,
+    output wire [2*`AF_OFF_W-1:0] fetch_uc_end_off,
+    output wire [2*`AF_FTQ_PTR_W-1:0] fetch_uc_ftq_idx,
+    output wire fetch_uc_first,
+    input wire [1:0] uc_fetch_hit,
+    input wire [1:0] uc_fetch_spill,
+    output wire fetch_ic_kill,
 
     // Instruction cache access
     output wire fetch_ic_valid,
@@ -44,27 +56,34 @@ module af_fetch (
     output wire [`AF_PRIV_W-1:0] cur_priv
 );
 
-  localparam P = `AF_PC_W;
+  localparam PC_W = `AF_PC_W;
   localparam OFF_W = `AF_OFF_W;
   localparam PTR_W = `AF_FTQ_PTR_W;
   localparam BLOCK_LSB = 5;
-  localparam BLOCK_W = P - BLOCK_LSB;
+  localparam BLOCK_W = PC_W - BLOCK_LSB;
   localparam [OFF_W-1:0] LAST_OFF = {OFF_W{1'b1}};
   localparam [OFF_W-1:0] FIRST_OFF = {OFF_W{1'b0}};
+  localparam [OFF_W-1:0] SECOND_OFF = {{(OFF_W - 1) {1'b0}}, 1'b1};
+
+  // Entries waiting for their lookup, and decode-path entries waiting for
+  // their access, are held in two rings of four
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+  localparam COUNT_W = 3;
 
   // Hold the privilege level and the restart target
   reg [`AF_PRIV_W-1:0] priv_reg;
   reg [`AF_PRIV_W-1:0] priv_next;
   reg restart_reg;
   reg restart_next;
-  reg [P-1:0] target_reg;
-  reg [P-1:0] target_next;
+  reg [PC_W-1:0] target_reg;
+  reg [PC_W-1:0] target_next;
 
   // Hold the access register, with succ the block after the access's block
   reg out_valid_reg;
   reg out_valid_next;
-  reg [P-1:0] out_pc_reg;
-  reg [P-1:0] out_pc_next;
+  reg [PC_W-1:0] out_pc_reg;
+  reg [PC_W-1:0] out_pc_next;
   reg [OFF_W-1:0] out_start_reg;
   reg [OFF_W-1:0] out_start_next;
   reg [OFF_W-1:0] out_end_reg;
@@ -80,15 +99,15 @@ module af_fetch (
 
   // Present the first access of a restart straight from the target register
   wire direct = restart_reg && ftq_restart_ok;
+  wire uc_on = (UOP_CACHE_EN != 0) && !ctrl_uc_dis;
 
   // Step the target block to its successor. This is done after the restart
   // cycle, because the flush input arrives late. Each chunk is incremented on
-  // its own and the carries are selected, so the chain stays short ahead of
-  // the compare with the FTQ read.
+  // its own and the carries are selected, so the chain stays short.
   localparam CHUNK_W = 8;
   localparam CHUNKS = (BLOCK_W + CHUNK_W - 1) / CHUNK_W;
 
-  wire [BLOCK_W-1:0] target_block = target_reg[P-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] target_block = target_reg[PC_W-1:BLOCK_LSB];
   wire [BLOCK_W-1:0] target_succ;
   // The top chunk's carry out wraps the block address and is dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,8 +133,169 @@ module af_fetch (
     end
   endgenerate
 
+  // Candidate ring: verified entries read from the FTQ, with their successor
+  // blocks stepped on the way in
+  reg [PC_W-1:0] cand_pc_reg[0:SLOTS-1];
+  reg [OFF_W-1:0] cand_end_reg[0:SLOTS-1];
+  reg [PTR_W-1:0] cand_idx_reg[0:SLOTS-1];
+  reg [BLOCK_W-1:0] cand_succ_reg[0:SLOTS-1];
+  reg [SLOT_W-1:0] cand_head_reg;
+  reg [SLOT_W-1:0] cand_head_next;
+  reg [COUNT_W-1:0] cand_count_reg;
+  reg [COUNT_W-1:0] cand_count_next;
+
+  // Take up to two entries while the ring has room for them. The room is
+  // counted before this cycle's lookups, so the take depends on registers and
+  // the FTQ alone, and the late restart only gates it at the end.
+  wire load0 = ftq_fetch_valid[0] && (cand_count_reg <= 3'd3);
+  wire load1 = ftq_fetch_valid[1] && (cand_count_reg <= 3'd2);
+  wire [1:0] load_count = {load0 && load1, load0 && !load1};
+  wire load_ok = !rs_valid && !bpu_ovr_valid;
+  wire [SLOT_W-1:0] cand_tail = cand_head_reg + cand_count_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] cand_tail1 = cand_tail + 1'b1;
+
+  wire [PC_W-1:0] ftq_pc0 = ftq_fetch_start_pc[PC_W-1:0];
+  wire [PC_W-1:0] ftq_pc1 = ftq_fetch_start_pc[2*PC_W-1:PC_W];
+
+  always @(posedge clk) begin
+    if (load0) begin
+      cand_pc_reg[cand_tail]   <= ftq_pc0;
+      cand_end_reg[cand_tail]  <= ftq_fetch_end_off[OFF_W-1:0];
+      cand_idx_reg[cand_tail]  <= ftq_fetch_idx;
+      cand_succ_reg[cand_tail] <= ftq_pc0[PC_W-1:BLOCK_LSB] + 1'b1;
+    end
+    if (load1) begin
+      cand_pc_reg[cand_tail1]   <= ftq_pc1;
+      cand_end_reg[cand_tail1]  <= ftq_fetch_end_off[2*OFF_W-1:OFF_W];
+      cand_idx_reg[cand_tail1]  <= ftq_fetch_idx + 1'b1;
+      cand_succ_reg[cand_tail1] <= ftq_pc1[PC_W-1:BLOCK_LSB] + 1'b1;
+    end
+  end
+
+  // Read the two oldest candidates
+  wire [SLOT_W-1:0] cand_second = cand_head_reg + 1'b1;
+  wire c0_valid = (cand_count_reg != 3'd0);
+  wire c1_valid = (cand_count_reg >= 3'd2);
+  wire [PC_W-1:0] c0_pc = cand_pc_reg[cand_head_reg];
+  wire [OFF_W-1:0] c0_end = cand_end_reg[cand_head_reg];
+  wire [PTR_W-1:0] c0_idx = cand_idx_reg[cand_head_reg];
+  wire [BLOCK_W-1:0] c0_succ = cand_succ_reg[cand_head_reg];
+  wire [PC_W-1:0] c1_pc = cand_pc_reg[cand_second];
+  wire [OFF_W-1:0] c1_end = cand_end_reg[cand_second];
+  wire [PTR_W-1:0] c1_idx = cand_idx_reg[cand_second];
+  wire [BLOCK_W-1:0] c1_succ = cand_succ_reg[cand_second];
+  wire [BLOCK_W-1:0] c0_block = c0_pc[PC_W-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] c1_block = c1_pc[PC_W-1:BLOCK_LSB];
+
+  // Lookups in their result cycle
+  reg [1:0] res_valid_reg;
+  reg [1:0] res_valid_next;
+  reg res_first_reg;
+  reg res_first_next;
+  reg [PC_W-1:0] res_pc_reg[0:1];
+  reg [OFF_W-1:0] res_end_reg[0:1];
+  reg [PTR_W-1:0] res_idx_reg[0:1];
+  reg [BLOCK_W-1:0] res_succ_reg[0:1];
+
+  // The newest entry handed on, which the next candidate follows. While it
+  // is in its result cycle, its path and spill come from this cycle's result.
+  reg last_valid_reg;
+  reg last_valid_next;
+  reg last_end15_reg;
+  reg last_end15_next;
+  reg last_pending_reg;
+  reg last_pending_next;
+  reg last_hit_reg;
+  reg last_hit_next;
+  reg last_spill_reg;
+  reg last_spill_next;
+  reg [BLOCK_W-1:0] last_succ_reg;
+  reg [BLOCK_W-1:0] last_succ_next;
+
+  wire res_newest = res_valid_reg[1];
+  wire new_hit = uc_fetch_hit[res_newest];
+  wire new_spill = uc_fetch_spill[res_newest];
+
+  // Apply the rules for an entry in the block after its predecessor. After a
+  // decode-path entry that ends at offset 15 it takes the decode path, because
+  // only predecode knows whether the first straddles. After a spilling hit it
+  // is looked up, and accessed, from halfword 1. While the predecessor is in
+  // its result cycle, only a hit can let the entry go on, so the late result
+  // never reaches the decode-path ring.
+  wire c0_seq = last_valid_reg && (c0_block == last_succ_reg) && last_end15_reg;
+  wire c0_forced = c0_seq && !last_pending_reg && !last_hit_reg;
+  wire c0_blocked = c0_seq && last_pending_reg && !new_hit;
+  wire c0_from_second = c0_seq && (last_pending_reg ? new_spill : last_spill_reg);
+  wire [PC_W-1:0] c0_key = c0_from_second ? {c0_block, SECOND_OFF, 1'b0} : c0_pc;
+
+  // Look two entries up together only in different banks or the same block,
+  // and never an entry whose predecessor's result decides its key
+  wire c0_end15 = (c0_end == LAST_OFF);
+  wire pair_ok = c1_valid && ((c1_block == c0_block) ||
+                              ((c1_block[0] != c0_block[0]) && !(c0_end15 && (c1_block == c0_succ))));
+
+  // Decode-path ring and result-cycle counts
+  reg [COUNT_W-1:0] dq_count_reg;
+  reg [COUNT_W-1:0] dq_count_next;
+  wire [1:0] res_count = {1'b0, res_valid_reg[0]} + {1'b0, res_valid_reg[1]};
+
+  // Stop while the decode path holds two entries that wait for their access,
+  // or while its ring might not hold every entry that could still miss
+  wire room = (dq_count_reg <= 3'd1) && (dq_count_reg + {1'b0, res_count} <= 3'd2);
+  wire hand_on = !restart_reg && c0_valid && room;
+  wire look = uc_on && hand_on && !c0_forced && !c0_blocked;
+  wire send_decode = hand_on && (res_valid_reg == 2'b00) && (!uc_on || c0_forced);
+
+  wire [1:0] look_valid = direct ? {1'b0, uc_on} : {look && pair_ok, look};
+  wire look_taken = uc_fetch_ready || direct;
+  wire [1:0] use_count = send_decode ? 2'd1 :
+                         !uc_fetch_ready ? 2'd0 : {look && pair_ok, look && !pair_ok};
+
+  // Resolve the result cycle. A miss goes to the decode path, except the
+  // first entry of a restart, whose access was issued with its lookup.
+  wire [1:0] res_miss = res_valid_reg & ~uc_fetch_hit & {1'b1, !res_first_reg};
+  assign fetch_ic_kill = res_valid_reg[0] && res_first_reg && uc_fetch_hit[0];
+
+  // Decode-path ring. Pushes in FTQ order: the result cycle's misses, then a
+  // candidate sent straight to the decode path.
+  reg [PC_W-1:0] dq_pc_reg[0:SLOTS-1];
+  reg [OFF_W-1:0] dq_end_reg[0:SLOTS-1];
+  reg [PTR_W-1:0] dq_idx_reg[0:SLOTS-1];
+  reg [BLOCK_W-1:0] dq_succ_reg[0:SLOTS-1];
+  reg [SLOT_W-1:0] dq_head_reg;
+  reg [SLOT_W-1:0] dq_head_next;
+
+  wire [SLOT_W-1:0] dq_tail = dq_head_reg + dq_count_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] dq_tail1 = dq_tail + 1'b1;
+  wire push_first = res_miss[0] || res_miss[1] || send_decode;
+  wire push_second = res_miss[0] && res_miss[1];
+
+  // A candidate is sent only while no lookup is in its result cycle, so the
+  // ring takes at most two entries in a cycle, at its tail
+  always @(posedge clk) begin
+    if (push_first) begin
+      dq_pc_reg[dq_tail]   <= send_decode ? c0_pc : res_miss[0] ? res_pc_reg[0] : res_pc_reg[1];
+      dq_end_reg[dq_tail]  <= send_decode ? c0_end : res_miss[0] ? res_end_reg[0] : res_end_reg[1];
+      dq_idx_reg[dq_tail]  <= send_decode ? c0_idx : res_miss[0] ? res_idx_reg[0] : res_idx_reg[1];
+      dq_succ_reg[dq_tail] <= send_decode ? c0_succ : res_miss[0] ? res_succ_reg[0] : res_succ_reg[1];
+    end
+    if (push_second) begin
+      dq_pc_reg[dq_tail1]   <= res_pc_reg[1];
+      dq_end_reg[dq_tail1]  <= res_end_reg[1];
+      dq_idx_reg[dq_tail1]  <= res_idx_reg[1];
+      dq_succ_reg[dq_tail1] <= res_succ_reg[1];
+    end
+  end
+
+  wire src_valid = (dq_count_reg != 3'd0);
+  wire [PC_W-1:0] src_pc = dq_pc_reg[dq_head_reg];
+  wire [OFF_W-1:0] src_end = dq_end_reg[dq_head_reg];
+  wire [PTR_W-1:0] src_idx = dq_idx_reg[dq_head_reg];
+  wire [BLOCK_W-1:0] src_succ = dq_succ_reg[dq_head_reg];
+
+  // Present the access
   wire cur_valid = direct || out_valid_reg;
-  wire [P-1:0] cur_pc = direct ? target_reg : out_pc_reg;
+  wire [PC_W-1:0] cur_pc = direct ? target_reg : out_pc_reg;
   wire [OFF_W-1:0] cur_start = direct ? target_reg[BLOCK_LSB-1:1] : out_start_reg;
   wire [OFF_W-1:0] cur_end = direct ? LAST_OFF : out_end_reg;
   wire [PTR_W-1:0] cur_idx = direct ? ftq_tail : out_idx_reg;
@@ -130,21 +310,14 @@ module af_fetch (
   wire [PTR_W-1:0] ovr_dist = cur_idx - bpu_ovr_idx;
   wire ovr_drop = bpu_ovr_valid && (ovr_dist != {PTR_W{1'b0}}) && !ovr_dist[PTR_W-1];
 
-  // Read the entry at the fetch pointer
-  wire [P-1:0] head_pc = ftq_fetch_start_pc[P-1:0];
-  wire [OFF_W-1:0] head_end = ftq_fetch_end_off[OFF_W-1:0];
-  wire [BLOCK_W-1:0] head_block = head_pc[P-1:BLOCK_LSB];
-  wire head_seq = (ftq_fetch_idx == cur_idx + 1'b1) && (head_block == cur_succ);
-
   // Apply the tail rule. An access that ends at offset 15 is followed by a tail
-  // access unless the next entry is here now and starts in the next block.
+  // access unless the next entry is here now and starts in the next block. The
+  // ring is empty in the cycle of a first access, so the compare reads the
+  // access register alone.
+  wire [BLOCK_W-1:0] src_block = src_pc[PC_W-1:BLOCK_LSB];
+  wire src_seq = (src_idx == out_idx_reg + 1'b1) && (src_block == out_succ_reg);
   wire need_tail = accept && !cur_tail && (cur_end == LAST_OFF);
-
-  // The next state ignores rs_valid here, because a restart overrides it. Only
-  // the take sent to the FTQ carries it, which keeps the late restart off the
-  // access register.
-  wire take_entry = slot_free && ftq_fetch_valid[0] && !bpu_ovr_valid && (!need_tail || head_seq);
-  wire take_head = take_entry && !rs_valid;
+  wire take_entry = slot_free && src_valid && !restart_reg && (!need_tail || src_seq);
   wire take_tail = need_tail && !take_entry && !ovr_drop;
 
   // Compute the next state
@@ -168,46 +341,95 @@ module af_fetch (
       end
       restart_next = 1'b1;
       target_next = rs_target;
-      out_valid_next = 1'b0;
-    end else begin
-      if (direct) begin
-        restart_next = 1'b0;
-      end
+    end else if (direct) begin
+      restart_next = 1'b0;
+    end
 
-      if (take_entry) begin
-        // Load the next entry
-        out_valid_next = 1'b1;
-        out_pc_next = head_pc;
-        out_start_next = head_pc[BLOCK_LSB-1:1];
-        out_end_next = head_end;
-        out_idx_next = ftq_fetch_idx;
-        out_tail_next = 1'b0;
-        out_first_next = 1'b0;
-        out_succ_next = head_block + 1'b1;
-      end else if (take_tail) begin
-        // Load the tail access of the same entry. Its successor block is never
-        // read, because a tail access never needs a tail of its own.
-        out_valid_next = 1'b1;
-        out_pc_next = {cur_succ, {BLOCK_LSB{1'b0}}};
-        out_start_next = FIRST_OFF;
-        out_end_next = FIRST_OFF;
-        out_idx_next = cur_idx;
-        out_tail_next = 1'b1;
-        out_first_next = cur_first;
-        out_succ_next = cur_succ;
-      end else if (direct && !accept) begin
-        // Hold an unaccepted first access, because ftq_tail moves on
-        out_valid_next = 1'b1;
-        out_pc_next = cur_pc;
-        out_start_next = cur_start;
-        out_end_next = cur_end;
-        out_idx_next = cur_idx;
-        out_tail_next = cur_tail;
-        out_first_next = cur_first;
-        out_succ_next = cur_succ;
-      end else if (accept || ovr_drop) begin
-        out_valid_next = 1'b0;
-      end
+    // The restart clears the valid bit below, so it stays off the data
+    if (take_entry) begin
+      // Load the next entry
+      out_valid_next = 1'b1;
+      out_pc_next = src_pc;
+      out_start_next = src_pc[BLOCK_LSB-1:1];
+      out_end_next = src_end;
+      out_idx_next = src_idx;
+      out_tail_next = 1'b0;
+      out_first_next = 1'b0;
+      out_succ_next = src_succ;
+    end else if (take_tail) begin
+      // Load the tail access of the same entry. Its successor block is never
+      // read, because a tail access never needs a tail of its own.
+      out_valid_next = 1'b1;
+      out_pc_next = {cur_succ, {BLOCK_LSB{1'b0}}};
+      out_start_next = FIRST_OFF;
+      out_end_next = FIRST_OFF;
+      out_idx_next = cur_idx;
+      out_tail_next = 1'b1;
+      out_first_next = cur_first;
+      out_succ_next = cur_succ;
+    end else if (direct && !accept) begin
+      // Hold an unaccepted first access, because ftq_tail moves on
+      out_valid_next = 1'b1;
+      out_pc_next = cur_pc;
+      out_start_next = cur_start;
+      out_end_next = cur_end;
+      out_idx_next = cur_idx;
+      out_tail_next = cur_tail;
+      out_first_next = cur_first;
+      out_succ_next = cur_succ;
+    end else if (accept || ovr_drop) begin
+      out_valid_next = 1'b0;
+    end
+
+    // A first hit takes the entry to the micro-op cache path, and the
+    // instruction cache drops its accesses
+    if (rs_valid || fetch_ic_kill) begin
+      out_valid_next = 1'b0;
+    end
+  end
+
+  // Step the rings and the result stage
+  always @* begin
+    cand_head_next = cand_head_reg + use_count;
+    cand_count_next = cand_count_reg + (load_ok ? {1'b0, load_count} : 3'd0) - {1'b0, use_count};
+    dq_head_next = take_entry ? dq_head_reg + 1'b1 : dq_head_reg;
+    dq_count_next = dq_count_reg + {2'd0, res_miss[0]} + {2'd0, res_miss[1]} + {2'd0, send_decode}
+                  - {2'd0, take_entry};
+    res_valid_next = look_taken ? look_valid : 2'b00;
+    res_first_next = direct;
+
+    last_valid_next = last_valid_reg;
+    last_end15_next = last_end15_reg;
+    last_pending_next = last_pending_reg;
+    last_hit_next = last_hit_reg;
+    last_spill_next = last_spill_reg;
+    last_succ_next = last_succ_reg;
+    if (direct) begin
+      // The first access runs to the block end, but a hit ends where P1 ends
+      // the entry
+      last_valid_next = 1'b1;
+      last_end15_next = !uc_on || (bpu_wr_end_off[OFF_W-1:0] == LAST_OFF);
+      last_pending_next = uc_on;
+      last_hit_next = 1'b0;
+      last_succ_next = target_succ;
+    end else if (use_count != 2'd0) begin
+      last_valid_next = 1'b1;
+      last_end15_next = use_count[1] ? (c1_end == LAST_OFF) : c0_end15;
+      last_pending_next = !send_decode;
+      last_hit_next = 1'b0;
+      last_succ_next = use_count[1] ? c1_succ : c0_succ;
+    end else if (last_pending_reg) begin
+      last_pending_next = 1'b0;
+      last_hit_next = new_hit;
+      last_spill_next = new_spill;
+    end
+
+    if (rs_valid) begin
+      cand_count_next = 3'd0;
+      dq_count_next = 3'd0;
+      res_valid_next = 2'b00;
+      last_valid_next = 1'b0;
+      last_pending_next = 1'b0;
     end
   end
 
@@ -216,15 +438,27 @@ module af_fetch (
     if (!rst_n) begin
       priv_reg <= `AF_PRIV_M;
       restart_reg <= 1'b0;
-      target_reg <= {P{1'b0}};
+      target_reg <= {PC_W{1'b0}};
       out_valid_reg <= 1'b0;
-      out_pc_reg <= {P{1'b0}};
+      out_pc_reg <= {PC_W{1'b0}};
       out_start_reg <= FIRST_OFF;
       out_end_reg <= FIRST_OFF;
       out_idx_reg <= {PTR_W{1'b0}};
       out_tail_reg <= 1'b0;
       out_first_reg <= 1'b0;
       out_succ_reg <= {BLOCK_W{1'b0}};
+      cand_head_reg <= {SLOT_W{1'b0}};
+      cand_count_reg <= 3'd0;
+      dq_head_reg <= {SLOT_W{1'b0}};
+      dq_count_reg <= 3'd0;
+      res_valid_reg <= 2'b00;
+      res_first_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
+      last_end15_reg <= 1'b0;
+      last_pending_reg <= 1'b0;
+      last_hit_reg <= 1'b0;
+      last_spill_reg <= 1'b0;
+      last_succ_reg <= {BLOCK_W{1'b0}};
     end else begin
       priv_reg <= priv_next;
       restart_reg <= restart_next;
@@ -237,11 +471,45 @@ module af_fetch (
       out_tail_reg <= out_tail_next;
       out_first_reg <= out_first_next;
       out_succ_reg <= out_succ_next;
+      cand_head_reg <= cand_head_next;
+      cand_count_reg <= cand_count_next;
+      dq_head_reg <= dq_head_next;
+      dq_count_reg <= dq_count_next;
+      res_valid_reg <= res_valid_next;
+      res_first_reg <= res_first_next;
+      last_valid_reg <= last_valid_next;
+      last_end15_reg <= last_end15_next;
+      last_pending_reg <= last_pending_next;
+      last_hit_reg <= last_hit_next;
+      last_spill_reg <= last_spill_next;
+      last_succ_reg <= last_succ_next;
     end
   end
 
+  // Hold the lookups for their result cycle
+  wire [PC_W-1:0] look_pc0 = direct ? target_reg : c0_key;
+  wire [OFF_W-1:0] look_end0 = direct ? bpu_wr_end_off[OFF_W-1:0] : c0_end;
+  wire [PTR_W-1:0] look_idx0 = direct ? ftq_tail : c0_idx;
+  wire [BLOCK_W-1:0] look_succ0 = direct ? target_succ : c0_succ;
+
+  always @(posedge clk) begin
+    res_pc_reg[0]   <= look_pc0;
+    res_end_reg[0]  <= look_end0;
+    res_idx_reg[0]  <= look_idx0;
+    res_succ_reg[0] <= look_succ0;
+    res_pc_reg[1]   <= c1_pc;
+    res_end_reg[1]  <= c1_end;
+    res_idx_reg[1]  <= c1_idx;
+    res_succ_reg[1] <= c1_succ;
+  end
+
   // Drive the outputs
-  assign fetch_ftq_take = {1'b0, take_head};
+  assign fetch_ftq_take = load_ok ? load_count : 2'd0;
+  assign fetch_uc_valid = look_valid & {2{rst_n && !rs_valid}};
+  assign fetch_uc_pc = {c1_pc, look_pc0};
+  assign fetch_uc_end_off = {c1_end, look_end0};
+  assign fetch_uc_ftq_idx = {c1_idx, look_idx0};
+  assign fetch_uc_first = direct && uc_on && !rs_valid;
   assign fetch_ic_valid = cur_valid;
   assign fetch_ic_pc = cur_pc;
   assign fetch_ic_start_off = cur_start;

@@ -2,7 +2,9 @@
 
 `include "af_defines.vh"
 
-module af_fetch_chk (
+module af_fetch_chk #(
+    parameter UOP_CACHE_EN = 1
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     rs_valid,
@@ -11,10 +13,18 @@ module af_fetch_chk (
     input logic [   `AF_PRIV_W-1:0] rs_priv,
     input logic [`AF_FTQ_PTR_W-1:0] ftq_tail,
     input logic                     ftq_restart_ok,
-    input logic                     ftq_fetch_head_valid,
+    input logic [              1:0] ftq_fetch_valid,
     input logic [`AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
     input logic [              1:0] fetch_ftq_take,
     input logic                     bpu_ovr_valid,
+    input logic                     ctrl_uc_dis,
+    input logic [              1:0] fetch_uc_valid,
+    input logic                     uc_fetch_ready,
+    input logic [   2*`AF_PC_W-1:0] fetch_uc_pc,
+    input logic [2*`AF_FTQ_PTR_W-1:0] fetch_uc_ftq_idx,
+    input logic                     fetch_uc_first,
+    input logic [              1:0] uc_fetch_hit,
+    input logic                     fetch_ic_kill,
     input logic                     fetch_ic_valid,
     input logic                     ic_fetch_ready,
     input logic [     `AF_PC_W-1:0] fetch_ic_pc,
@@ -26,18 +36,22 @@ module af_fetch_chk (
     input logic [   `AF_PRIV_W-1:0] cur_priv
 );
 
-  localparam int P = `AF_PC_W;
+  localparam int PC_W = `AF_PC_W;
   localparam int PTR_W = `AF_FTQ_PTR_W;
   localparam int BLOCK_LSB = 5;
-  localparam int BLOCK_W = P - BLOCK_LSB;
+  localparam int BLOCK_W = PC_W - BLOCK_LSB;
   localparam logic [`AF_OFF_W-1:0] LAST_OFF = '1;
 
   wire accept = fetch_ic_valid && ic_fetch_ready;
-  wire [BLOCK_W-1:0] ic_block = fetch_ic_pc[P-1:BLOCK_LSB];
+
+  // Lookups in their result cycle
+  logic [PTR_W-1:0] pending_idx[2];
+  logic [1:0] pending_valid;
+  wire [BLOCK_W-1:0] ic_block = fetch_ic_pc[PC_W-1:BLOCK_LSB];
 
   // Track the pending first access of a restart
   logic first_due;
-  logic [P-1:0] first_target;
+  logic [PC_W-1:0] first_target;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -59,7 +73,7 @@ module af_fetch_chk (
   logic [BLOCK_W-1:0] last_block;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid || bpu_ovr_valid) begin
+    if (!rst_n || rs_valid || bpu_ovr_valid || fetch_ic_kill) begin
       last_valid <= 1'b0;
       last_tail  <= 1'b0;
       last_end   <= '0;
@@ -75,7 +89,6 @@ module af_fetch_chk (
   end
 
   wire last_needs_tail = last_valid && !last_tail && (last_end == LAST_OFF);
-  wire [PTR_W-1:0] idx_step = fetch_ic_ftq_idx - last_idx;
 
   // Every antecedent also samples rst_n. disable iff sees the current value of
   // rst_n, so it misses a one-cycle reset that ends at the sampling edge.
@@ -83,7 +96,7 @@ module af_fetch_chk (
   // Handshake stability
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && fetch_ic_valid && !ic_fetch_ready && !rs_valid && !bpu_ovr_valid |=>
+      rst_n && fetch_ic_valid && !ic_fetch_ready && !rs_valid && !bpu_ovr_valid && !fetch_ic_kill |=>
       fetch_ic_valid && $stable(
       fetch_ic_pc
   ) && $stable(
@@ -99,24 +112,12 @@ module af_fetch_chk (
   ))
   else $error("af_fetch_chk: access payload changed before it was accepted");
 
-  // One entry per cycle, taken only when offered and never in a restart cycle
-  a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> fetch_ftq_take <= 2'd1)
-  else $error("af_fetch_chk: more than one FTQ entry taken in a cycle");
-
+  // Entries taken only when offered, and never in a restart cycle
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && fetch_ftq_take != 2'd0 |-> ftq_fetch_head_valid && !rs_valid)
+      rst_n && fetch_ftq_take != 2'd0 |->
+      fetch_ftq_take != 2'd3 && ftq_fetch_valid[fetch_ftq_take-1] && !rs_valid)
   else $error("af_fetch_chk: FTQ entry taken that was not offered");
-
-  // A taken entry is the next access presented
-  a_take_presented :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && fetch_ftq_take == 2'd1 |=> fetch_ic_valid && !fetch_ic_tail && !fetch_ic_first &&
-      fetch_ic_ftq_idx == $past(
-      ftq_fetch_idx
-  ))
-  else $error("af_fetch_chk: taken FTQ entry not presented in the next cycle");
 
   // First access of a restart, in cycle 1 or the first cycle with room
   a_first_access :
@@ -160,10 +161,47 @@ module af_fetch_chk (
       fetch_ic_end_off >= fetch_ic_start_off)
   else $error("af_fetch_chk: access range does not match its PC");
 
-  // FTQ indexes never decrease between restarts
+  // FTQ indexes never decrease between restarts on either path. A run of
+  // hits may skip more entries than the pointer can tell apart, so an access
+  // after a hit is not compared with the access before it.
+  logic look_valid_q;
+  logic [PTR_W-1:0] look_last_q;
+  logic access_valid_q;
+  logic [PTR_W-1:0] access_last_q;
+  wire look_moves = fetch_uc_valid[0] && uc_fetch_ready && !fetch_uc_first;
+  wire [PTR_W-1:0] look_step = fetch_uc_ftq_idx[PTR_W-1:0] - look_last_q;
+  wire [PTR_W-1:0] access_step = fetch_ic_ftq_idx - access_last_q;
+  wire [PTR_W-1:0] access_look_step = fetch_ic_ftq_idx - look_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      look_valid_q <= 1'b0;
+      look_last_q <= '0;
+      access_valid_q <= 1'b0;
+      access_last_q <= '0;
+    end else begin
+      // An entry is looked up only after every access of an older entry
+      if (look_moves) begin
+        look_valid_q <= 1'b1;
+        look_last_q <= fetch_uc_valid[1] ? fetch_uc_ftq_idx[2*PTR_W-1:PTR_W] : fetch_uc_ftq_idx[PTR_W-1:0];
+      end else if (accept && !fetch_ic_tail && (!look_valid_q || !access_look_step[PTR_W-1])) begin
+        look_valid_q <= 1'b1;
+        look_last_q <= fetch_ic_ftq_idx;
+      end
+      if (accept) begin
+        access_valid_q <= 1'b1;
+        access_last_q <= fetch_ic_ftq_idx;
+      end else if ((uc_fetch_hit & pending_valid) != 2'b00) begin
+        access_valid_q <= 1'b0;
+      end
+    end
+  end
+
   a_idx_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && accept && last_valid |-> !idx_step[PTR_W-1])
+      rst_n && !rs_valid |->
+      !(accept && access_valid_q && access_step[PTR_W-1]) &&
+      !(look_moves && look_valid_q && (look_step == '0 || look_step[PTR_W-1])))
   else $error("af_fetch_chk: FTQ index went backwards");
 
   // Privilege level
@@ -184,9 +222,107 @@ module af_fetch_chk (
   ))
   else $error("af_fetch_chk: privilege level changed without a flush");
 
+  // Micro-op cache lookups
+  wire [PTR_W-1:0] look_idx0 = fetch_uc_ftq_idx[PTR_W-1:0];
+  wire [PTR_W-1:0] look_idx1 = fetch_uc_ftq_idx[2*PTR_W-1:PTR_W];
+  wire [BLOCK_W-1:0] look_block0 = fetch_uc_pc[PC_W-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] look_block1 = fetch_uc_pc[2*PC_W-1:PC_W+BLOCK_LSB];
+  wire [1:0] look_taken = fetch_uc_valid & {2{uc_fetch_ready}};
+
+  a_look_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fetch_uc_valid[1] |-> fetch_uc_valid[0] && look_idx1 == look_idx0 + 1'b1)
+  else $error("af_fetch_chk: lookup 1 without lookup 0, or not the next entry");
+
+  a_look_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fetch_uc_valid[1] |-> look_block1 == look_block0 || look_block1[0] != look_block0[0])
+  else $error("af_fetch_chk: two lookups in one bank of different blocks");
+
+  a_look_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (UOP_CACHE_EN == 0 || ctrl_uc_dis) |-> fetch_uc_valid == 2'b00)
+  else $error("af_fetch_chk: lookup with the micro-op cache off");
+
+  a_first_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fetch_uc_first |->
+      fetch_uc_valid == 2'b01 && uc_fetch_ready && fetch_ic_valid && fetch_ic_first && !fetch_ic_tail &&
+      look_idx0 == fetch_ic_ftq_idx && fetch_uc_pc[PC_W-1:0] == fetch_ic_pc)
+  else $error("af_fetch_chk: first lookup not alone, not taken or not the first access");
+
+  // Kill only on a hit of the first lookup of a restart
+  logic first_result;
+  always_ff @(posedge clk) begin
+    if (!rst_n) first_result <= 1'b0;
+    else first_result <= fetch_uc_first && look_taken[0] && !rs_valid;
+  end
+
+  a_kill_first_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> fetch_ic_kill == (first_result && uc_fetch_hit[0]))
+  else $error("af_fetch_chk: kill without a hit of the first lookup, or a first hit without kill");
+
+  // One path per entry: each entry is looked up at most once, and an entry
+  // that hit is never accessed. The first entry of a restart is both.
+  logic [`AF_FTQ_DEPTH-1:0] looked;
+  logic [`AF_FTQ_DEPTH-1:0] pending;
+  logic [`AF_FTQ_DEPTH-1:0] hit;
+  logic [`AF_FTQ_DEPTH-1:0] accessed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      looked <= '0;
+      hit <= '0;
+      accessed <= '0;
+      pending_valid <= 2'b00;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if (pending_valid[e] && uc_fetch_hit[e]) hit[pending_idx[e][4:0]] <= 1'b1;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (fetch_ftq_take > e) begin
+          looked[5'(ftq_fetch_idx+e)] <= 1'b0;
+          hit[5'(ftq_fetch_idx+e)] <= 1'b0;
+          accessed[5'(ftq_fetch_idx+e)] <= 1'b0;
+        end
+      end
+      if (look_taken[0]) looked[look_idx0[4:0]] <= 1'b1;
+      if (look_taken[1]) looked[look_idx1[4:0]] <= 1'b1;
+      if (accept && !fetch_ic_tail && !fetch_ic_first) accessed[fetch_ic_ftq_idx[4:0]] <= 1'b1;
+      pending_valid <= look_taken;
+      pending_idx[0] <= look_idx0;
+      pending_idx[1] <= look_idx1;
+    end
+  end
+
+  wire look_again = (look_taken[0] && !fetch_uc_first && looked[look_idx0[4:0]]) ||
+                    (look_taken[1] && looked[look_idx1[4:0]]);
+  wire hit_now = pending_valid[0] && uc_fetch_hit[0] && pending_idx[0] == fetch_ic_ftq_idx ||
+                 pending_valid[1] && uc_fetch_hit[1] && pending_idx[1] == fetch_ic_ftq_idx;
+  wire access_hit = accept && !fetch_ic_tail && !fetch_ic_first &&
+                    (hit[fetch_ic_ftq_idx[4:0]] || hit_now || accessed[fetch_ic_ftq_idx[4:0]]);
+
+  a_look_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rs_valid |-> !look_again)
+  else $error("af_fetch_chk: entry looked up twice");
+
+  a_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rs_valid |-> !access_hit)
+  else $error("af_fetch_chk: entry accessed after a hit, or accessed twice");
+
+  // Exercise
+  c_pair : cover property (@(posedge clk) disable iff (!rst_n) look_taken == 2'b11);
+  c_kill : cover property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill);
+  c_second_key :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      look_taken[0] && !fetch_uc_first && fetch_uc_pc[BLOCK_LSB-1:1] == 4'd1);
+
 endmodule
 
-bind af_fetch af_fetch_chk u_fetch_chk (
+bind af_fetch af_fetch_chk #(
+    .UOP_CACHE_EN(UOP_CACHE_EN)
+) u_fetch_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .rs_valid            (rs_valid),
@@ -195,10 +331,18 @@ bind af_fetch af_fetch_chk u_fetch_chk (
     .rs_priv             (rs_priv),
     .ftq_tail            (ftq_tail),
     .ftq_restart_ok      (ftq_restart_ok),
-    .ftq_fetch_head_valid(ftq_fetch_valid[0]),
+    .ftq_fetch_valid     (ftq_fetch_valid),
     .ftq_fetch_idx       (ftq_fetch_idx),
     .fetch_ftq_take      (fetch_ftq_take),
     .bpu_ovr_valid       (bpu_ovr_valid),
+    .ctrl_uc_dis         (ctrl_uc_dis),
+    .fetch_uc_valid      (fetch_uc_valid),
+    .uc_fetch_ready      (uc_fetch_ready),
+    .fetch_uc_pc         (fetch_uc_pc),
+    .fetch_uc_ftq_idx    (fetch_uc_ftq_idx),
+    .fetch_uc_first      (fetch_uc_first),
+    .uc_fetch_hit        (uc_fetch_hit),
+    .fetch_ic_kill       (fetch_ic_kill),
     .fetch_ic_valid      (fetch_ic_valid),
     .ic_fetch_ready      (ic_fetch_ready),
     .fetch_ic_pc         (fetch_ic_pc),

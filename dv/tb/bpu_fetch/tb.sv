@@ -5,6 +5,7 @@
 module tb;
 
   parameter int DUAL_TAKEN_EN = 1;
+  parameter int UOP_CACHE_EN = 1;
   parameter int RANDOM_CYCLES = 20000;
 
   localparam int P = `AF_PC_W;
@@ -75,6 +76,17 @@ module tb;
   wire [PTR_W-1:0] fetch_ic_ftq_idx;
   wire fetch_ic_tail;
   wire fetch_ic_first;
+
+  // Micro-op cache lookups
+  wire [1:0] fetch_uc_valid;
+  logic uc_fetch_ready;
+  wire [2*P-1:0] fetch_uc_pc;
+  wire [2*4-1:0] fetch_uc_end_off;
+  wire [2*PTR_W-1:0] fetch_uc_ftq_idx;
+  wire fetch_uc_first;
+  logic [1:0] uc_fetch_hit;
+  logic [1:0] uc_fetch_spill;
+  wire fetch_ic_kill;
   wire [1:0] cur_priv;
 
   af_bpu #(
@@ -119,7 +131,9 @@ module tb;
       .bpu_upd_take   (bpu_upd_take)
   );
 
-  af_fetch u_fetch (
+  af_fetch #(
+      .UOP_CACHE_EN(UOP_CACHE_EN)
+  ) u_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
       .rs_valid          (rs_valid),
@@ -134,8 +148,18 @@ module tb;
       .ftq_fetch_start_pc(ftq_fetch_start_pc),
       .ftq_fetch_end_off (ftq_fetch_end_off),
       .fetch_ftq_take    (fetch_ftq_take),
+      .bpu_wr_end_off    (bpu_wr_end_off),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
+      .fetch_uc_valid    (fetch_uc_valid),
+      .uc_fetch_ready    (uc_fetch_ready),
+      .fetch_uc_pc       (fetch_uc_pc),
+      .fetch_uc_end_off  (fetch_uc_end_off),
+      .fetch_uc_ftq_idx  (fetch_uc_ftq_idx),
+      .fetch_uc_first    (fetch_uc_first),
+      .uc_fetch_hit      (uc_fetch_hit),
+      .uc_fetch_spill    (uc_fetch_spill),
+      .fetch_ic_kill     (fetch_ic_kill),
       .fetch_ic_valid    (fetch_ic_valid),
       .ic_fetch_ready    (ic_fetch_ready),
       .fetch_ic_pc       (fetch_ic_pc),
@@ -180,6 +204,10 @@ module tb;
   logic [PTR_W-1:0] q_fetched;
   logic [PTR_W-1:0] rs_ptr;
   logic room_stall;
+  logic fetch_uc_first_cycle;
+  logic [1:0] hit_done;
+  logic [PTR_W-1:0] hit_done_idx[2];
+  logic done_ptr[2*DEPTH];
   int stall_pct;
   int commit_pct;
   int ready_pct;
@@ -214,7 +242,9 @@ module tb;
       q_verified <= '0;
       q_fetch <= '0;
       q_fetched <= '0;
+      for (int i = 0; i < 2 * DEPTH; i++) done_ptr[i] = 1'b0;
     end else if (rs_valid) begin
+      for (int i = 0; i < 2 * DEPTH; i++) done_ptr[i] = 1'b0;
       if (rs_flush) begin
         ftq_tail <= rs_ptr;
         q_verified <= rs_ptr;
@@ -232,7 +262,7 @@ module tb;
         if (bpu_wr_valid[e]) begin
           // Some entries are replaced by a taken-branch target with a random end,
           // so that fetch control also sees non-sequential entries.
-          if ($urandom_range(99) < jumble_pct) begin
+          if ($urandom_range(99) < jumble_pct && !(e == 0 && fetch_uc_first_cycle)) begin
             logic [P-1:0] pc;
             pc = rand_pc();
             q_start[5'(ftq_tail+e)] <= pc;
@@ -248,7 +278,20 @@ module tb;
       ftq_tail <= ftq_tail + PTR_W'(bpu_wr_valid[0]) + PTR_W'(bpu_wr_valid[1]);
       q_verified <= q_verified + PTR_W'(bpu_verify);
       q_fetch <= q_fetch + PTR_W'(fetch_ftq_take);
-      if (fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail) q_fetched <= fetch_ic_ftq_idx + 1'b1;
+      // An entry is fetched once it is accessed or hits, and every older one is
+      begin
+        logic [PTR_W-1:0] fetched;
+        fetched = q_fetched;
+        if (fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail) done_ptr[fetch_ic_ftq_idx] = 1'b1;
+        for (int e = 0; e < 2; e++) if (hit_done[e]) done_ptr[hit_done_idx[e]] = 1'b1;
+        for (int n = 0; n < 4; n++) begin
+          if (done_ptr[fetched]) begin
+            done_ptr[fetched] = 1'b0;
+            fetched = fetched + 1'b1;
+          end
+        end
+        q_fetched <= fetched;
+      end
       // Commit up to two fetched entries
       if (live(q_fetched, q_head) >= 2 && $urandom_range(99) < commit_pct)
         q_head <= q_head + PTR_W'(2);
@@ -264,6 +307,146 @@ module tb;
   always_comb ic_fetch_ready = rs_last || ready_draw;
   always @(posedge clk) ready_draw <= $urandom_range(99) < ready_pct;
   always @(posedge clk) room_stall <= $urandom_range(99) < stall_pct;
+
+  // Micro-op cache model. It takes lookups at random, and always the first of
+  // a restart, and answers in the next cycle with random hits. Outside result
+  // cycles it drives noise, which fetch control must ignore.
+  int uc_ready_pct;
+  int hit_pct;
+  logic uc_ready_draw;
+  logic [1:0] res_taken;
+  logic [1:0] res_hit;
+  logic res_first;
+  logic [PTR_W-1:0] res_idx[2];
+  // Path records by pointer, so that a slot reused after a hit keeps them
+  logic q_looked[2*DEPTH];
+  logic q_hit[2*DEPTH];
+  logic q_spill[2*DEPTH];
+  logic [P-1:0] q_key[2*DEPTH];
+  int lookups;
+  int hits;
+  int kills;
+
+  int uc_on_cycles;
+
+  always_comb fetch_uc_first_cycle = fetch_uc_first;
+  always @(posedge clk) uc_on_cycles <= ctrl_uc_dis ? 0 : uc_on_cycles + 1;
+  always @(posedge clk) uc_ready_draw <= $urandom_range(99) < uc_ready_pct;
+  always_comb uc_fetch_ready = fetch_uc_first || uc_ready_draw;
+
+  function automatic logic [P-5-1:0] block_of(input logic [P-1:0] pc);
+    return pc[P-1:5];
+  endfunction
+
+  // The entry before idx takes the decode path and ends at offset 15, and
+  // idx starts in the next block
+  function automatic logic after_decode_end(input logic [PTR_W-1:0] idx);
+    logic [PTR_W-1:0] prev;
+    prev = idx - 1'b1;
+    return q_end[5'(prev)] == 4'd15 &&
+        block_of(q_start[5'(idx)]) == block_of(q_start[5'(prev)]) + 1'b1 &&
+        !(q_looked[prev] && q_hit[prev]);
+  endfunction
+
+  always @(posedge clk) begin
+    logic [1:0] taken;
+    logic [1:0] hit;
+    logic [1:0] spill;
+    logic [PTR_W-1:0] idx;
+    logic [4:0] slot;
+    logic [PTR_W-1:0] prev;
+    logic [P-1:0] key;
+    logic [P-1:0] want;
+    logic seq;
+    hit_done <= 2'b00;
+    if (!rst_n) begin
+      res_taken <= 2'b00;
+      res_first <= 1'b0;
+      uc_fetch_hit <= 2'b00;
+      uc_fetch_spill <= 2'b00;
+      for (int i = 0; i < 2 * DEPTH; i++) begin
+        q_looked[i] = 1'b0;
+        q_hit[i] = 1'b0;
+      end
+    end else begin
+      // Record the results of the cycle that ends
+      if (fetch_ic_kill !== (res_taken[0] && res_first && res_hit[0]))
+        fail("kill differs from a hit of the first lookup of a restart");
+      if (fetch_ic_kill) kills <= kills + 1;
+      for (int e = 0; e < 2; e++) begin
+        if (res_taken[e]) begin
+          q_hit[res_idx[e]] = res_hit[e];
+          q_spill[res_idx[e]] = uc_fetch_spill[e];
+          if ($test$plusargs("trace")) $display("%0d result %0d hit %0d spill %0d", cycle, res_idx[e], res_hit[e], uc_fetch_spill[e]);
+          if (res_hit[e] && !rs_valid) begin
+            hit_done[e] <= 1'b1;
+            hit_done_idx[e] <= res_idx[e];
+          end
+        end
+      end
+
+      // A restart discards every entry after it
+      if (rs_valid) begin
+        for (int i = 0; i < DEPTH; i++) q_looked[PTR_W'((rs_flush ? rs_ptr : rs_ptr + 1'b1) + i)] = 1'b0;
+      end
+
+      // Entries written in this cycle are new
+      for (int e = 0; e < 2; e++) begin
+        if (bpu_wr_valid[e] && !rs_valid) begin
+          q_looked[PTR_W'(ftq_tail+e)] = 1'b0;
+          q_hit[PTR_W'(ftq_tail+e)] = 1'b0;
+        end
+      end
+
+      // Check the lookups taken in this cycle
+      taken = fetch_uc_valid & {2{uc_fetch_ready}};
+      if (fetch_uc_valid[1] && !fetch_uc_valid[0]) fail("lookup 1 without lookup 0");
+      if (fetch_uc_valid != 2'b00 && (ctrl_uc_dis || !UOP_CACHE_EN))
+        fail("lookup with the micro-op cache off");
+      for (int e = 0; e < 2; e++) begin
+        if (!taken[e]) continue;
+        lookups <= lookups + 1;
+        idx = fetch_uc_ftq_idx[e*PTR_W+:PTR_W];
+        slot = 5'(idx);
+        prev = idx - 1'b1;
+        key = fetch_uc_pc[e*P+:P];
+        if (fetch_uc_first) begin
+          if (e != 0 || key !== first_target || idx !== ftq_tail ||
+              fetch_uc_end_off[3:0] !== bpu_wr_end_off[3:0])
+            fail("first lookup of a restart wrong");
+        end else begin
+          if (q_looked[idx]) fail($sformatf("entry %0d looked up twice", idx));
+          seq = q_end[5'(prev)] == 4'd15 &&
+              block_of(q_start[slot]) == block_of(q_start[5'(prev)]) + 1'b1;
+          if (e == 1 && seq) fail("entry looked up with its predecessor that may spill into it");
+          if (after_decode_end(idx))
+            fail($sformatf("entry %0d looked up after a decode-path end (prev looked %0d hit %0d)", idx,
+                           q_looked[prev], q_hit[prev]));
+          want = q_start[slot];
+          if (seq && q_looked[prev] && q_hit[prev] && q_spill[prev]) want[4:0] = 5'b00010;
+          if (key !== want || fetch_uc_end_off[e*4+:4] !== q_end[slot])
+            fail($sformatf("lookup %h to %0d of entry %0d, expected %h to %0d", key,
+                           fetch_uc_end_off[e*4+:4], idx, want, q_end[slot]));
+        end
+        q_looked[idx] = 1'b1;
+        q_key[idx] = key;
+        if ($test$plusargs("trace")) $display("%0d lookup %0d key %h first %0d", cycle, idx, key, fetch_uc_first);
+        hit[e] = $urandom_range(99) < hit_pct;
+        spill[e] = hit[e] && fetch_uc_end_off[e*4+:4] == 4'd15 && $urandom_range(1);
+        if (hit[e]) hits <= hits + 1;
+        res_idx[e] <= idx;
+      end
+      if (taken == 2'b00) begin
+        hit = 2'($urandom);
+        spill = 2'($urandom);
+      end
+      res_taken <= rs_valid ? 2'b00 : taken;
+      res_first <= fetch_uc_first;
+      res_hit <= hit & taken;
+      uc_fetch_hit <= hit;
+      uc_fetch_spill <= spill;
+    end
+  end
 
   // Update records
   always @(posedge clk) begin
@@ -367,6 +550,14 @@ module tb;
           exp_start <= s;
         end
 
+        // Step the expected entry past hits, which take no access
+        begin
+          logic [PTR_W-1:0] skipped;
+          skipped = exp_idx;
+          for (int n = 0; n < 4 && q_looked[skipped] && q_hit[skipped]; n++) skipped = skipped + 1'b1;
+          exp_idx <= skipped;
+        end
+
         // Fetch accesses
         if (exp_first_due && ftq_restart_ok) begin
           exp_first_due <= 1'b0;
@@ -381,6 +572,7 @@ module tb;
           fail("access before the FTQ has room for the restart");
 
         if (fetch_ic_valid && ic_fetch_ready) begin
+          if ($test$plusargs("trace")) $display("%0d access %0d pc %h end %0d tail %0d first %0d", cycle, fetch_ic_ftq_idx, fetch_ic_pc, fetch_ic_end_off, fetch_ic_tail, fetch_ic_first);
           accesses <= accesses + 1;
           if (fetch_ic_tail) begin
             tails <= tails + 1;
@@ -390,18 +582,30 @@ module tb;
               fail("tail access not after a range ending at offset 15");
             last_end15 <= 1'b0;
           end else begin
-            if (fetch_ic_ftq_idx !== exp_idx)
-              fail($sformatf("access of entry %0d, expected %0d", fetch_ic_ftq_idx, exp_idx));
+            logic [PTR_W-1:0] want_idx;
+            logic [P-1:0] want_pc;
+            // Entries that hit take the micro-op cache path and get no access
+            want_idx = exp_idx;
+            if (!fetch_ic_first) begin
+              for (int n = 0; n < 2 * DEPTH && q_looked[want_idx] && q_hit[want_idx]; n++)
+                want_idx = want_idx + 1'b1;
+            end
+            want_pc = q_looked[want_idx] ? q_key[want_idx] : q_start[5'(want_idx)];
+            if (fetch_ic_ftq_idx !== want_idx)
+              fail($sformatf("access of entry %0d, expected %0d (looked %0d hit %0d)", fetch_ic_ftq_idx,
+                             want_idx, q_looked[want_idx], q_hit[want_idx]));
             if (!fetch_ic_first &&
-                (fetch_ic_pc !== q_start[5'(fetch_ic_ftq_idx)] ||
-                 fetch_ic_end_off !== q_end[5'(fetch_ic_ftq_idx)]))
+                (fetch_ic_pc !== want_pc || fetch_ic_end_off !== q_end[5'(fetch_ic_ftq_idx)]))
               fail($sformatf(
                    "access %h to %0d, expected %h to %0d",
                    fetch_ic_pc,
                    fetch_ic_end_off,
-                   q_start[5'(fetch_ic_ftq_idx)],
+                   want_pc,
                    q_end[5'(fetch_ic_ftq_idx)]
                    ));
+            if (!fetch_ic_first && UOP_CACHE_EN && uc_on_cycles > 16 &&
+                !q_looked[fetch_ic_ftq_idx] && !after_decode_end(fetch_ic_ftq_idx))
+              fail($sformatf("entry %0d took the decode path without a lookup", fetch_ic_ftq_idx));
             if (last_end15 && fetch_ic_pc[P-1:5] !== last_pc[P-1:5] + 1'b1)
               fail("tail skipped before a non-sequential block");
             exp_idx <= fetch_ic_ftq_idx + 1'b1;
@@ -410,6 +614,7 @@ module tb;
             last_pc <= fetch_ic_pc;
           end
         end
+        if (fetch_ic_kill) last_end15 <= 1'b0;
       end
     end
   end
@@ -501,6 +706,11 @@ module tb;
     reset_pc = 39'h00_8000_0040;
     ctrl_dual_dis <= 1'b0;
     ctrl_uc_dis = 1'b0;
+    uc_ready_pct = 100;
+    hit_pct = 0;
+    lookups = 0;
+    hits = 0;
+    kills = 0;
     stall_pct = 0;
     commit_pct = 100;
     ready_pct = 100;
@@ -575,6 +785,9 @@ module tb;
         stall_pct  = $urandom_range(0, 3) == 0 ? $urandom_range(0, 60) : 0;
         ctrl_dual_dis <= $urandom_range(3) == 0;
         jumble_pct = $urandom_range(1) ? 30 : 0;
+        hit_pct    = $urandom_range(3) == 0 ? 0 : $urandom_range(20, 95);
+        uc_ready_pct = $urandom_range(40, 100);
+        ctrl_uc_dis = $urandom_range(7) == 0;
       end
       if (c % 5000 == 4999) begin
         $display("tb: reset in mid traffic at cycle %0d", cycle);
@@ -612,9 +825,11 @@ module tb;
     commit_pct = 100;
     wait_cycles(100);
 
-    ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100;
+    ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100 &&
+        (UOP_CACHE_EN == 0 || (hits > 1000 && kills > 10));
     $display("tb: %0d writes, %0d accesses, %0d tails, %0d restarts, %0d errors", writes, accesses,
              tails, restarts, errors);
+    $display("tb: %0d lookups, %0d hits, %0d first hits with kill", lookups, hits, kills);
     // Checker assertions report through $error and the exit status
     if (ok) $display("tb: testbench checks passed");
     else $fatal(1, "tb: testbench checks failed");
