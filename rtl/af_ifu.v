@@ -88,21 +88,30 @@ module af_ifu #(
     output wire                            s_reg_err
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam U = `AF_UOP_W;
-  localparam L = `AF_DEC_LANES;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam UOP_W = `AF_UOP_W;
+  localparam LANES = `AF_DEC_LANES;
+  localparam WIDE = 2 * `AF_DEC_LANES;
 
-  // Restart bus, flush over redirect
-  wire                    rs_valid = rst_n & (flush_valid | redir_valid);
+  // Internal redirect from the queue's boundary check
+  wire                     uq_bnd_valid;
+  wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx;
+  wire [`AF_OFF_W-1:0]     uq_bnd_pc_off;
+  wire [2:0]               uq_bnd_hw_len;
+  wire [PC_W-1:0]          uq_bnd_target;
+
+  // Restart bus: a flush wins over a port redirect, which wins over the
+  // internal redirect. The internal one is resolved as not taken, kind 0.
+  wire                    rs_valid = rst_n & (flush_valid | redir_valid | uq_bnd_valid);
   wire                    rs_flush = flush_valid;
   wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_kind;
-  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_valid ? flush_ftq_idx : redir_ftq_idx;
-  wire [`AF_OFF_W-1:0]    rs_pc_off = redir_pc_off;
-  wire [2:0]              rs_hw_len = redir_hw_len;
-  wire [`AF_KIND_W-1:0]   rs_kind = redir_kind;
-  wire                    rs_taken = redir_taken;
-  wire [P-1:0]            rs_target = flush_valid ? flush_target : redir_target;
+  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_valid ? flush_ftq_idx : redir_valid ? redir_ftq_idx : uq_bnd_ftq_idx;
+  wire [`AF_OFF_W-1:0]    rs_pc_off = redir_valid ? redir_pc_off : uq_bnd_pc_off;
+  wire [2:0]              rs_hw_len = redir_valid ? redir_hw_len : uq_bnd_hw_len;
+  wire [`AF_KIND_W-1:0]   rs_kind = redir_valid ? redir_kind : `AF_KIND_NONE;
+  wire                    rs_taken = redir_valid && redir_taken;
+  wire [PC_W-1:0]         rs_target = flush_valid ? flush_target : redir_valid ? redir_target : uq_bnd_target;
   wire [`AF_PRIV_W-1:0]   rs_priv = flush_priv;
   wire [1:0]              cmt_valid_in = rst_n ? cmt_valid : 2'b00;
 
@@ -110,12 +119,12 @@ module af_ifu #(
   // them clear only at the first edge of reset, so the outputs are gated.
   wire                    ic_itlb_req_valid;
   wire                    ic_axi_arvalid;
-  wire [L-1:0]            uq_uop_valid;
+  wire [LANES-1:0]        uq_uop_valid;
   wire [`AF_GRP_ENTRIES-1:0] uq_grp_valid;
 
   assign itlb_req_valid = ic_itlb_req_valid & rst_n;
   assign m_axi_arvalid  = ic_axi_arvalid & rst_n;
-  assign m_uop_valid    = uq_uop_valid & {L{rst_n}};
+  assign m_uop_valid    = uq_uop_valid & {LANES{rst_n}};
   assign m_grp_valid    = uq_grp_valid & {`AF_GRP_ENTRIES{rst_n}};
 
   // Control register bits
@@ -126,26 +135,26 @@ module af_ifu #(
 
   // BPU and FTQ
   wire [1:0]              bpu_wr_valid;
-  wire [2*P-1:0]          bpu_wr_start_pc;
+  wire [2*PC_W-1:0]          bpu_wr_start_pc;
   wire [2*4-1:0]          bpu_wr_end_off;
   wire [1:0]              bpu_wr_taken;
   wire [2*3-1:0]          bpu_wr_kind;
-  wire [2*P-1:0]          bpu_wr_target;
+  wire [2*PC_W-1:0]          bpu_wr_target;
   wire [2*`AF_META_W-1:0] bpu_wr_meta;
   wire [2*`AF_HIST_W-1:0] bpu_wr_hist;
   wire [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   wire [1:0]              bpu_verify;
   wire                    bpu_ovr_valid;
-  wire [I-1:0]            bpu_ovr_idx;
+  wire [PTR_W-1:0]            bpu_ovr_idx;
   wire [3:0]              bpu_ovr_end_off;
   wire                    bpu_ovr_taken;
   wire [2:0]              bpu_ovr_kind;
-  wire [P-1:0]            bpu_ovr_target;
+  wire [PC_W-1:0]            bpu_ovr_target;
   wire [`AF_META_W-1:0]   bpu_ovr_meta;
-  wire [I-1:0]            ftq_tail;
+  wire [PTR_W-1:0]            ftq_tail;
   wire                    ftq_alloc_ok;
   wire                    ftq_restart_ok;
-  wire [P-1:0]            ftq_rs_start_pc;
+  wire [PC_W-1:0]            ftq_rs_start_pc;
   wire [`AF_HIST_W-1:0]   ftq_rs_hist;
   wire [`AF_RAS_CKPT_W-1:0] ftq_rs_ras;
   wire [1:0]              ftq_upd_valid;
@@ -154,22 +163,22 @@ module af_ifu #(
 
   // FTQ to fetch and prefetch
   wire [1:0]              ftq_fetch_valid;
-  wire [I-1:0]            ftq_fetch_idx;
-  wire [2*P-1:0]          ftq_fetch_start_pc;
+  wire [PTR_W-1:0]            ftq_fetch_idx;
+  wire [2*PC_W-1:0]          ftq_fetch_start_pc;
   wire [2*4-1:0]          ftq_fetch_end_off;
   wire [1:0]              fetch_ftq_take;
   wire                    ftq_pf_valid;
-  wire [I-1:0]            ftq_pf_idx;
-  wire [P-1:0]            ftq_pf_pc;
+  wire [PTR_W-1:0]            ftq_pf_idx;
+  wire [PC_W-1:0]            ftq_pf_pc;
   wire                    ic_pf_take;
 
   // Fetch to icache
   wire                    fetch_ic_valid;
   wire                    ic_fetch_ready;
-  wire [P-1:0]            fetch_ic_pc;
+  wire [PC_W-1:0]            fetch_ic_pc;
   wire [3:0]              fetch_ic_start_off;
   wire [3:0]              fetch_ic_end_off;
-  wire [I-1:0]            fetch_ic_ftq_idx;
+  wire [PTR_W-1:0]            fetch_ic_ftq_idx;
   wire                    fetch_ic_tail;
   wire                    fetch_ic_first;
   wire [`AF_PRIV_W-1:0]   cur_priv;
@@ -178,10 +187,10 @@ module af_ifu #(
   wire                    ic_pd_valid;
   wire                    pd_ic_ready;
   wire [`AF_BLOCK_BITS-1:0] ic_pd_data;
-  wire [P-1:0]            ic_pd_pc;
+  wire [PC_W-1:0]            ic_pd_pc;
   wire [3:0]              ic_pd_start_off;
   wire [3:0]              ic_pd_end_off;
-  wire [I-1:0]            ic_pd_ftq_idx;
+  wire [PTR_W-1:0]            ic_pd_ftq_idx;
   wire                    ic_pd_tail;
   wire                    ic_pd_first;
   wire [`AF_FAULT_W-1:0]  ic_pd_fault;
@@ -193,14 +202,14 @@ module af_ifu #(
   // Predecode to decode
   wire                    pd_dec_valid;
   wire                    dec_pd_ready;
-  wire [L-1:0]            pd_dec_inst_valid;
-  wire [L*32-1:0]         pd_dec_inst;
-  wire [L*4-1:0]          pd_dec_pc_off;
-  wire [L-1:0]            pd_dec_cross;
-  wire [L*2-1:0]          pd_dec_fault;
-  wire [L-1:0]            pd_dec_fault_hi;
-  wire [I-1:0]            pd_dec_ftq_idx;
-  wire [P-1:0]            pd_dec_pc;
+  wire [LANES-1:0]            pd_dec_inst_valid;
+  wire [LANES*32-1:0]         pd_dec_inst;
+  wire [LANES*4-1:0]          pd_dec_pc_off;
+  wire [LANES-1:0]            pd_dec_cross;
+  wire [LANES*2-1:0]          pd_dec_fault;
+  wire [LANES-1:0]            pd_dec_fault_hi;
+  wire [PTR_W-1:0]            pd_dec_ftq_idx;
+  wire [PC_W-1:0]            pd_dec_pc;
   wire                    pd_dec_done;
   wire                    pd_dec_entry_done;
   wire [`AF_IC_WAY_W-1:0] pd_dec_way;
@@ -209,22 +218,49 @@ module af_ifu #(
   // Decode to queue
   wire                    dec_uq_valid;
   wire                    uq_dec_ready;
-  wire [L-1:0]            dec_uq_uop_valid;
-  wire [L*U-1:0]          dec_uq_uop;
-  wire [I-1:0]            dec_uq_ftq_idx;
-  wire [P-1:0]            dec_uq_pc;
+  wire [LANES-1:0]            dec_uq_uop_valid;
+  wire [LANES*UOP_W-1:0]          dec_uq_uop;
+  wire [PTR_W-1:0]            dec_uq_ftq_idx;
+  wire [PC_W-1:0]            dec_uq_pc;
   wire                    dec_uq_done;
   wire                    dec_uq_entry_done;
   wire [`AF_IC_WAY_W-1:0] dec_uq_way;
   wire                    dec_uq_first;
 
+  wire                    uq_dec_take;
+
+  // Fetch control and the micro-op cache
+  wire [1:0]              fetch_uc_valid;
+  wire                    uc_fetch_ready;
+  wire [2*PC_W-1:0]       fetch_uc_pc;
+  wire [2*4-1:0]          fetch_uc_end_off;
+  wire [2*PTR_W-1:0]      fetch_uc_ftq_idx;
+  wire                    fetch_uc_first;
+  wire [1:0]              uc_fetch_hit;
+  wire [1:0]              uc_fetch_spill;
+  wire                    fetch_ic_kill;
+
+  // Micro-op cache and the queue
+  wire [1:0]              uc_uq_valid;
+  wire                    uq_uc_take;
+  wire [2*PTR_W-1:0]      uc_uq_ftq_idx;
+  wire [2*PC_W-1:0]       uc_uq_pc;
+  wire [WIDE-1:0]         uc_uq_uop_valid;
+  wire [WIDE-1:0]         uc_uq_uop_ent;
+  wire [WIDE*UOP_W-1:0]   uc_uq_uop;
+
+  // Status
+  wire [2:0]              uc_status_escape;
+  wire                    uc_status_train;
+  wire [7:0]              uc_status_epoch;
+
   // Queue and FTQ
-  wire [I-1:0]            uq_align_idx;
-  wire [3:0]              ftq_align_end_off;
-  wire                    ftq_align_taken;
-  wire [`AF_GRP_ENTRIES*I-1:0] uq_grp_idx;
-  wire [`AF_GRP_ENTRIES*P-1:0] ftq_grp_start_pc;
-  wire [`AF_GRP_ENTRIES*P-1:0] ftq_grp_target;
+  wire [3*PTR_W-1:0]      uq_align_idx;
+  wire [3*4-1:0]          ftq_align_end_off;
+  wire [2:0]              ftq_align_taken;
+  wire [`AF_GRP_ENTRIES*PTR_W-1:0] uq_grp_idx;
+  wire [`AF_GRP_ENTRIES*PC_W-1:0] ftq_grp_start_pc;
+  wire [`AF_GRP_ENTRIES*PC_W-1:0] ftq_grp_target;
 
   af_regs #(
       .UOP_CACHE_EN     (UOP_CACHE_EN),
@@ -244,9 +280,9 @@ module af_ifu #(
       .s_reg_rvalid   (s_reg_rvalid),
       .s_reg_rdata    (s_reg_rdata),
       .s_reg_err      (s_reg_err),
-      .status_escape  (3'd0),
-      .status_train   (1'b0),
-      .status_epoch   (8'd0),
+      .status_escape  (uc_status_escape),
+      .status_train   (uc_status_train),
+      .status_epoch   (uc_status_epoch),
       .ctrl_uc_dis    (ctrl_uc_dis),
       .ctrl_dual_dis  (ctrl_dual_dis),
       .ctrl_coarse_dis(ctrl_coarse_dis),
@@ -356,7 +392,9 @@ module af_ifu #(
       .ftq_grp_target    (ftq_grp_target)
   );
 
-  af_fetch u_fetch (
+  af_fetch #(
+      .UOP_CACHE_EN(UOP_CACHE_EN)
+  ) u_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
       .rs_valid          (rs_valid),
@@ -371,8 +409,18 @@ module af_ifu #(
       .ftq_fetch_start_pc(ftq_fetch_start_pc),
       .ftq_fetch_end_off (ftq_fetch_end_off),
       .fetch_ftq_take    (fetch_ftq_take),
+      .bpu_wr_end_off    (bpu_wr_end_off),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
+      .fetch_uc_valid    (fetch_uc_valid),
+      .uc_fetch_ready    (uc_fetch_ready),
+      .fetch_uc_pc       (fetch_uc_pc),
+      .fetch_uc_end_off  (fetch_uc_end_off),
+      .fetch_uc_ftq_idx  (fetch_uc_ftq_idx),
+      .fetch_uc_first    (fetch_uc_first),
+      .uc_fetch_hit      (uc_fetch_hit),
+      .uc_fetch_spill    (uc_fetch_spill),
+      .fetch_ic_kill     (fetch_ic_kill),
       .fetch_ic_valid    (fetch_ic_valid),
       .ic_fetch_ready    (ic_fetch_ready),
       .fetch_ic_pc       (fetch_ic_pc),
@@ -520,6 +568,7 @@ module af_ifu #(
       .bpu_ovr_idx      (bpu_ovr_idx),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
+      .uq_dec_take      (uq_dec_take),
       .dec_uq_uop_valid (dec_uq_uop_valid),
       .dec_uq_uop       (dec_uq_uop),
       .dec_uq_ftq_idx   (dec_uq_ftq_idx),
@@ -528,12 +577,24 @@ module af_ifu #(
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
+      .uc_uq_valid      (uc_uq_valid),
+      .uq_uc_take       (uq_uc_take),
+      .uc_uq_ftq_idx    (uc_uq_ftq_idx),
+      .uc_uq_pc         (uc_uq_pc),
+      .uc_uq_uop_valid  (uc_uq_uop_valid),
+      .uc_uq_uop_ent    (uc_uq_uop_ent),
+      .uc_uq_uop        (uc_uq_uop),
       .uq_align_idx     (uq_align_idx),
       .ftq_align_end_off(ftq_align_end_off),
       .ftq_align_taken  (ftq_align_taken),
       .uq_grp_idx       (uq_grp_idx),
       .ftq_grp_start_pc (ftq_grp_start_pc),
       .ftq_grp_target   (ftq_grp_target),
+      .uq_bnd_valid     (uq_bnd_valid),
+      .uq_bnd_ftq_idx   (uq_bnd_ftq_idx),
+      .uq_bnd_pc_off    (uq_bnd_pc_off),
+      .uq_bnd_hw_len    (uq_bnd_hw_len),
+      .uq_bnd_target    (uq_bnd_target),
       .m_uop_valid      (uq_uop_valid),
       .m_uop_ready      (m_uop_ready),
       .m_uop_data       (m_uop_data),
@@ -545,5 +606,28 @@ module af_ifu #(
       .m_grp_start_pc   (m_grp_start_pc),
       .m_grp_target     (m_grp_target)
   );
+
+  // Micro-op cache. It is not in the tree yet, so its outputs are tied to a
+  // cache that never hits and never offers an entry, and every lookup takes
+  // the decode path.
+  assign uc_fetch_ready   = 1'b1;
+  assign uc_fetch_hit     = 2'b00;
+  assign uc_fetch_spill   = 2'b00;
+  assign uc_uq_valid      = 2'b00;
+  assign uc_uq_ftq_idx    = {2 * PTR_W{1'b0}};
+  assign uc_uq_pc         = {2 * PC_W{1'b0}};
+  assign uc_uq_uop_valid  = {WIDE{1'b0}};
+  assign uc_uq_uop_ent    = {WIDE{1'b0}};
+  assign uc_uq_uop        = {WIDE * UOP_W{1'b0}};
+  assign uc_status_escape = 3'd0;
+  assign uc_status_train  = 1'b0;
+  assign uc_status_epoch  = 8'd0;
+
+  // The instruction cache takes the kill once it has the input. Until then
+  // the lookups never hit, so the kill stays low.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire uc_unused = ^{fetch_uc_valid, fetch_uc_pc, fetch_uc_end_off, fetch_uc_ftq_idx, fetch_uc_first,
+                     fetch_ic_kill, uq_uc_take, uq_dec_take};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
