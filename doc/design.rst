@@ -523,14 +523,27 @@ to exactly one path, in FTQ order.
 * A miss entry goes to the decode path, whose accesses fetch issues one per
   cycle, with tail accesses as before. Lookups stop while the decode path
   holds two entries that wait for their access, or the output toward the
-  queue is full.
+  queue is full. They also stop while the entries that wait for their access
+  and the lookups in their result cycle are more than two together, because
+  every one of them may still take the decode path, whose queue holds four.
 * The lookup key start is the FTQ start offset, except that the entry after
   a spilling hit in the next sequential block is looked up, and on the decode
   path accessed, with start offset 1. An entry after a decode-path entry
   that ends at offset 15 and whose block is the next sequential block goes
   to the decode path without a lookup, because only predecode knows whether
   the first straddles. A decode-path access that follows a spilling hit needs
-  no tail from that hit.
+  no tail from that hit. The first entry after a restart counts as ending
+  at the end offset of its lookup. Such an entry is never looked up together
+  with the entry before it. While the entry before it is in its result cycle
+  it is looked up only on a hit, and otherwise waits a cycle and then takes
+  the decode path.
+* Fetch takes up to two verified entries per cycle from the FTQ into a ring
+  of four, and looks up or sends on the two oldest in the next cycle. An
+  entry sent to the decode path without a lookup, or a miss, waits in a
+  second ring of four, from which its access is issued in the next cycle at
+  the earliest. An entry goes to the decode path without a lookup only while
+  no lookup is in its result cycle. No lookup is presented in a cycle with
+  ``rs_valid``.
 * After a restart, fetch issues the first access to the instruction cache in
   cycle 1 as before and, in the same cycle, looks the target up with the end
   offset that P1 writes for entry 0. On a hit in cycle 2, fetch asserts
@@ -543,10 +556,15 @@ to exactly one path, in FTQ order.
 
 The queue accepts, in one cycle, either a decode-path group or up to two
 micro-op cache entries, and only the entry that it expects next in FTQ order
-(index and wrap bit). A group or entry of another FTQ entry waits. The queue
-offers ``uq_dec_ready`` while at least eight slots are free and takes micro-op
-cache entries only while at least sixteen are free, so it never overflows. Both paths' micro-ops
-are trimmed to the entry's current end as before.
+(index and wrap bit). A group or entry of another FTQ entry waits. Decode
+drops its group when ``uq_dec_ready`` is high, so the queue raises
+``uq_dec_ready`` only while at least eight slots are free and the group is
+the one expected next, or the queue has stopped after an exception.
+``uq_dec_take`` is high when the group is written. The queue takes micro-op
+cache entries only while at least sixteen slots are free, so it never
+overflows. It takes none in a cycle with an override, and after the stop it
+takes every offer and drops it. Both paths' micro-ops are trimmed to the
+entry's current end as before.
 
 Entry boundary check
 ~~~~~~~~~~~~~~~~~~~~
@@ -557,7 +575,11 @@ b be the address after the previous entry's last micro-op (its block plus
 twice pc_off + hw_len). The entry passes when its start PC equals b, or when
 b is halfword 1 of a block and the entry starts at halfword 0 of that block
 (the successor of a straddler). The first entry after a restart is not
-checked. An entry that fails is an entry that starts inside an instruction,
+checked, nor the entry after one that an override changed once its
+micro-ops were written, because its end and taken bit are then no longer
+those the queue saw. Entry 1 of a micro-op cache pair is checked against
+entry 0 of the pair. When it fails, the pair is taken, entry 1 never
+reaches the lanes, and the restart in the next cycle discards it. An entry that fails is an entry that starts inside an instruction,
 or one that skips halfwords. The queue then accepts nothing more, and in the
 next cycle raises an internal redirect for the previous entry: resolving
 instruction its last micro-op's pc_off and hw_len, kind 0, not taken, target
@@ -872,7 +894,9 @@ Decode to the queue
 Signal              Width   From   Meaning
 =================== ======= ====== =================================================
 dec_uq_valid        1       dec    A group of micro-ops.
-uq_dec_ready        1       uq     Eight slots are free.
+uq_dec_ready        1       uq     The group leaves decode: eight slots are free and
+                                   it is the entry expected next, or the queue has
+                                   stopped.
 dec_uq_uop_valid    8       dec    Micro-ops valid, contiguous from lane 0.
 dec_uq_uop          8 x U   dec
 dec_uq_ftq_idx      I       dec
@@ -939,7 +963,11 @@ uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 =================== ======= ====== =================================================
 
 The micro-op cache offers a pair only when both entries' micro-ops fit in
-sixteen lanes; otherwise it offers the first alone.
+sixteen lanes, entry 1 is the entry after entry 0 in FTQ order and entry 0
+is not the first entry after a restart. Otherwise it offers the first alone.
+The queue trims only the end of an entry, and only the first entry after a
+restart can be trimmed (by an override), so the lanes that it writes stay
+contiguous.
 
 Queue, FTQ and the fill buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
