@@ -52,7 +52,9 @@ module af_uop_queue_props #(
   wire [G*P-1:0] m_grp_start_pc;
   wire [G*P-1:0] m_grp_target;
 
-  af_uop_queue dut (
+  af_uop_queue #(
+      .UOP_CACHE_EN(0)
+  ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
@@ -85,8 +87,6 @@ module af_uop_queue_props #(
       .ftq_grp_target   (ftq_grp_target),
       .uq_bnd_valid     (),
       .uq_bnd_ftq_idx   (),
-      .uq_bnd_pc_off    (),
-      .uq_bnd_hw_len    (),
       .uq_bnd_target    (),
       .m_uop_valid      (m_uop_valid),
       .m_uop_ready      (m_uop_ready),

@@ -2,7 +2,9 @@
 
 `include "af_defines.vh"
 
-module af_uop_queue (
+module af_uop_queue #(
+    parameter UOP_CACHE_EN = 1
+) (
     input  wire                                     clk,
     input  wire                                     rst_n,
     input  wire                                     rs_valid,
@@ -40,11 +42,9 @@ module af_uop_queue (
     input  wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
     input  wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
 
-    // Internal redirect
+    // Internal restart
     output wire                                     uq_bnd_valid,
     output wire [                `AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx,
-    output wire [                    `AF_OFF_W-1:0] uq_bnd_pc_off,
-    output wire [                              2:0] uq_bnd_hw_len,
     output wire [                     `AF_PC_W-1:0] uq_bnd_target,
 
     // Rename lanes
@@ -61,7 +61,7 @@ module af_uop_queue (
 );
 
   localparam LANES = `AF_DEC_LANES;
-  localparam WIDE = 2 * `AF_DEC_LANES;
+  localparam WIDE = (UOP_CACHE_EN != 0) ? 2 * `AF_DEC_LANES : `AF_DEC_LANES;
   localparam UOP_W = `AF_UOP_W;
   localparam PTR_W = `AF_FTQ_PTR_W;
   localparam IDX_W = `AF_FTQ_IDX_W;
@@ -115,6 +115,17 @@ module af_uop_queue (
       count_ones = 5'd0;
       for (n = 0; n < WIDE; n = n + 1) begin
         count_ones = count_ones + {4'd0, bits[n]};
+      end
+    end
+  endfunction
+
+  function [3:0] count_group;
+    input [LANES-1:0] bits;
+    integer n;
+    begin
+      count_group = 4'd0;
+      for (n = 0; n < LANES; n = n + 1) begin
+        count_group = count_group + {3'd0, bits[n]};
       end
     end
   endfunction
@@ -203,20 +214,12 @@ module af_uop_queue (
   reg                  open_any_next;
   reg  [     HW_W-1:0] after_reg;
   reg  [     HW_W-1:0] after_next;
-  reg  [    OFF_W-1:0] last_pc_off_reg;
-  reg  [    OFF_W-1:0] last_pc_off_next;
-  reg  [          2:0] last_hw_len_reg;
-  reg  [          2:0] last_hw_len_next;
 
-  // Internal redirect
+  // Internal restart
   reg                  bnd_valid_reg;
   reg                  bnd_valid_next;
   reg  [    IDX_W-1:0] bnd_idx_reg;
   reg  [    IDX_W-1:0] bnd_idx_next;
-  reg  [    OFF_W-1:0] bnd_pc_off_reg;
-  reg  [    OFF_W-1:0] bnd_pc_off_next;
-  reg  [          2:0] bnd_hw_len_reg;
-  reg  [          2:0] bnd_hw_len_next;
   reg  [     HW_W-1:0] bnd_target_reg;
   reg  [     HW_W-1:0] bnd_target_next;
 
@@ -260,20 +263,37 @@ module af_uop_queue (
   wire uc_bnd_fail = check_reg && uc_start && !continues(after_reg, uc_start_hw0);
 
   wire dec_offer = dec_uq_valid && ready_reg && dec_in_order && !stop_reg && !dec_ovr_drop;
-  wire uc_offer = uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg && !bpu_ovr_valid;
+  wire uc_offer = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg &&
+                  !bpu_ovr_valid;
   wire grp_write = dec_offer && !dec_bnd_fail && !rs_valid;
   wire uc_write = uc_offer && !uc_bnd_fail && !rs_valid;
   wire any_write = grp_write || uc_write;
-  wire uc_select = uc_uq_valid[0] && uc_in_order;
+  wire uc_select = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && uc_in_order;
 
   assign uq_dec_ready = rst_n && ready_reg && (dec_in_order || stop_reg);
   assign uq_dec_take = rst_n && grp_write;
-  assign uq_uc_take = rst_n && (uc_write || (uc_uq_valid[0] && stop_reg && !rs_valid));
+  assign uq_uc_take = rst_n && (uc_write || ((UOP_CACHE_EN != 0) && uc_uq_valid[0] && stop_reg && !rs_valid));
 
   // Merge the two paths into one write of up to sixteen lanes
-  wire    [      WIDE-1:0] dec_valid_wide = {{LANES{1'b0}}, dec_uq_uop_valid};
-  wire    [WIDE*UOP_W-1:0] dec_uop_wide = {{LANES * UOP_W{1'b0}}, dec_uq_uop};
+  wire    [      WIDE-1:0] dec_valid_wide;
+  wire    [WIDE*UOP_W-1:0] dec_uop_wide;
   wire    [      WIDE-1:0] ent_before = {uc_uq_uop_ent[WIDE-2:0], 1'b0};
+
+  // Without the micro-op cache the write is eight lanes wide, and the upper
+  // lanes of its ports are left unread
+  generate
+    if (WIDE > LANES) begin : g_wide
+      assign dec_valid_wide = {{(WIDE - LANES) {1'b0}}, dec_uq_uop_valid};
+      assign dec_uop_wide   = {{(WIDE - LANES) * UOP_W{1'b0}}, dec_uq_uop};
+    end else begin : g_narrow
+      assign dec_valid_wide = dec_uq_uop_valid;
+      assign dec_uop_wide   = dec_uq_uop;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire uc_unused = ^{uc_uq_uop_valid[2*LANES-1:WIDE], uc_uq_uop_ent[2*LANES-1:WIDE],
+                         uc_uq_uop[2*LANES*UOP_W-1:WIDE*UOP_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
   reg     [      WIDE-1:0] in_valid;
   reg     [WIDE*UOP_W-1:0] in_uop;
   reg     [WIDE*PTR_W-1:0] in_idx;
@@ -404,11 +424,15 @@ module af_uop_queue (
     end
   end
 
-  // Check entry 1 of a pair against entry 0. It is taken with its pair but
-  // never reaches the lanes, and the restart in the next cycle discards it.
+  // Check entry 1 of a pair against entry 0. A failing entry 1 is taken with
+  // its pair but never reaches the lanes, and the restart in the next cycle
+  // discards it. So is entry 1 behind a trimmed entry 0, which would leave a
+  // gap in the lanes written.
   wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
   wire pair_fail = uc_uq_valid[1] && !uc_taken0 && !continues(pair_after, uc_start_hw1);
-  wire [LANES-1:0] out_keep = keep[LANES-1:0] & ~(in_ent[LANES-1:0] & {LANES{pair_fail}});
+  wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep) != {WIDE{1'b0}});
+  wire pair_drop = pair_fail || pair_cut;
+  wire [LANES-1:0] out_keep = keep[LANES-1:0] & ~(in_ent[LANES-1:0] & {LANES{pair_drop}});
 
   // Decide where the write goes. Into an empty queue, the first eight lanes
   // go straight to the output registers and the rest to the store. The store
@@ -417,7 +441,12 @@ module af_uop_queue (
   wire queue_empty = (count_reg == {CNT_W{1'b0}});
   wire out_free = !out_valid_reg[0] || m_uop_ready;
   wire bypass = queue_empty && out_free;
-  wire [WIDE-1:0] store_mask = bypass ? {{LANES{1'b1}}, {LANES{1'b0}}} : {WIDE{1'b1}};
+  reg  [WIDE-1:0] store_mask;
+  always @* begin
+    for (lane = 0; lane < WIDE; lane = lane + 1) begin
+      store_mask[lane] = !bypass || (lane >= LANES);
+    end
+  end
   wire [WIDE-1:0] store_lanes = keep & store_mask & {WIDE{any_write}};
   wire [POS_W-1:0] write_pos = bypass ? {(tail_reg[5:3] == 3'd0) ? LAST_ROW : tail_reg[5:3] - 3'd1, tail_reg[2:0]} : tail_reg;
   wire [4:0] store_count = !any_write ? 5'd0 :
@@ -447,9 +476,10 @@ module af_uop_queue (
   wire [POS_W-1:0] head_step;
 
   af_uop_queue_store #(
-      .SLOT_W (SLOT_W),
-      .WIN_LSB(SLOT_IDX),
-      .WIN_W  (WIN_W)
+      .SLOT_W  (SLOT_W),
+      .WIN_LSB (SLOT_IDX),
+      .WIN_W   (WIN_W),
+      .WR_LANES(WIDE)
   ) u_store (
       .clk             (clk),
       .wr_lane_valid   (store_lanes),
@@ -494,7 +524,7 @@ module af_uop_queue (
     end
   end
 
-  wire [4:0] take_count = count_ones({{LANES{1'b0}}, store_take});
+  wire [4:0] take_count = {1'b0, count_group(store_take)};
 
   // Step the head past the group that leaves the store. The window is read at
   // the stepped head whether or not the lanes are free, because m_uop_ready
@@ -509,7 +539,7 @@ module af_uop_queue (
   reg [            3:0] hold_lane;
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      hold_lane = lane[3:0] - count_reg[3:0] + {bypass, 3'd0};
+      hold_lane = lane[3:0] - count_reg[3:0] + {bypass && (WIDE > LANES), 3'd0};
       if (lane[CNT_W-1:0] >= count_reg) begin
         window_hold[lane*WIN_W+:WIN_W] = wr_window[hold_lane*WIN_W+:WIN_W];
       end else begin
@@ -575,12 +605,8 @@ module af_uop_queue (
     check_next         = check_reg;
     open_any_next      = open_any_reg;
     after_next         = after_reg;
-    last_pc_off_next   = last_pc_off_reg;
-    last_hw_len_next   = last_hw_len_reg;
     bnd_valid_next     = 1'b0;
     bnd_idx_next       = bnd_idx_reg;
-    bnd_pc_off_next    = bnd_pc_off_reg;
-    bnd_hw_len_next    = bnd_hw_len_reg;
     bnd_target_next    = bnd_target_reg;
 
     if (rs_valid) begin
@@ -616,9 +642,7 @@ module af_uop_queue (
 
       // Remember the last micro-op written for the boundary check
       if (any_write && (keep != {WIDE{1'b0}})) begin
-        after_next       = after_now;
-        last_pc_off_next = last_pc_off;
-        last_hw_len_next = last_hw_len;
+        after_next = after_now;
       end
 
       // Track the entry expected next, and whether the one after the entry
@@ -642,18 +666,18 @@ module af_uop_queue (
         check_next = 1'b0;
       end
 
-      // Raise the internal redirect for the entry before the one that failed
-      if (uc_write && pair_fail) begin
+      // Raise the internal restart for the entry that failed
+      if (uc_write && pair_drop) begin
+        bnd_valid_next  = 1'b1;
+        bnd_idx_next    = uc_idx1[IDX_W-1:0];
+        bnd_target_next = pair_cut ? uc_start_hw1 : pair_after;
+      end else if (dec_offer && dec_bnd_fail) begin
+        bnd_valid_next  = 1'b1;
+        bnd_idx_next    = dec_uq_ftq_idx[IDX_W-1:0];
+        bnd_target_next = after_reg;
+      end else if (uc_offer && uc_bnd_fail) begin
         bnd_valid_next  = 1'b1;
         bnd_idx_next    = uc_idx0[IDX_W-1:0];
-        bnd_pc_off_next = pair_pc_off;
-        bnd_hw_len_next = pair_hw_len;
-        bnd_target_next = pair_after;
-      end else if ((dec_offer && dec_bnd_fail) || (uc_offer && uc_bnd_fail)) begin
-        bnd_valid_next  = 1'b1;
-        bnd_idx_next    = last_write_reg[IDX_W-1:0];
-        bnd_pc_off_next = last_pc_off_reg;
-        bnd_hw_len_next = last_hw_len_reg;
         bnd_target_next = after_reg;
       end
     end
@@ -701,13 +725,9 @@ module af_uop_queue (
 
   // Boundary data registers, read only behind check_reg and bnd_valid_reg
   always @(posedge clk) begin
-    after_reg       <= after_next;
-    last_pc_off_reg <= last_pc_off_next;
-    last_hw_len_reg <= last_hw_len_next;
-    bnd_idx_reg     <= bnd_idx_next;
-    bnd_pc_off_reg  <= bnd_pc_off_next;
-    bnd_hw_len_reg  <= bnd_hw_len_next;
-    bnd_target_reg  <= bnd_target_next;
+    after_reg      <= after_next;
+    bnd_idx_reg    <= bnd_idx_next;
+    bnd_target_reg <= bnd_target_next;
   end
 
   // Output data registers hold while the lanes stall
@@ -742,11 +762,9 @@ module af_uop_queue (
   assign m_grp_start_pc = out_grp_start_pc_reg;
   assign m_grp_target   = out_grp_target_reg;
 
-  // Internal redirect
+  // Internal restart
   assign uq_bnd_valid   = bnd_valid_reg & rst_n;
   assign uq_bnd_ftq_idx = bnd_idx_reg;
-  assign uq_bnd_pc_off  = bnd_pc_off_reg;
-  assign uq_bnd_hw_len  = bnd_hw_len_reg;
   assign uq_bnd_target  = {bnd_target_reg, 1'b0};
 
 endmodule

@@ -3,15 +3,16 @@
 `include "af_defines.vh"
 
 module af_uop_queue_store #(
-    parameter SLOT_W  = `AF_UOP_W,
-    parameter WIN_LSB = 0,
-    parameter WIN_W   = 1
+    parameter SLOT_W   = `AF_UOP_W,
+    parameter WIN_LSB  = 0,
+    parameter WIN_W    = 1,
+    parameter WR_LANES = 2 * `AF_DEC_LANES
 ) (
     input  wire                              clk,
-    input  wire [     2*`AF_DEC_LANES-1:0]   wr_lane_valid,
+    input  wire [            WR_LANES-1:0]   wr_lane_valid,
     input  wire [                     2:0]   wr_bank,
     input  wire [                     2:0]   wr_row,
-    input  wire [2*`AF_DEC_LANES*SLOT_W-1:0] wr_data,
+    input  wire [     WR_LANES*SLOT_W-1:0]   wr_data,
     input  wire [                     2:0]   rd_bank,
     input  wire [                     2:0]   rd_row,
     output reg  [  `AF_DEC_LANES*SLOT_W-1:0] rd_data,
@@ -36,7 +37,8 @@ module af_uop_queue_store #(
   // Slot s sits in bank s mod 8, row s / 8. Eight consecutive slots touch
   // every bank once, so each lane needs a six-way read and an eight-way
   // rotate instead of a 48-way mux. A write of sixteen lanes touches every
-  // bank twice, in two rows, so each bank has a low and a high write port.
+  // bank twice, in two rows, so each bank then has a low and a high write
+  // port.
   genvar bank;
   generate
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
@@ -52,16 +54,33 @@ module af_uop_queue_store #(
       wire [       2:0] row_r = (rd_lane > ~rd_bank) ? rd_row_next : rd_row;
       wire [       2:0] row_v = (win_lane > ~win_bank) ? win_row_next : win_row;
       wire [       2:0] row_high = (row_w == LAST_ROW) ? 3'd0 : row_w + 3'd1;
-      wire [       3:0] low_lane = {1'b0, wr_lane};
-      wire [       3:0] high_lane = {1'b1, wr_lane};
+      wire              low_valid;
+      wire [SLOT_W-1:0] low_data;
+      wire              high_valid;
+      wire [SLOT_W-1:0] high_data;
+
+      // Pick the low lane, and the high lane when a write can reach it
+      if (WR_LANES > LANES) begin : g_high
+        wire [3:0] low_lane = {1'b0, wr_lane};
+        wire [3:0] high_lane = {1'b1, wr_lane};
+        assign low_valid  = wr_lane_valid[low_lane];
+        assign low_data   = wr_data[low_lane*SLOT_W+:SLOT_W];
+        assign high_valid = wr_lane_valid[high_lane];
+        assign high_data  = wr_data[high_lane*SLOT_W+:SLOT_W];
+      end else begin : g_low_only
+        assign low_valid  = wr_lane_valid[wr_lane];
+        assign low_data   = wr_data[wr_lane*SLOT_W+:SLOT_W];
+        assign high_valid = 1'b0;
+        assign high_data  = {SLOT_W{1'b0}};
+      end
 
       // Write the low and the high lane that land in this bank
       always @(posedge clk) begin
-        if (wr_lane_valid[low_lane]) begin
-          mem[row_w] <= wr_data[low_lane*SLOT_W+:SLOT_W];
+        if (low_valid) begin
+          mem[row_w] <= low_data;
         end
-        if (wr_lane_valid[high_lane]) begin
-          mem[row_high] <= wr_data[high_lane*SLOT_W+:SLOT_W];
+        if (high_valid) begin
+          mem[row_high] <= high_data;
         end
       end
 
@@ -82,10 +101,10 @@ module af_uop_queue_store #(
         // open the slots it may write are free, so a forwarded lane that is
         // not written is never counted live.
         if (win_forward && (row_v == row_w)) begin
-          win_field = wr_data[low_lane*SLOT_W+WIN_LSB+:WIN_W];
+          win_field = low_data[WIN_LSB+:WIN_W];
         end
-        if (win_forward_high && (row_v == row_high)) begin
-          win_field = wr_data[high_lane*SLOT_W+WIN_LSB+:WIN_W];
+        if (win_forward_high && (WR_LANES > LANES) && (row_v == row_high)) begin
+          win_field = high_data[WIN_LSB+:WIN_W];
         end
       end
 

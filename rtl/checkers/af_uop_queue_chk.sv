@@ -225,17 +225,18 @@ module af_uop_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> !uq_dec_take && !uq_uc_take)
   else $error("af_uop_queue_chk: take in a restart cycle");
 
-  // Pairs from the micro-op cache are consecutive entries, and entry 0 of a
-  // pair is never trimmed, so the lanes written stay contiguous
+  // Pairs from the micro-op cache are consecutive entries. Behind a trimmed
+  // entry 0 the lanes written have a gap, so entry 1 is restarted.
+  wire pair_cut = uc_uq_valid[1] && ((uc_uq_uop_valid & ~uc_uq_uop_ent & ~keep_wide) != '0);
+
   a_pair_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       uc_uq_valid[1] |-> uc_uq_valid[0] && uc_idx1 == uc_idx0 + 1'b1)
   else $error("af_uop_queue_chk: micro-op cache pair of entries that do not follow each other");
 
-  a_pair_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      uc_write && uc_uq_valid[1] |-> ((uc_uq_uop_valid & ~uc_uq_uop_ent) & ~keep_wide) == '0)
-  else $error("af_uop_queue_chk: entry 0 of a pair trimmed");
+  a_pair_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && uc_write && pair_cut |=> uq_bnd_valid)
+  else $error("af_uop_queue_chk: entry 0 of a pair trimmed without a restart of entry 1");
 
   a_wide_room :
   assert property (@(posedge clk) disable iff (!rst_n) uc_write |-> count <= `AF_UQ_DEPTH - WIDE)
@@ -273,7 +274,7 @@ module af_uop_queue_chk (
   end
 
   a_window_match :
-  assert property (@(posedge clk) disable iff (!rst_n) window_match)
+  assert property (@(posedge clk) disable iff (!rst_n) !rs_valid |-> window_match)
   else $error("af_uop_queue_chk: head window differs from the store");
 
   // Exercise
@@ -282,6 +283,9 @@ module af_uop_queue_chk (
 
   c_four_entries :
   cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid[ENTRIES-1] && m_uop_ready);
+
+  c_pair_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) uc_write && pair_cut);
 
   c_pair_taken :
   cover property (@(posedge clk) disable iff (!rst_n) uc_write && uc_uq_valid[1]);

@@ -47,8 +47,6 @@ module tb;
   logic [ENTRIES*PC_W-1:0] ftq_grp_target;
   logic                   uq_bnd_valid;
   logic [      IDX_W-1:0] uq_bnd_ftq_idx;
-  logic [            3:0] uq_bnd_pc_off;
-  logic [            2:0] uq_bnd_hw_len;
   logic [       PC_W-1:0] uq_bnd_target;
   logic [      LANES-1:0] m_uop_valid;
   logic                   m_uop_ready = 1'b0;
@@ -63,7 +61,7 @@ module tb;
 
   always #5 clk = ~clk;
 
-  // The internal redirect joins the restart bus below the port restarts, as
+  // The internal restart joins the restart bus below the port restarts, as
   // the top level does
   assign rs_valid = rst_n && (rs_port || uq_bnd_valid);
 
@@ -100,8 +98,6 @@ module tb;
       .ftq_grp_target   (ftq_grp_target),
       .uq_bnd_valid     (uq_bnd_valid),
       .uq_bnd_ftq_idx   (uq_bnd_ftq_idx),
-      .uq_bnd_pc_off    (uq_bnd_pc_off),
-      .uq_bnd_hw_len    (uq_bnd_hw_len),
       .uq_bnd_target    (uq_bnd_target),
       .m_uop_valid      (m_uop_valid),
       .m_uop_ready      (m_uop_ready),
@@ -222,14 +218,11 @@ module tb;
   bit                  model_check = 1'b0;
   logic    [PC_W-1:0]  model_after;
   logic    [PTR_W-1:0] model_last_idx;
-  int                  model_last_pc_off;
-  int                  model_last_hw_len;
   bit                  model_open_any = 1'b0;
   bit                  bnd_due = 1'b0;
   logic    [IDX_W-1:0] bnd_idx;
-  int                  bnd_pc_off;
-  int                  bnd_hw_len;
   logic    [PC_W-1:0]  bnd_target;
+  int                  pair_cuts = 0;
   bit                  want_valid_next = 1'b0;
   int                  errors = 0;
   int                  uops_out = 0;
@@ -365,9 +358,9 @@ module tb;
         end
         offer.count = total;
         offers_q.push_back(offer);
-        // A pair never starts with the first entry after a restart, and its
-        // entry 0 needs no trim
-        gen_prev_uc_single = !was_first && (kept == total);
+        // Entry 0 of a pair may need a trim only as the first entry after a
+        // restart
+        gen_prev_uc_single = 1'b1;
       end
       return;
     end
@@ -662,14 +655,11 @@ module tb;
       return;
     end
 
-    // Internal redirect raised in the cycle after a failed check
-    if (uq_bnd_valid !== bnd_due) fail($sformatf("internal redirect %0d, expected %0d", uq_bnd_valid, bnd_due));
-    if (uq_bnd_valid && bnd_due &&
-        (uq_bnd_ftq_idx !== bnd_idx || uq_bnd_pc_off !== bnd_pc_off[3:0] ||
-         uq_bnd_hw_len !== bnd_hw_len[2:0] || uq_bnd_target !== bnd_target))
-      fail($sformatf("internal redirect %0d %0d %0d %h, expected %0d %0d %0d %h", uq_bnd_ftq_idx,
-                     uq_bnd_pc_off, uq_bnd_hw_len, uq_bnd_target, bnd_idx, bnd_pc_off, bnd_hw_len,
-                     bnd_target));
+    // Internal restart raised in the cycle after a failed check
+    if (uq_bnd_valid !== bnd_due) fail($sformatf("internal restart %0d, expected %0d", uq_bnd_valid, bnd_due));
+    if (uq_bnd_valid && bnd_due && (uq_bnd_ftq_idx !== bnd_idx || uq_bnd_target !== bnd_target))
+      fail($sformatf("internal restart of %0d to %h, expected %0d to %h", uq_bnd_ftq_idx,
+                     uq_bnd_target, bnd_idx, bnd_target));
     if (uq_bnd_valid) bnd_redirects++;
     bnd_due = 1'b0;
 
@@ -740,16 +730,12 @@ module tb;
     bnd_now = 1'b0;
     if (dec_able && !dec_pass) begin
       bnd_now    = 1'b1;
-      bnd_idx    = model_last_idx[IDX_W-1:0];
-      bnd_pc_off = model_last_pc_off;
-      bnd_hw_len = model_last_hw_len;
+      bnd_idx    = dec_uq_ftq_idx[IDX_W-1:0];
       bnd_target = model_after;
     end
     if (uc_able && !uc_pass) begin
       bnd_now    = 1'b1;
-      bnd_idx    = model_last_idx[IDX_W-1:0];
-      bnd_pc_off = model_last_pc_off;
-      bnd_hw_len = model_last_hw_len;
+      bnd_idx    = uc_uq_ftq_idx[IDX_W-1:0];
       bnd_target = model_after;
     end
 
@@ -762,11 +748,9 @@ module tb;
       push_expected(dec_uq_ftq_idx, {{LANES{1'b0}}, dec_uq_uop_valid}, {{LANES * UOP_W{1'b0}}, dec_uq_uop},
                     {WIDE{1'b1}}, kept_any);
       if (count0 != 0) begin
-        model_last_idx    = dec_uq_ftq_idx;
-        model_last_pc_off = last_off;
-        model_last_hw_len = last_hw;
-        model_after       = after_uop(dec_uq_pc, last_off, last_hw);
-        model_open_any    = 1'b1;
+        model_last_idx = dec_uq_ftq_idx;
+        model_after    = after_uop(dec_uq_pc, last_off, last_hw);
+        model_open_any = 1'b1;
       end
       if (dec_uq_entry_done) begin
         model_expect   = dec_uq_ftq_idx + 1'b1;
@@ -786,8 +770,6 @@ module tb;
                           pair_off, pair_hw);
       push_expected(uc_uq_ftq_idx[PTR_W-1:0], uc_uq_uop_valid, uc_uq_uop, ~uc_uq_uop_ent, kept_any);
       model_last_idx    = uc_uq_ftq_idx[PTR_W-1:0];
-      model_last_pc_off = pair_off;
-      model_last_hw_len = pair_hw;
       pair_after        = after_uop(uc_uq_pc[PC_W-1:0], pair_off, pair_hw);
       model_after       = pair_after;
       model_expect      = uc_uq_ftq_idx[PTR_W-1:0] + 1'b1;
@@ -795,19 +777,21 @@ module tb;
       if (uc_uq_valid[1]) begin
         pairs_taken++;
         pair_pass = ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]] || passes(uc_uq_pc[2*PC_W-1:PC_W], pair_after);
-        if (!pair_pass) begin
+        // Entry 0 trimmed: entry 1 restarts from its own start
+        if (count0 != $countones(uc_uq_uop_valid & ~uc_uq_uop_ent)) begin
+          pair_cuts++;
           bnd_now    = 1'b1;
-          bnd_idx    = uc_uq_ftq_idx[IDX_W-1:0];
-          bnd_pc_off = pair_off;
-          bnd_hw_len = pair_hw;
+          bnd_idx    = uc_uq_ftq_idx[PTR_W+IDX_W-1:PTR_W];
+          bnd_target = uc_uq_pc[2*PC_W-1:PC_W];
+        end else if (!pair_pass) begin
+          bnd_now    = 1'b1;
+          bnd_idx    = uc_uq_ftq_idx[PTR_W+IDX_W-1:PTR_W];
           bnd_target = pair_after;
         end else begin
           if (keep_lanes(uc_uq_ftq_idx[2*PTR_W-1:PTR_W], uc_uq_uop_valid, uc_uq_uop, uc_uq_uop_ent,
                          last_off, last_hw) != 0) begin
-            model_last_idx    = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
-            model_last_pc_off = last_off;
-            model_last_hw_len = last_hw;
-            model_after       = after_uop(uc_uq_pc[2*PC_W-1:PC_W], last_off, last_hw);
+            model_last_idx = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
+            model_after    = after_uop(uc_uq_pc[2*PC_W-1:PC_W], last_off, last_hw);
           end
           push_expected(uc_uq_ftq_idx[2*PTR_W-1:PTR_W], uc_uq_uop_valid, uc_uq_uop, uc_uq_uop_ent, any1);
           kept_any     = kept_any || any1;
@@ -1133,13 +1117,16 @@ module tb;
     quiet_restart();
     reset_counts();
     ready_pct = 800;
-    uc_pct = 400;
+    uc_pct = 500;
+    trim_pct = 500;
+    restart_pct = 10;
     bad_pct = 30;
     traffic_on = 1'b1;
     run(20000);
     settle();
-    $display("boundary_check: %0d internal redirects", bnd_redirects);
-    finish_test("boundary_check", uops_out > 10000 && bnd_redirects > 50);
+    $display("boundary_check: %0d internal restarts, %0d of them behind a trimmed entry 0", bnd_redirects,
+             pair_cuts);
+    finish_test("boundary_check", uops_out > 10000 && bnd_redirects > 50 && pair_cuts > 5);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "uop queue testbench failed");
