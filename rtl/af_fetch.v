@@ -43,6 +43,7 @@ module af_fetch #(
     input wire [1:0] uc_fetch_hit,
     input wire [1:0] uc_fetch_spill,
     output wire fetch_ic_kill,
+    output wire [`AF_OFF_W-1:0] fetch_first_end_off,
 
     // Instruction cache access
     output wire fetch_ic_valid,
@@ -96,6 +97,7 @@ module af_fetch #(
   reg out_first_next;
   reg [BLOCK_W-1:0] out_succ_reg;
   reg [BLOCK_W-1:0] out_succ_next;
+  reg [OFF_W-1:0] first_end_reg;
 
   // Present the first access of a restart straight from the target register
   wire direct = restart_reg && ftq_restart_ok;
@@ -225,7 +227,8 @@ module af_fetch #(
   wire c0_seq = last_valid_reg && (c0_block == last_succ_reg) && last_end15_reg;
   wire c0_forced = c0_seq && !last_pending_reg && !last_hit_reg;
   wire c0_blocked = c0_seq && last_pending_reg && !new_hit;
-  wire c0_from_second = c0_seq && (last_pending_reg ? new_spill : last_spill_reg);
+  wire c0_from_second = c0_seq && (c0_pc[BLOCK_LSB-1:1] == FIRST_OFF) &&
+                        (last_pending_reg ? new_spill : last_spill_reg);
   wire [PC_W-1:0] c0_key = c0_from_second ? {c0_block, SECOND_OFF, 1'b0} : c0_pc;
 
   // Look two entries up together only in different banks or the same block,
@@ -255,6 +258,7 @@ module af_fetch #(
   // first entry of a restart, whose access was issued with its lookup.
   wire [1:0] res_miss = res_valid_reg & ~uc_fetch_hit & {1'b1, !res_first_reg};
   assign fetch_ic_kill = res_valid_reg[0] && res_first_reg && uc_fetch_hit[0];
+  assign fetch_first_end_off = first_end_reg;
 
   // Decode-path ring. Pushes in FTQ order: the result cycle's misses, then a
   // candidate sent straight to the decode path.
@@ -383,7 +387,7 @@ module af_fetch #(
 
     // A first hit takes the entry to the micro-op cache path, and the
     // instruction cache drops its accesses
-    if (rs_valid || fetch_ic_kill) begin
+    if (rs_valid || (fetch_ic_kill && out_first_next)) begin
       out_valid_next = 1'b0;
     end
   end
@@ -405,10 +409,9 @@ module af_fetch #(
     last_spill_next = last_spill_reg;
     last_succ_next = last_succ_reg;
     if (direct) begin
-      // The first access runs to the block end, but a hit ends where P1 ends
-      // the entry
+      // Predecode ends the first access where P1 ends the entry
       last_valid_next = 1'b1;
-      last_end15_next = !uc_on || (bpu_wr_end_off[OFF_W-1:0] == LAST_OFF);
+      last_end15_next = (bpu_wr_end_off[OFF_W-1:0] == LAST_OFF);
       last_pending_next = uc_on;
       last_hit_next = 1'b0;
       last_succ_next = target_succ;
@@ -483,6 +486,15 @@ module af_fetch #(
       last_hit_reg <= last_hit_next;
       last_spill_reg <= last_spill_next;
       last_succ_reg <= last_succ_next;
+    end
+  end
+
+  // Hold the end of the first entry for predecode
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_end_reg <= LAST_OFF;
+    end else if (direct) begin
+      first_end_reg <= bpu_wr_end_off[OFF_W-1:0];
     end
   end
 

@@ -87,6 +87,7 @@ module tb;
   logic [1:0] uc_fetch_hit;
   logic [1:0] uc_fetch_spill;
   wire fetch_ic_kill;
+  wire [3:0] fetch_first_end_off;
   wire [1:0] cur_priv;
 
   af_bpu #(
@@ -160,6 +161,7 @@ module tb;
       .uc_fetch_hit      (uc_fetch_hit),
       .uc_fetch_spill    (uc_fetch_spill),
       .fetch_ic_kill     (fetch_ic_kill),
+      .fetch_first_end_off(fetch_first_end_off),
       .fetch_ic_valid    (fetch_ic_valid),
       .ic_fetch_ready    (ic_fetch_ready),
       .fetch_ic_pc       (fetch_ic_pc),
@@ -423,7 +425,8 @@ module tb;
             fail($sformatf("entry %0d looked up after a decode-path end (prev looked %0d hit %0d)", idx,
                            q_looked[prev], q_hit[prev]));
           want = q_start[slot];
-          if (seq && q_looked[prev] && q_hit[prev] && q_spill[prev]) want[4:0] = 5'b00010;
+          if (seq && q_start[slot][4:1] == 4'd0 && q_looked[prev] && q_hit[prev] && q_spill[prev])
+            want[4:0] = 5'b00010;
           if (key !== want || fetch_uc_end_off[e*4+:4] !== q_end[slot])
             fail($sformatf("lookup %h to %0d of entry %0d, expected %h to %0d", key,
                            fetch_uc_end_off[e*4+:4], idx, want, q_end[slot]));
@@ -467,6 +470,8 @@ module tb;
   int first_due_cycle;
   logic [P-1:0] first_target;
   logic last_end15;
+  logic first_end_due;
+  logic [3:0] first_end;
   logic [PTR_W-1:0] last_idx;
   logic [P-1:0] last_pc;
   int writes;
@@ -491,6 +496,7 @@ module tb;
       exp_priv <= `AF_PRIV_M;
       exp_idx <= '0;
       exp_first_due <= 1'b0;
+      first_end_due <= 1'b0;
       last_end15 <= 1'b0;
     end else begin
       // Update take
@@ -559,8 +565,13 @@ module tb;
         end
 
         // Fetch accesses
+        if (first_end_due && fetch_first_end_off !== first_end)
+          fail($sformatf("first end %0d, expected %0d", fetch_first_end_off, first_end));
+        first_end_due <= 1'b0;
         if (exp_first_due && ftq_restart_ok) begin
           exp_first_due <= 1'b0;
+          first_end_due <= 1'b1;
+          first_end <= bpu_wr_end_off[3:0];
           if (!(fetch_ic_valid && fetch_ic_first && !fetch_ic_tail && fetch_ic_pc === first_target &&
                 fetch_ic_ftq_idx === ftq_tail && fetch_ic_start_off === first_target[4:1] &&
                 fetch_ic_end_off === 4'd15))
