@@ -94,25 +94,25 @@ module af_ifu #(
   localparam LANES = `AF_DEC_LANES;
   localparam WIDE = 2 * `AF_DEC_LANES;
 
-  // Internal redirect from the queue's boundary check
+  // Internal restart from the queue's boundary check
   wire                     uq_bnd_valid;
   wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx;
-  wire [`AF_OFF_W-1:0]     uq_bnd_pc_off;
-  wire [2:0]               uq_bnd_hw_len;
   wire [PC_W-1:0]          uq_bnd_target;
+  wire [`AF_PRIV_W-1:0]    cur_priv;
 
-  // Restart bus: a flush wins over a port redirect, which wins over the
-  // internal redirect. The internal one is resolved as not taken, kind 0.
+  // Restart bus: a flush wins over a redirect, and both over the internal
+  // restart, which is a trap flush at the current privilege level
+  wire                    bnd_restart = uq_bnd_valid && !flush_valid && !redir_valid;
   wire                    rs_valid = rst_n & (flush_valid | redir_valid | uq_bnd_valid);
-  wire                    rs_flush = flush_valid;
-  wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_kind;
+  wire                    rs_flush = flush_valid | bnd_restart;
+  wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_valid ? flush_kind : `AF_FLUSH_TRAP;
   wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_valid ? flush_ftq_idx : redir_valid ? redir_ftq_idx : uq_bnd_ftq_idx;
-  wire [`AF_OFF_W-1:0]    rs_pc_off = redir_valid ? redir_pc_off : uq_bnd_pc_off;
-  wire [2:0]              rs_hw_len = redir_valid ? redir_hw_len : uq_bnd_hw_len;
-  wire [`AF_KIND_W-1:0]   rs_kind = redir_valid ? redir_kind : `AF_KIND_NONE;
-  wire                    rs_taken = redir_valid && redir_taken;
+  wire [`AF_OFF_W-1:0]    rs_pc_off = redir_pc_off;
+  wire [2:0]              rs_hw_len = redir_hw_len;
+  wire [`AF_KIND_W-1:0]   rs_kind = redir_kind;
+  wire                    rs_taken = redir_taken;
   wire [PC_W-1:0]         rs_target = flush_valid ? flush_target : redir_valid ? redir_target : uq_bnd_target;
-  wire [`AF_PRIV_W-1:0]   rs_priv = flush_priv;
+  wire [`AF_PRIV_W-1:0]   rs_priv = flush_valid ? flush_priv : cur_priv;
   wire [1:0]              cmt_valid_in = rst_n ? cmt_valid : 2'b00;
 
   // Hold every outgoing request low while in reset. The registers behind
@@ -181,7 +181,6 @@ module af_ifu #(
   wire [PTR_W-1:0]            fetch_ic_ftq_idx;
   wire                    fetch_ic_tail;
   wire                    fetch_ic_first;
-  wire [`AF_PRIV_W-1:0]   cur_priv;
 
   // Icache to predecode
   wire                    ic_pd_valid;
@@ -239,6 +238,7 @@ module af_ifu #(
   wire [1:0]              uc_fetch_hit;
   wire [1:0]              uc_fetch_spill;
   wire                    fetch_ic_kill;
+  wire [3:0]              fetch_first_end_off;
 
   // Micro-op cache and the queue
   wire [1:0]              uc_uq_valid;
@@ -421,6 +421,7 @@ module af_ifu #(
       .uc_fetch_hit      (uc_fetch_hit),
       .uc_fetch_spill    (uc_fetch_spill),
       .fetch_ic_kill     (fetch_ic_kill),
+      .fetch_first_end_off(fetch_first_end_off),
       .fetch_ic_valid    (fetch_ic_valid),
       .ic_fetch_ready    (ic_fetch_ready),
       .fetch_ic_pc       (fetch_ic_pc),
@@ -559,7 +560,9 @@ module af_ifu #(
       .dec_uq_first     (dec_uq_first)
   );
 
-  af_uop_queue u_uop_queue (
+  af_uop_queue #(
+      .UOP_CACHE_EN(UOP_CACHE_EN)
+  ) u_uop_queue (
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
@@ -592,8 +595,6 @@ module af_ifu #(
       .ftq_grp_target   (ftq_grp_target),
       .uq_bnd_valid     (uq_bnd_valid),
       .uq_bnd_ftq_idx   (uq_bnd_ftq_idx),
-      .uq_bnd_pc_off    (uq_bnd_pc_off),
-      .uq_bnd_hw_len    (uq_bnd_hw_len),
       .uq_bnd_target    (uq_bnd_target),
       .m_uop_valid      (uq_uop_valid),
       .m_uop_ready      (m_uop_ready),
@@ -623,11 +624,12 @@ module af_ifu #(
   assign uc_status_train  = 1'b0;
   assign uc_status_epoch  = 8'd0;
 
-  // The instruction cache takes the kill once it has the input. Until then
-  // the lookups never hit, so the kill stays low.
+  // The instruction cache takes the kill, and predecode the first entry's
+  // end, once they have the inputs. Until then the lookups never hit, so the
+  // kill stays low.
   /* verilator lint_off UNUSEDSIGNAL */
   wire uc_unused = ^{fetch_uc_valid, fetch_uc_pc, fetch_uc_end_off, fetch_uc_ftq_idx, fetch_uc_first,
-                     fetch_ic_kill, uq_uc_take, uq_dec_take};
+                     fetch_ic_kill, fetch_first_end_off, uq_uc_take, uq_dec_take};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -43,7 +43,24 @@ module af_ifu_chk #(
     input logic [`AF_GRP_ENTRIES*`AF_PC_W-1:0]         m_grp_target,
     input logic                                        s_reg_valid,
     input logic                                        s_reg_ready,
-    input logic                                        s_reg_rvalid
+    input logic                                        s_reg_rvalid,
+
+    // Restart bus and the paths into the queue, inside the top level
+    input logic                                        rs_valid,
+    input logic                                        rs_flush,
+    input logic [`AF_FLUSH_W-1:0]                      rs_flush_kind,
+    input logic [`AF_FTQ_IDX_W-1:0]                    rs_ftq_idx,
+    input logic [`AF_PC_W-1:0]                         rs_target,
+    input logic [`AF_PRIV_W-1:0]                       rs_priv,
+    input logic [`AF_PRIV_W-1:0]                       cur_priv,
+    input logic                                        uq_bnd_valid,
+    input logic [`AF_FTQ_IDX_W-1:0]                    uq_bnd_ftq_idx,
+    input logic [`AF_PC_W-1:0]                         uq_bnd_target,
+    input logic                                        bpu_ovr_valid,
+    input logic [1:0]                                  uc_uq_valid,
+    input logic                                        uq_uc_take,
+    input logic [2*`AF_FTQ_PTR_W-1:0]                  uc_uq_ftq_idx,
+    input logic                                        uq_dec_take
 );
 
   // Outstanding AXI bursts by ID
@@ -138,6 +155,24 @@ module af_ifu_chk #(
           && $stable(m_uop_taken) && $stable(m_grp_valid) && $stable(m_grp_ftq_idx)
           && $stable(m_grp_start_pc) && $stable(m_grp_target));
 
+  // Internal restart: a trap flush of the failing entry at the current
+  // privilege level, below the port redirect and flush
+  a_bnd_on_bus: assert property (@(posedge clk) disable iff (!rst_n)
+      uq_bnd_valid |-> rs_valid);
+  a_bnd_below: assert property (@(posedge clk) disable iff (!rst_n)
+      uq_bnd_valid && !flush_valid && !redir_valid |->
+          rs_flush && rs_flush_kind == `AF_FLUSH_TRAP && rs_ftq_idx == uq_bnd_ftq_idx &&
+          rs_target == uq_bnd_target && rs_priv == cur_priv);
+  a_port_first: assert property (@(posedge clk) disable iff (!rst_n)
+      (flush_valid || redir_valid) |-> rs_valid && rs_flush == flush_valid);
+
+  // Micro-op cache offers stay until taken, apart from restarts and overrides
+  a_uc_offer_held: assert property (@(posedge clk) disable iff (!rst_n)
+      uc_uq_valid[0] && !uq_uc_take && !rs_valid && !bpu_ovr_valid |=>
+          uc_uq_valid[0] && uc_uq_ftq_idx[`AF_FTQ_PTR_W-1:0] == $past(uc_uq_ftq_idx[`AF_FTQ_PTR_W-1:0]));
+  a_one_path_per_cycle: assert property (@(posedge clk) disable iff (!rst_n)
+      !(uq_uc_take && uq_dec_take));
+
   // Register port
   a_reg_response: assert property (@(posedge clk) disable iff (!rst_n)
       s_reg_rvalid == reg_accepted);
@@ -193,5 +228,20 @@ bind af_ifu af_ifu_chk #(
     .m_grp_target(m_grp_target),
     .s_reg_valid(s_reg_valid),
     .s_reg_ready(s_reg_ready),
-    .s_reg_rvalid(s_reg_rvalid)
+    .s_reg_rvalid(s_reg_rvalid),
+    .rs_valid(rs_valid),
+    .rs_flush(rs_flush),
+    .rs_flush_kind(rs_flush_kind),
+    .rs_ftq_idx(rs_ftq_idx),
+    .rs_target(rs_target),
+    .rs_priv(rs_priv),
+    .cur_priv(cur_priv),
+    .uq_bnd_valid(uq_bnd_valid),
+    .uq_bnd_ftq_idx(uq_bnd_ftq_idx),
+    .uq_bnd_target(uq_bnd_target),
+    .bpu_ovr_valid(bpu_ovr_valid),
+    .uc_uq_valid(uc_uq_valid),
+    .uq_uc_take(uq_uc_take),
+    .uc_uq_ftq_idx(uc_uq_ftq_idx),
+    .uq_dec_take(uq_dec_take)
 );
