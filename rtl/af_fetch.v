@@ -493,7 +493,7 @@ module af_fetch #(
   always @(posedge clk) begin
     if (!rst_n) begin
       first_end_reg <= LAST_OFF;
-    end else if (direct) begin
+    end else if (direct && !rs_valid) begin
       first_end_reg <= bpu_wr_end_off[OFF_W-1:0];
     end
   end

@@ -453,6 +453,7 @@ module af_ifu #(
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
       .fetch_ic_tail     (fetch_ic_tail),
       .fetch_ic_first    (fetch_ic_first),
+      .fetch_ic_kill     (fetch_ic_kill),
       .ftq_pf_valid      (ftq_pf_valid),
       .ftq_pf_idx        (ftq_pf_idx),
       .ftq_pf_pc         (ftq_pf_pc),
@@ -512,6 +513,7 @@ module af_ifu #(
       .ic_pd_first      (ic_pd_first),
       .ic_pd_fault      (ic_pd_fault),
       .ic_pd_way        (ic_pd_way),
+      .fetch_first_end_off(fetch_first_end_off),
       .pd_dec_valid     (pd_dec_valid),
       .dec_pd_ready     (dec_pd_ready),
       .pd_dec_inst_valid(pd_dec_inst_valid),
@@ -624,12 +626,9 @@ module af_ifu #(
   assign uc_status_train  = 1'b0;
   assign uc_status_epoch  = 8'd0;
 
-  // The instruction cache takes the kill, and predecode the first entry's
-  // end, once they have the inputs. Until then the lookups never hit, so the
-  // kill stays low.
   /* verilator lint_off UNUSEDSIGNAL */
   wire uc_unused = ^{fetch_uc_valid, fetch_uc_pc, fetch_uc_end_off, fetch_uc_ftq_idx, fetch_uc_first,
-                     fetch_ic_kill, fetch_first_end_off, uq_uc_take, uq_dec_take};
+                     uq_uc_take, uq_dec_take};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -153,12 +153,13 @@ module af_fetch_chk #(
       fetch_ic_ftq_idx == last_idx + 1'b1 && ic_block == last_block + 1'b1)
   else $error("af_fetch_chk: tail skipped before a non-sequential access");
 
-  // Range of an entry access
+  // Range of an entry access. After a spilling hit an entry that ends at
+  // halfword 0 is accessed from halfword 1, and holds no instruction.
   a_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && fetch_ic_valid && !fetch_ic_tail |->
       fetch_ic_start_off == fetch_ic_pc[BLOCK_LSB-1:1] &&
-      fetch_ic_end_off >= fetch_ic_start_off)
+      (fetch_ic_end_off >= fetch_ic_start_off || fetch_ic_start_off == 4'd1))
   else $error("af_fetch_chk: access range does not match its PC");
 
   // FTQ indexes never decrease between restarts on either path. A run of
