@@ -431,17 +431,22 @@ module af_uop_cache #(
 
   // Lookup 1 continues a spilling lookup 0 at key start 1
   wire follow_spill = lk_follow_reg && lk_valid_reg[0] && cmp_hit[0] && cmp_spill[0];
-  wire [1:0] pick = follow_spill ? 2'd2 : 2'd1;
-
-  wire [1:0] hit = {cmp_hit[pick], cmp_hit[0]};
-  wire [1:0] spill = {cmp_spill[pick], cmp_spill[0]};
-  wire [2*WAY_W-1:0] hit_first = {cmp_first[pick*WAY_W+:WAY_W], cmp_first[0+:WAY_W]};
-  wire [2*WAY_W-1:0] hit_second = {cmp_second[pick*WAY_W+:WAY_W], cmp_second[0+:WAY_W]};
-  wire [1:0] hit_two = {cmp_two[pick], cmp_two[0]};
-  wire [1:0] hit_fits = {cmp_fits[pick], cmp_fits[0]};
-  wire [2*OFF_W-1:0] hit_count = {cmp_count[pick*OFF_W+:OFF_W], cmp_count[0+:OFF_W]};
+  wire [1:0] hit = {follow_spill ? cmp_hit[2] : cmp_hit[1], cmp_hit[0]};
+  wire [1:0] spill = {follow_spill ? cmp_spill[2] : cmp_spill[1], cmp_spill[0]};
+  wire [1:0] hit_two = {follow_spill ? cmp_two[2] : cmp_two[1], cmp_two[0]};
+  wire [1:0] hit_fits = {follow_spill ? cmp_fits[2] : cmp_fits[1], cmp_fits[0]};
+  wire [2*WAY_W-1:0] hit_first = {
+    follow_spill ? cmp_first[2*WAY_W+:WAY_W] : cmp_first[WAY_W+:WAY_W], cmp_first[0+:WAY_W]
+  };
+  wire [2*WAY_W-1:0] hit_second = {
+    follow_spill ? cmp_second[2*WAY_W+:WAY_W] : cmp_second[WAY_W+:WAY_W], cmp_second[0+:WAY_W]
+  };
+  wire [2*OFF_W-1:0] hit_count = {
+    follow_spill ? cmp_count[2*OFF_W+:OFF_W] : cmp_count[OFF_W+:OFF_W], cmp_count[0+:OFF_W]
+  };
   wire [2*ENTRY_UOPS*U-1:0] hit_uops = {
-    cmp_uops[pick*ENTRY_UOPS*U+:ENTRY_UOPS*U], cmp_uops[0+:ENTRY_UOPS*U]
+    follow_spill ? cmp_uops[2*ENTRY_UOPS*U+:ENTRY_UOPS*U] : cmp_uops[ENTRY_UOPS*U+:ENTRY_UOPS*U],
+    cmp_uops[0+:ENTRY_UOPS*U]
   };
   wire [2*P-1:0] lk_key_pc = {
     lk_pc_reg[2*P-1:P+5], follow_spill ? 4'd1 : lk_pc_reg[P+1+:OFF_W], 1'b0, lk_pc_reg[0+:P]
