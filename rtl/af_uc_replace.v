@@ -83,27 +83,40 @@ module af_uc_replace (
     integer i;
     integer j;
     integer k;
+    reg [TOUCHES-1:0] last;
     reg [WAYS-1:0] moved;
-    reg [2*WAYS-1:0] last_step;
+    reg [TOUCHES*WAY_W-1:0] moved_order;
     reg [WAY_W-1:0] shift;
     begin
-      // Find each way's last move
-      moved     = {WAYS{1'b0}};
-      last_step = {2 * WAYS{1'b0}};
+      // Keep each way's last move, and the order it had before
+      for (k = 0; k < TOUCHES; k = k + 1) begin
+        last[k] = moved_valid[k];
+        for (j = k + 1; j < TOUCHES; j = j + 1) begin
+          if (moved_valid[j] && moved_way[j*WAY_W+:WAY_W] == moved_way[k*WAY_W+:WAY_W]) begin
+            last[k] = 1'b0;
+          end
+        end
+        moved_order[k*WAY_W+:WAY_W] = order[moved_way[k*WAY_W+:WAY_W]*WAY_W+:WAY_W];
+      end
+      moved = {WAYS{1'b0}};
       for (k = 0; k < TOUCHES; k = k + 1) begin
         if (moved_valid[k]) begin
           moved[moved_way[k*WAY_W+:WAY_W]] = 1'b1;
-          last_step[moved_way[k*WAY_W+:WAY_W]*2+:2] = k[1:0];
         end
       end
 
-      // Order the moved ways by recency, shift the rest
+      // Count the moved ways after a moved way, or ahead of one that stays
       for (i = 0; i < WAYS; i = i + 1) begin
         shift = {WAY_W{1'b0}};
-        for (j = 0; j < WAYS; j = j + 1) begin
-          if (j != i && moved[j]) begin
-            if (moved[i] ? (last_step[j*2+:2] > last_step[i*2+:2]) :
-                (order[j*WAY_W+:WAY_W] > order[i*WAY_W+:WAY_W])) begin
+        for (k = 0; k < TOUCHES; k = k + 1) begin
+          if (last[k] && moved_way[k*WAY_W+:WAY_W] != i[WAY_W-1:0]) begin
+            if (moved[i]) begin
+              for (j = 0; j < k; j = j + 1) begin
+                if (last[j] && moved_way[j*WAY_W+:WAY_W] == i[WAY_W-1:0]) begin
+                  shift = shift + 1'b1;
+                end
+              end
+            end else if (moved_order[k*WAY_W+:WAY_W] > order[i*WAY_W+:WAY_W]) begin
               shift = shift + 1'b1;
             end
           end
