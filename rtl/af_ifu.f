@@ -24,6 +24,7 @@ rtl/af_uop_queue_store.v
 rtl/af_uop_queue.v
 rtl/af_uc_array.v
 rtl/af_uc_fill.v
+rtl/af_uc_lookup.v
 rtl/af_uc_out.v
 rtl/af_uc_replace.v
 rtl/af_uc_escape.v

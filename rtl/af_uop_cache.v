@@ -84,9 +84,6 @@ module af_uop_cache #(
   // Tag row fields
   localparam ADDR_W = 28;
   localparam TAG_START = 28;
-  localparam TAG_END = 32;
-  localparam TAG_SPILL = 36;
-  localparam TAG_PRIV = 37;
   localparam TAG_TWO = 43;
   localparam TAG_SECOND = 44;
 
@@ -97,9 +94,6 @@ module af_uop_cache #(
   localparam DATA_UPTO = DATA_CUT + HW;
   localparam DATA_USED = DATA_UPTO + HW * OFF_W;
 
-  integer compare;
-  integer port;
-  integer way;
   integer row_bank;
   integer row_set;
   integer row_way;
@@ -349,108 +343,44 @@ module af_uop_cache #(
   // Result cycle: compare and select
   // ---------------------------------------------------------------------
 
-  // Compares: lookup 0, lookup 1, and lookup 1 with key start 1
-  localparam COMPARES = 3;
+  wire [1:0] hit;
+  wire [1:0] spill;
+  wire [2*WAY_W-1:0] hit_first;
+  wire [2*WAY_W-1:0] hit_second;
+  wire [1:0] hit_two;
+  wire [1:0] hit_fits;
+  wire [2*OFF_W-1:0] hit_count;
+  wire [2*ENTRY_UOPS*U-1:0] hit_uops;
+  wire [2*P-1:0] lk_key_pc;
 
-  reg [COMPARES-1:0] cmp_hit;
-  reg [COMPARES-1:0] cmp_spill;
-  reg [COMPARES*WAY_W-1:0] cmp_first;
-  reg [COMPARES*WAY_W-1:0] cmp_second;
-  reg [COMPARES-1:0] cmp_two;
-  reg [COMPARES*OFF_W-1:0] cmp_count;
-  reg [COMPARES-1:0] cmp_fits;
-  reg [WAYS-1:0] way_fits;
-  reg [COMPARES*ENTRY_UOPS*U-1:0] cmp_uops;
-
-  reg [WAYS*TAG_W-1:0] rd_tags;
-  reg [WAYS*DATA_W-1:0] rd_data;
-  reg [WAYS-1:0] rd_valid;
-  reg [WAYS-1:0] entry_match;
-  reg [WAYS-1:0] second_match;
-  reg [TAG_W-1:0] tag_row;
-  reg [DATA_W-1:0] first_row;
-  reg [DATA_W-1:0] second_row;
-  reg [OFF_W-1:0] req_end;
-  reg [OFF_W-1:0] key_start;
-  reg [HW-1:0] cut_row;
-  reg bank;
-  reg [SET_W-1:0] set;
-
-  always @(*) begin
-    for (compare = 0; compare < COMPARES; compare = compare + 1) begin
-      port      = compare == 0 ? 0 : 1;
-      bank      = lk_pc_reg[port*P+5];
-      set       = lk_pc_reg[port*P+6+:SET_W];
-      req_end   = lk_end_reg[port*OFF_W+:OFF_W];
-      key_start = compare == 2 ? 4'd1 : lk_pc_reg[port*P+1+:OFF_W];
-      rd_tags   = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
-      rd_data   = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
-      rd_valid  = valid_reg[{bank, set}*WAYS+:WAYS];
-
-      // Match the key; the first way also checks priv, end and the cut
-      for (way = 0; way < WAYS; way = way + 1) begin
-        tag_row = rd_tags[way*TAG_W+:TAG_W];
-        cut_row = rd_data[way*DATA_W+DATA_CUT+:HW];
-        second_match[way] = rd_valid[way] &&
-            tag_row[0+:ADDR_W] == lk_pc_reg[port*P+11+:ADDR_W] &&
-            tag_row[TAG_START+:OFF_W] == key_start;
-        entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
-            tag_row[TAG_PRIV+:2] == lk_priv_reg &&
-            tag_row[TAG_END+:OFF_W] >= req_end &&
-            !cut_row[req_end];
-        second_match[way] = second_match[way] && tag_row[TAG_SECOND];
-        way_fits[way] = {1'b0, rd_data[way*DATA_W+DATA_UPTO+req_end*OFF_W+:OFF_W]} <= pair_room;
-      end
-
-      // Select both ways of the hit entry
-      first_row  = {DATA_W{1'b0}};
-      second_row = {DATA_W{1'b0}};
-      tag_row    = {TAG_W{1'b0}};
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (entry_match[way]) begin
-          first_row = first_row | rd_data[way*DATA_W+:DATA_W];
-          tag_row   = tag_row | rd_tags[way*TAG_W+:TAG_W];
-        end
-        if (second_match[way]) begin
-          second_row = second_row | rd_data[way*DATA_W+:DATA_W];
-        end
-      end
-
-      cmp_hit[compare] = entry_match != {WAYS{1'b0}};
-      cmp_fits[compare] = (entry_match & way_fits) != {WAYS{1'b0}};
-      cmp_spill[compare] = tag_row[TAG_SPILL] && (&req_end);
-      cmp_first[compare*WAY_W+:WAY_W] = encode(entry_match);
-      cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
-      cmp_two[compare] = tag_row[TAG_TWO];
-      cmp_count[compare*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
-      cmp_uops[compare*ENTRY_UOPS*U+:ENTRY_UOPS*U] = {
-        second_row[0+:WAY_UOPS*U], first_row[0+:WAY_UOPS*U]
-      };
-    end
-  end
-
-  // Lookup 1 continues a spilling lookup 0 at key start 1
-  wire follow_spill = lk_follow_reg && lk_valid_reg[0] && cmp_hit[0] && cmp_spill[0];
-  wire [1:0] hit = {follow_spill ? cmp_hit[2] : cmp_hit[1], cmp_hit[0]};
-  wire [1:0] spill = {follow_spill ? cmp_spill[2] : cmp_spill[1], cmp_spill[0]};
-  wire [1:0] hit_two = {follow_spill ? cmp_two[2] : cmp_two[1], cmp_two[0]};
-  wire [1:0] hit_fits = {follow_spill ? cmp_fits[2] : cmp_fits[1], cmp_fits[0]};
-  wire [2*WAY_W-1:0] hit_first = {
-    follow_spill ? cmp_first[2*WAY_W+:WAY_W] : cmp_first[WAY_W+:WAY_W], cmp_first[0+:WAY_W]
+  // Valid bits of each lookup's set as they were before this cycle
+  wire [2*WAYS-1:0] lk_row_valid = {
+    valid_reg[{lk_pc_reg[P+5], lk_pc_reg[P+6+:SET_W]}*WAYS+:WAYS],
+    valid_reg[{lk_pc_reg[5], lk_pc_reg[6+:SET_W]}*WAYS+:WAYS]
   };
-  wire [2*WAY_W-1:0] hit_second = {
-    follow_spill ? cmp_second[2*WAY_W+:WAY_W] : cmp_second[WAY_W+:WAY_W], cmp_second[0+:WAY_W]
-  };
-  wire [2*OFF_W-1:0] hit_count = {
-    follow_spill ? cmp_count[2*OFF_W+:OFF_W] : cmp_count[OFF_W+:OFF_W], cmp_count[0+:OFF_W]
-  };
-  wire [2*ENTRY_UOPS*U-1:0] hit_uops = {
-    follow_spill ? cmp_uops[2*ENTRY_UOPS*U+:ENTRY_UOPS*U] : cmp_uops[ENTRY_UOPS*U+:ENTRY_UOPS*U],
-    cmp_uops[0+:ENTRY_UOPS*U]
-  };
-  wire [2*P-1:0] lk_key_pc = {
-    lk_pc_reg[2*P-1:P+5], follow_spill ? 4'd1 : lk_pc_reg[P+1+:OFF_W], 1'b0, lk_pc_reg[0+:P]
-  };
+
+  af_uc_lookup #(
+      .DATA_W(DATA_W)
+  ) u_lookup (
+      .lk_first_valid(lk_valid_reg[0]),
+      .lk_pc         (lk_pc_reg),
+      .lk_end        (lk_end_reg),
+      .lk_priv       (lk_priv_reg),
+      .lk_follow     (lk_follow_reg),
+      .tag_rd_data   (tag_rd_data),
+      .data_rd_data  (data_rd_data),
+      .lk_row_valid  (lk_row_valid),
+      .pair_room     (pair_room),
+      .hit           (hit),
+      .spill         (spill),
+      .hit_first     (hit_first),
+      .hit_second    (hit_second),
+      .hit_two       (hit_two),
+      .hit_fits      (hit_fits),
+      .hit_count     (hit_count),
+      .hit_uops      (hit_uops),
+      .lk_key_pc     (lk_key_pc)
+  );
 
   wire [1:0] lk_hit = lk_valid_reg & hit;
 
