@@ -179,4 +179,6 @@ does not exist yet says so.
      - medium
      - A fill that has waited four cycles takes its bank ahead of lookups,
        except the first lookup after a restart.
-     - Not built yet (micro-op cache). Case in the test plan.
+     - Micro-op cache smoke test (``make test-uc-smoke``): a fill of the bank
+       that a one-block loop reads every cycle is written while the loop
+       runs. Not yet run at the top level.

@@ -334,6 +334,29 @@ module tb;
       end
     end
 
+    $display("== a fill is written while a one-block loop keeps its bank busy");
+    begin
+      int fills_before;
+      int held;
+      fills_before = fills;
+      held = 0;
+      fetch_uc_pc      <= {39'h2022, 39'h2022};
+      fetch_uc_end_off <= {4'd3, 4'd3};
+      fetch_uc_valid   <= 2'b11;
+      fork
+        group(30, 39'h1060, 4, 0, 3, 1'b1, 500);
+        for (int step = 0; step < 40; step++) begin
+          fetch_uc_ftq_idx <= {6'(40 + 2 * step + 1), 6'(40 + 2 * step)};
+          @(posedge clk);
+          if (!uc_fetch_ready) held++;
+        end
+      join
+      check(fills == fills_before + 1, "fill of the busy bank written while the loop runs");
+      fetch_uc_valid <= '0;
+      repeat (10) @(posedge clk);
+      check(held > 0, "lookups held while the fill takes its bank");
+    end
+
     $display("== eviction notice of the line of block 0x1000");
     ic_uc_inv_valid <= 1'b1;
     ic_uc_inv_set   <= 6'h00;
