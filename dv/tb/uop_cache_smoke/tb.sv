@@ -92,6 +92,8 @@ module tb;
   // Send one decode-path group of consecutive 16-bit instructions
   task automatic group(input int idx, input logic [P-1:0] pc, input int count, input int first_off,
                        input int end_off, input bit entry_done, input int base_id);
+    logic [7:0] lanes_valid;
+    logic [8*U-1:0] lanes;
     dec_uq_valid      <= 1'b1;
     dec_uq_ftq_idx    <= idx[I-1:0];
     dec_uq_pc         <= pc;
@@ -99,12 +101,14 @@ module tb;
     dec_uq_entry_done <= entry_done;
     dec_uq_done       <= entry_done;
     ftq_align_end_off <= {8'd0, end_off[3:0]};
-    dec_uq_uop_valid  <= '0;
-    dec_uq_uop        <= '0;
+    lanes_valid = '0;
+    lanes = '0;
     for (int lane = 0; lane < count; lane++) begin
-      dec_uq_uop_valid[lane] <= 1'b1;
-      dec_uq_uop[lane*U+:U]  <= uop(base_id + lane, first_off + lane, 1, 1'b0);
+      lanes_valid[lane] = 1'b1;
+      lanes[lane*U+:U]  = uop(base_id + lane, first_off + lane, 1, 1'b0);
     end
+    dec_uq_uop_valid <= lanes_valid;
+    dec_uq_uop       <= lanes;
     @(posedge clk);
     dec_uq_valid <= 1'b0;
   endtask
@@ -227,9 +231,7 @@ module tb;
     dec_uq_entry_done <= 1'b1;
     ftq_align_end_off <= 12'd15;
     dec_uq_uop_valid  <= 8'h03;
-    dec_uq_uop        <= '0;
-    dec_uq_uop[0+:U]  <= uop(300, 13, 2, 1'b0);
-    dec_uq_uop[U+:U]  <= uop(301, 15, 2, 1'b0);
+    dec_uq_uop        <= {{6 * U{1'b0}}, uop(301, 15, 2, 1'b0), uop(300, 13, 2, 1'b0)};
     @(posedge clk);
     dec_uq_valid <= 1'b0;
     group(11, 39'h2020, 2, 1, 3, 1'b1, 400);
