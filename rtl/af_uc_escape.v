@@ -9,7 +9,7 @@ module af_uc_escape #(
     input wire clk,
     input wire rst_n,
 
-    // Events of the previous cycle
+    // Hits and fill of this cycle
     input wire [1:0] hit_count,
     input wire       fill,
 
