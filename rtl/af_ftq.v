@@ -72,83 +72,83 @@ module af_ftq (
     output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam X = `AF_FTQ_IDX_W;
-  localparam O = `AF_OFF_W;
-  localparam K = `AF_KIND_W;
-  localparam M = `AF_META_W;
-  localparam H = `AF_HIST_W;
-  localparam R = `AF_RAS_CKPT_W;
-  localparam W = `AF_UPD_W;
-  localparam C = `AF_UPDQ_CNT_W;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam IDX_W = `AF_FTQ_IDX_W;
+  localparam OFF_W = `AF_OFF_W;
+  localparam KIND_W = `AF_KIND_W;
+  localparam META_W = `AF_META_W;
+  localparam HIST_W = `AF_HIST_W;
+  localparam RAS_W = `AF_RAS_CKPT_W;
+  localparam UPD_W = `AF_UPD_W;
+  localparam UPDQ_CNT_W = `AF_UPDQ_CNT_W;
   localparam DEPTH = `AF_FTQ_DEPTH;
-  localparam G = `AF_GRP_ENTRIES;
+  localparam GRP_ENTRIES = `AF_GRP_ENTRIES;
 
   // Keep two entries back for a restart pair
-  localparam [I-1:0] ALLOC_MAX_LIVE = DEPTH - 4;
-  localparam [I-1:0] RESTART_MAX_LIVE = DEPTH - 2;
-  localparam [C:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
+  localparam [PTR_W-1:0] ALLOC_MAX_LIVE = DEPTH - 4;
+  localparam [PTR_W-1:0] RESTART_MAX_LIVE = DEPTH - 2;
+  localparam [UPDQ_CNT_W:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
 
   // Entry fields
-  reg  [  P-1:0] start_pc_reg                           [0:DEPTH-1];
-  reg  [  O-1:0] end_off_reg                            [0:DEPTH-1];
-  reg            taken_reg                              [0:DEPTH-1];
-  reg  [  K-1:0] kind_reg                               [0:DEPTH-1];
-  reg  [  P-1:0] target_reg                             [0:DEPTH-1];
-  reg  [  M-1:0] meta_reg                               [0:DEPTH-1];
-  reg  [  H-1:0] hist_reg                               [0:DEPTH-1];
-  reg  [  R-1:0] ras_reg                                [0:DEPTH-1];
+  reg  [      PC_W-1:0] start_pc_reg                              [0:DEPTH-1];
+  reg  [     OFF_W-1:0] end_off_reg                               [0:DEPTH-1];
+  reg                   taken_reg                                 [0:DEPTH-1];
+  reg  [    KIND_W-1:0] kind_reg                                  [0:DEPTH-1];
+  reg  [      PC_W-1:0] target_reg                                [0:DEPTH-1];
+  reg  [    META_W-1:0] meta_reg                                  [0:DEPTH-1];
+  reg  [    HIST_W-1:0] hist_reg                                  [0:DEPTH-1];
+  reg  [     RAS_W-1:0] ras_reg                                   [0:DEPTH-1];
 
   // Pointers
-  reg  [  I-1:0] head_reg;
-  reg  [  I-1:0] verified_reg;
-  reg  [  I-1:0] fetch_reg;
-  reg  [  I-1:0] prefetch_reg;
-  reg  [  I-1:0] tail_reg;
-  reg            alloc_ok_reg;
-  reg            restart_ok_reg;
-  reg  [  I-1:0] head_next;
-  reg  [  I-1:0] verified_next;
-  reg  [  I-1:0] fetch_next;
-  reg  [  I-1:0] prefetch_next;
-  reg  [  I-1:0] tail_next;
-  reg            alloc_ok_next;
-  reg            restart_ok_next;
+  reg  [     PTR_W-1:0] head_reg;
+  reg  [     PTR_W-1:0] verified_reg;
+  reg  [     PTR_W-1:0] fetch_reg;
+  reg  [     PTR_W-1:0] prefetch_reg;
+  reg  [     PTR_W-1:0] tail_reg;
+  reg                   alloc_ok_reg;
+  reg                   restart_ok_reg;
+  reg  [     PTR_W-1:0] head_next;
+  reg  [     PTR_W-1:0] verified_next;
+  reg  [     PTR_W-1:0] fetch_next;
+  reg  [     PTR_W-1:0] prefetch_next;
+  reg  [     PTR_W-1:0] tail_next;
+  reg                   alloc_ok_next;
+  reg                   restart_ok_next;
 
   // Update queue
-  wire [    1:0] updq_push;
-  wire [2*W-1:0] updq_push_rec;
-  wire [  C-1:0] updq_count;
+  wire [           1:0] updq_push;
+  wire [   2*UPD_W-1:0] updq_push_rec;
+  wire [UPDQ_CNT_W-1:0] updq_count;
 
   // Measure every pointer from the head
-  wire [  I-1:0] tail_off = tail_reg - head_reg;
-  wire [  I-1:0] verified_off = verified_reg - head_reg;
-  wire [  I-1:0] fetch_off = fetch_reg - head_reg;
-  wire [  I-1:0] prefetch_off = prefetch_reg - head_reg;
+  wire [     PTR_W-1:0] tail_off = tail_reg - head_reg;
+  wire [     PTR_W-1:0] verified_off = verified_reg - head_reg;
+  wire [     PTR_W-1:0] fetch_off = fetch_reg - head_reg;
+  wire [     PTR_W-1:0] prefetch_off = prefetch_reg - head_reg;
 
   // Map the restart index onto the live range
-  wire [  X-1:0] rs_rel = rs_ftq_idx - head_reg[X-1:0];
-  wire           rs_below_head;
-  wire           rs_above_tail;
-  wire [  I-1:0] rs_ptr;
-  wire [  I-1:0] rs_ptr_plus1;
-  wire [  I-1:0] rs_ptr_plus2;
-  wire           rs_beyond;
-  wire [  I-1:0] rs_tail;
-  wire [  I-1:0] rs_fetch;
+  wire [     IDX_W-1:0] rs_rel = rs_ftq_idx - head_reg[IDX_W-1:0];
+  wire                  rs_below_head;
+  wire                  rs_above_tail;
+  wire [     PTR_W-1:0] rs_ptr;
+  wire [     PTR_W-1:0] rs_ptr_plus1;
+  wire [     PTR_W-1:0] rs_ptr_plus2;
+  wire                  rs_beyond;
+  wire [     PTR_W-1:0] rs_tail;
+  wire [     PTR_W-1:0] rs_fetch;
 
   // Place the pointer without an adder behind the late index. It keeps the
   // index bits and takes the head's wrap bit, flipped when the index lies
   // below the head slot.
-  assign rs_below_head = (rs_ftq_idx < head_reg[X-1:0]);
-  assign rs_above_tail = (rs_ftq_idx > tail_reg[X-1:0]);
-  assign rs_ptr = {head_reg[I-1] ^ rs_below_head, rs_ftq_idx};
+  assign rs_below_head = (rs_ftq_idx < head_reg[IDX_W-1:0]);
+  assign rs_above_tail = (rs_ftq_idx > tail_reg[IDX_W-1:0]);
+  assign rs_ptr = {head_reg[PTR_W-1] ^ rs_below_head, rs_ftq_idx};
   assign rs_ptr_plus1 = rs_ptr + 1'b1;
   assign rs_ptr_plus2 = rs_ptr_plus1 + 1'b1;
 
   // Test the index against the slots from head to tail
-  assign rs_beyond = !tail_off[I-1] && ((tail_reg[X-1:0] < head_reg[X-1:0]) ?
+  assign rs_beyond = !tail_off[PTR_W-1] && ((tail_reg[IDX_W-1:0] < head_reg[IDX_W-1:0]) ?
       rs_below_head && rs_above_tail : rs_below_head || rs_above_tail);
 
   // A flush beyond the tail is taken as a flush at the tail, because a flush
@@ -166,27 +166,29 @@ module af_ftq (
   // late signals. A slot at or beyond the tail is dead and becomes live only
   // through a P1 write that moves the tail over it in the same cycle, so its
   // content is never seen before that write.
-  wire slot0_free = ~tail_off[I-1];
+  wire slot0_free = ~tail_off[PTR_W-1];
   wire slot1_free = (tail_off <= RESTART_MAX_LIVE);
-  wire [I-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
+  wire [PTR_W-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
 
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
   wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
+  wire [PTR_W-1:0] tail_plus1 = tail_reg + 1'b1;
+  wire [PTR_W-1:0] tail_plus2 = tail_reg + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   // Advance prefetch, never behind fetch. The result is formed for every
   // fetch take count and picked by fetch_ftq_take last, because the take
   // comes late from fetch control.
-  wire [I-1:0] prefetch_step = prefetch_reg + {{(I - 1) {1'b0}}, ic_pf_take};
-  wire [I-1:0] prefetch_step_off = prefetch_step - head_reg;
-  wire [I-1:0] ovr_tail_off = ovr_tail - head_reg;
+  wire [PTR_W-1:0] prefetch_step = prefetch_reg + {{(PTR_W - 1) {1'b0}}, ic_pf_take};
+  wire [PTR_W-1:0] prefetch_step_off = prefetch_step - head_reg;
+  wire [PTR_W-1:0] ovr_tail_off = ovr_tail - head_reg;
 
-  reg [I-1:0] fetch_step;
-  reg [I-1:0] prefetch_kept;
-  reg [I-1:0] prefetch_ovr;
-  reg [I-1:0] take_fetch;
-  reg [I-1:0] take_fetch_off;
-  reg [I-1:0] take_kept;
-  reg [I-1:0] take_kept_off;
+  reg [PTR_W-1:0] fetch_step;
+  reg [PTR_W-1:0] prefetch_kept;
+  reg [PTR_W-1:0] prefetch_ovr;
+  reg [PTR_W-1:0] take_fetch;
+  reg [PTR_W-1:0] take_fetch_off;
+  reg [PTR_W-1:0] take_kept;
+  reg [PTR_W-1:0] take_kept_off;
   integer take;
 
   always @* begin
@@ -194,7 +196,7 @@ module af_ftq (
     prefetch_kept = prefetch_step;
     prefetch_ovr  = prefetch_step;
     for (take = 0; take < 4; take = take + 1) begin
-      take_fetch     = fetch_reg + take[I-1:0];
+      take_fetch     = fetch_reg + take[PTR_W-1:0];
       take_fetch_off = take_fetch - head_reg;
       take_kept      = (prefetch_step_off < take_fetch_off) ? take_fetch : prefetch_step;
       take_kept_off  = (prefetch_step_off < take_fetch_off) ? take_fetch_off : prefetch_step_off;
@@ -208,11 +210,11 @@ module af_ftq (
 
   // Restart beats override, override beats the P1 pair
   always @* begin
-    head_next     = head_reg + {{(I - 2) {1'b0}}, cmt_count};
-    verified_next = verified_reg + {{(I - 2) {1'b0}}, bpu_verify};
+    head_next     = head_reg + {{(PTR_W - 2) {1'b0}}, cmt_count};
+    verified_next = verified_reg + {{(PTR_W - 2) {1'b0}}, bpu_verify};
     fetch_next    = fetch_step;
     prefetch_next = prefetch_kept;
-    tail_next     = tail_reg + {{(I - 2) {1'b0}}, wr_count};
+    tail_next     = (wr_count == 2'd2) ? tail_plus2 : (wr_count == 2'd1) ? tail_plus1 : tail_reg;
 
     if (restart) begin
       tail_next     = rs_tail;
@@ -231,7 +233,7 @@ module af_ftq (
   // restart index arrives late. Entry k of a redirect leaves rs_rel + 1 live
   // entries, a flush rs_rel, less the commits of the cycle. The BUDGET_W
   // values are two's complement.
-  localparam BUDGET_W = C + 2;
+  localparam BUDGET_W = UPDQ_CNT_W + 2;
   localparam [BUDGET_W-1:0] UPDQ_BUDGET = {1'b0, UPDQ_MAX_RESERVED};
 
   // Keep cmt_valid out of the sums. It comes late through the reset gate at
@@ -250,91 +252,149 @@ module af_ftq (
     end
   endfunction
 
-  // Count the records that stay queued
-  wire [C:0] updq_kept = {1'b0, updq_count} - {{(C - 1) {1'b0}}, bpu_upd_take};
+  localparam [PTR_W:0] ALLOC_LIVE_LIMIT = DEPTH - 2;
+  localparam [PTR_W:0] RESTART_LIVE_LIMIT = DEPTH;
 
-  // Count the normal case
-  wire norm_override = bpu_ovr_valid;
-  wire [1:0] norm_write = bpu_wr_valid & {2{~bpu_ovr_valid}};
-  wire [1:0] norm_wr_count = {1'b0, norm_write[0]} + {1'b0, norm_write[1]};
-  wire [I-1:0] norm_tail = norm_override ? ovr_tail : tail_reg + {{(I - 2) {1'b0}}, norm_wr_count};
-  wire [I-1:0] norm_span = norm_tail - head_reg;
-  wire [C:0] norm_reserved = updq_kept + {{(C + 1 - I) {1'b0}}, norm_span};
-  wire [C:0] flush_tail_reserved = updq_kept + {{(C + 1 - I) {1'b0}}, tail_off};
+  wire [BUDGET_W-1:0] commit_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
+  wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count};
+  wire [BUDGET_W-1:0] rel_wide = {{(BUDGET_W - IDX_W) {1'b0}}, rs_rel};
+  wire [BUDGET_W-1:0] alloc_limit = {{(BUDGET_W - PTR_W) {1'b0}}, ALLOC_MAX_LIVE};
+  wire [BUDGET_W-1:0] restart_limit = {{(BUDGET_W - PTR_W) {1'b0}}, RESTART_MAX_LIVE};
+  wire [PTR_W-1:0] ovr_span = ovr_tail - head_reg;
+  wire [UPDQ_CNT_W+1:0] queued_base = {2'b00, updq_count} +
+      {{(UPDQ_CNT_W + 2 - PTR_W) {1'b0}}, tail_off};
 
-  // Compare the live counts for 0, 1 and 2 commits
-  reg [2:0] norm_alloc_live;
-  reg [2:0] norm_restart_live;
-  reg [2:0] flush_tail_alloc_live;
-  reg [2:0] flush_tail_restart_live;
-  reg [I-1:0] norm_live;
-  reg [I-1:0] flush_tail_live;
-  integer commits;
+  // Bound the live counts of P1's write for every value of (writes -
+  // commits), offset by 2
+  reg [4:0] alloc_live_by_step;
+  reg [4:0] restart_live_by_step;
+  integer step;
 
   always @* begin
-    for (commits = 0; commits < 3; commits = commits + 1) begin
-      norm_live                        = norm_span - commits[I-1:0];
-      flush_tail_live                  = tail_off - commits[I-1:0];
-      norm_alloc_live[commits]         = (norm_live <= ALLOC_MAX_LIVE);
-      norm_restart_live[commits]       = (norm_live <= RESTART_MAX_LIVE);
-      flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
-      flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
+    for (step = 0; step < 5; step = step + 1) begin
+      alloc_live_by_step[step]   = ({1'b0, tail_off} + step[PTR_W:0] <= ALLOC_LIVE_LIMIT);
+      restart_live_by_step[step] = ({1'b0, tail_off} + step[PTR_W:0] <= RESTART_LIVE_LIMIT);
     end
   end
 
-  wire norm_room = (norm_reserved <= UPDQ_MAX_RESERVED);
-  wire norm_alloc_ok = norm_room && pick_commits(norm_alloc_live, cmt_count);
-  wire norm_restart_ok = norm_room && pick_commits(norm_restart_live, cmt_count);
+  // Work out both flags for each update take count, because the take comes
+  // late from the L0 training and is picked last. P1's write count, which
+  // comes late from the L0 lookup, is picked just before it.
+  wire [2:0] alloc_by_take;
+  wire [2:0] restart_by_take;
 
-  // Count a flush beyond the tail
-  wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-  wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
-  wire flush_tail_restart_ok = flush_tail_room && pick_commits(flush_tail_restart_live, cmt_count);
+  genvar take_count;
+  generate
+    for (take_count = 0; take_count < 3; take_count = take_count + 1) begin : g_take
+      localparam [1:0] TAKE = take_count;
+      localparam [UPDQ_CNT_W+1:0] ROOM_LIMIT = `AF_UPDQ_DEPTH - 2 + take_count;
 
-  // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
-  wire [BUDGET_W-1:0] commit_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
-  wire [BUDGET_W-1:0] take_wide = {{(BUDGET_W - 2) {1'b0}}, bpu_upd_take};
-  wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count};
-  wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + take_wide - count_wide;
-  wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
-  wire [BUDGET_W-1:0] rel_wide = {{(BUDGET_W - X) {1'b0}}, rs_rel};
-  wire [BUDGET_W-1:0] alloc_limit = {{(BUDGET_W - I) {1'b0}}, ALLOC_MAX_LIVE};
-  wire [BUDGET_W-1:0] restart_limit = {{(BUDGET_W - I) {1'b0}}, RESTART_MAX_LIVE};
+      // Count the records that stay queued
+      wire [UPDQ_CNT_W:0] updq_kept = {1'b0, updq_count} - {{(UPDQ_CNT_W - 1) {1'b0}}, TAKE};
 
-  wire flush_room = !flush_budget[BUDGET_W-1] && (rel_wide <= flush_budget);
-  wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
-  wire flush_low_ok = (rel_wide >= commit_wide);
-  wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
-  wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
-  wire flush_restart_ok = flush_low_ok && flush_room && (rel_wide <= restart_limit + commit_wide);
-  wire redir_alloc_ok = redir_low_ok && redir_room && (rel_wide + 1'b1 <= alloc_limit + commit_wide);
-  wire redir_restart_ok = redir_low_ok && redir_room &&
-      (rel_wide + 1'b1 <= restart_limit + commit_wide);
+      // Count an override, which discards P1's pair, and a flush beyond the tail
+      wire [UPDQ_CNT_W:0] ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span};
+      wire [UPDQ_CNT_W:0] flush_tail_reserved = updq_kept +
+          {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, tail_off};
 
-  // Pick the case last
-  always @* begin
-    if (!restart) begin
-      alloc_ok_next   = norm_alloc_ok;
-      restart_ok_next = norm_restart_ok;
-    end else if (!rs_flush) begin
-      alloc_ok_next   = redir_alloc_ok;
-      restart_ok_next = redir_restart_ok;
-    end else if (rs_beyond) begin
-      alloc_ok_next   = flush_tail_alloc_ok;
-      restart_ok_next = flush_tail_restart_ok;
-    end else begin
-      alloc_ok_next   = flush_alloc_ok;
-      restart_ok_next = flush_restart_ok;
+      reg [2:0] ovr_alloc_live;
+      reg [2:0] ovr_restart_live;
+      reg [2:0] flush_tail_alloc_live;
+      reg [2:0] flush_tail_restart_live;
+      reg [PTR_W-1:0] ovr_live;
+      reg [PTR_W-1:0] flush_tail_live;
+      integer commits;
+
+      always @* begin
+        for (commits = 0; commits < 3; commits = commits + 1) begin
+          ovr_live                         = ovr_span - commits[PTR_W-1:0];
+          flush_tail_live                  = tail_off - commits[PTR_W-1:0];
+          ovr_alloc_live[commits]          = (ovr_live <= ALLOC_MAX_LIVE);
+          ovr_restart_live[commits]        = (ovr_live <= RESTART_MAX_LIVE);
+          flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
+          flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
+        end
+      end
+
+      wire ovr_room = (ovr_reserved <= UPDQ_MAX_RESERVED);
+      wire ovr_alloc_ok = ovr_room && pick_commits(ovr_alloc_live, cmt_count);
+      wire ovr_restart_ok = ovr_room && pick_commits(ovr_restart_live, cmt_count);
+      wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+      wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
+      wire flush_tail_restart_ok = flush_tail_room && pick_commits(
+          flush_tail_restart_live, cmt_count
+      );
+
+      // Count P1's write, for each write count
+      reg [2:0] p1_alloc_by_count;
+      reg [2:0] p1_restart_by_count;
+      reg [2:0] live_step;
+      reg p1_room;
+      integer writes;
+
+      always @* begin
+        live_step = 3'd2 - {1'b0, cmt_count};
+        for (writes = 0; writes < 3; writes = writes + 1) begin
+          p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
+          p1_alloc_by_count[writes] = p1_room && alloc_live_by_step[live_step+writes[2:0]];
+          p1_restart_by_count[writes] = p1_room && restart_live_by_step[live_step+writes[2:0]];
+        end
+      end
+
+      wire p1_alloc_ok = bpu_wr_valid[1] ? p1_alloc_by_count[2] :
+          bpu_wr_valid[0] ? p1_alloc_by_count[1] : p1_alloc_by_count[0];
+      wire p1_restart_ok = bpu_wr_valid[1] ? p1_restart_by_count[2] :
+          bpu_wr_valid[0] ? p1_restart_by_count[1] : p1_restart_by_count[0];
+
+      // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
+      wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
+      wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
+      wire flush_room = !flush_budget[BUDGET_W-1] && (rel_wide <= flush_budget);
+      wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
+      wire flush_low_ok = (rel_wide >= commit_wide);
+      wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
+      wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
+      wire flush_restart_ok = flush_low_ok && flush_room &&
+          (rel_wide <= restart_limit + commit_wide);
+      wire redir_alloc_ok = redir_low_ok && redir_room &&
+          (rel_wide + 1'b1 <= alloc_limit + commit_wide);
+      wire redir_restart_ok = redir_low_ok && redir_room &&
+          (rel_wide + 1'b1 <= restart_limit + commit_wide);
+
+      // Pick the case
+      assign alloc_by_take[take_count] = !restart ? (bpu_ovr_valid ? ovr_alloc_ok : p1_alloc_ok) :
+          !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok : flush_alloc_ok;
+      assign restart_by_take[take_count] = !restart ?
+          (bpu_ovr_valid ? ovr_restart_ok : p1_restart_ok) :
+          !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok : flush_restart_ok;
     end
+  endgenerate
+
+  // Pick the take count last
+  always @* begin
+    case (bpu_upd_take)
+      2'd0: begin
+        alloc_ok_next   = alloc_by_take[0];
+        restart_ok_next = restart_by_take[0];
+      end
+      2'd1: begin
+        alloc_ok_next   = alloc_by_take[1];
+        restart_ok_next = restart_by_take[1];
+      end
+      default: begin
+        alloc_ok_next   = alloc_by_take[2];
+        restart_ok_next = restart_by_take[2];
+      end
+    endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg       <= {I{1'b0}};
-      verified_reg   <= {I{1'b0}};
-      fetch_reg      <= {I{1'b0}};
-      prefetch_reg   <= {I{1'b0}};
-      tail_reg       <= {I{1'b0}};
+      head_reg       <= {PTR_W{1'b0}};
+      verified_reg   <= {PTR_W{1'b0}};
+      fetch_reg      <= {PTR_W{1'b0}};
+      prefetch_reg   <= {PTR_W{1'b0}};
+      tail_reg       <= {PTR_W{1'b0}};
       alloc_ok_reg   <= 1'b1;
       restart_ok_reg <= 1'b1;
     end else begin
@@ -349,20 +409,20 @@ module af_ftq (
   end
 
   // Pick the write slots
-  wire [X-1:0] wr_slot0 = tail_reg[X-1:0];
-  wire [X-1:0] wr_slot1 = tail_reg[X-1:0] + 1'b1;
-  wire [X-1:0] rs_slot = rs_ftq_idx;
-  wire [X-1:0] ovr_slot = bpu_ovr_idx[X-1:0];
+  wire [ IDX_W-1:0] wr_slot0 = tail_reg[IDX_W-1:0];
+  wire [ IDX_W-1:0] wr_slot1 = tail_reg[IDX_W-1:0] + 1'b1;
+  wire [ IDX_W-1:0] rs_slot = rs_ftq_idx;
+  wire [ IDX_W-1:0] ovr_slot = bpu_ovr_idx[IDX_W-1:0];
 
   // Hold the redirect's truncation for one cycle. The restart bus arrives too
   // late to decode its index onto every entry in cycle 0, so entry k is written
   // in cycle 1 and its readers are bypassed from these registers meanwhile.
-  reg          redir_valid_reg;
-  reg  [X-1:0] redir_slot_reg;
-  reg  [O-1:0] redir_end_off_reg;
-  reg          redir_taken_reg;
-  reg  [K-1:0] redir_kind_reg;
-  reg  [P-1:0] redir_target_reg;
+  reg               redir_valid_reg;
+  reg  [ IDX_W-1:0] redir_slot_reg;
+  reg  [ OFF_W-1:0] redir_end_off_reg;
+  reg               redir_taken_reg;
+  reg  [KIND_W-1:0] redir_kind_reg;
+  reg  [  PC_W-1:0] redir_target_reg;
 
   always @(posedge clk) begin
     if (!rst_n) redir_valid_reg <= 1'b0;
@@ -385,30 +445,30 @@ module af_ftq (
   integer s;
   always @(posedge clk) begin
     for (s = 0; s < DEPTH; s = s + 1) begin
-      if (redir_valid_reg && redir_slot_reg == s[X-1:0]) begin
+      if (redir_valid_reg && redir_slot_reg == s[IDX_W-1:0]) begin
         end_off_reg[s] <= redir_end_off_reg;
         taken_reg[s]   <= redir_taken_reg;
         kind_reg[s]    <= redir_kind_reg;
         target_reg[s]  <= redir_target_reg;
-      end else if (slot0_free && wr_slot0 == s[X-1:0]) begin
-        start_pc_reg[s] <= bpu_wr_start_pc[P-1:0];
-        end_off_reg[s]  <= bpu_wr_end_off[O-1:0];
+      end else if (slot0_free && wr_slot0 == s[IDX_W-1:0]) begin
+        start_pc_reg[s] <= bpu_wr_start_pc[PC_W-1:0];
+        end_off_reg[s]  <= bpu_wr_end_off[OFF_W-1:0];
         taken_reg[s]    <= bpu_wr_taken[0];
-        kind_reg[s]     <= bpu_wr_kind[K-1:0];
-        target_reg[s]   <= bpu_wr_target[P-1:0];
-        meta_reg[s]     <= bpu_wr_meta[M-1:0];
-        hist_reg[s]     <= bpu_wr_hist[H-1:0];
-        ras_reg[s]      <= bpu_wr_ras[R-1:0];
-      end else if (slot1_free && wr_slot1 == s[X-1:0]) begin
-        start_pc_reg[s] <= bpu_wr_start_pc[2*P-1:P];
-        end_off_reg[s]  <= bpu_wr_end_off[2*O-1:O];
+        kind_reg[s]     <= bpu_wr_kind[KIND_W-1:0];
+        target_reg[s]   <= bpu_wr_target[PC_W-1:0];
+        meta_reg[s]     <= bpu_wr_meta[META_W-1:0];
+        hist_reg[s]     <= bpu_wr_hist[HIST_W-1:0];
+        ras_reg[s]      <= bpu_wr_ras[RAS_W-1:0];
+      end else if (slot1_free && wr_slot1 == s[IDX_W-1:0]) begin
+        start_pc_reg[s] <= bpu_wr_start_pc[2*PC_W-1:PC_W];
+        end_off_reg[s]  <= bpu_wr_end_off[2*OFF_W-1:OFF_W];
         taken_reg[s]    <= bpu_wr_taken[1];
-        kind_reg[s]     <= bpu_wr_kind[2*K-1:K];
-        target_reg[s]   <= bpu_wr_target[2*P-1:P];
-        meta_reg[s]     <= bpu_wr_meta[2*M-1:M];
-        hist_reg[s]     <= bpu_wr_hist[2*H-1:H];
-        ras_reg[s]      <= bpu_wr_ras[2*R-1:R];
-      end else if (bpu_ovr_valid && ovr_slot == s[X-1:0]) begin
+        kind_reg[s]     <= bpu_wr_kind[2*KIND_W-1:KIND_W];
+        target_reg[s]   <= bpu_wr_target[2*PC_W-1:PC_W];
+        meta_reg[s]     <= bpu_wr_meta[2*META_W-1:META_W];
+        hist_reg[s]     <= bpu_wr_hist[2*HIST_W-1:HIST_W];
+        ras_reg[s]      <= bpu_wr_ras[2*RAS_W-1:RAS_W];
+      end else if (bpu_ovr_valid && ovr_slot == s[IDX_W-1:0]) begin
         end_off_reg[s] <= bpu_ovr_end_off;
         taken_reg[s]   <= bpu_ovr_taken;
         kind_reg[s]    <= bpu_ovr_kind;
@@ -419,14 +479,14 @@ module af_ftq (
   end
 
   // Build update records from the head pair
-  wire [X-1:0] cmt_slot0 = head_reg[X-1:0];
-  wire [X-1:0] cmt_slot1 = head_reg[X-1:0] + 1'b1;
+  wire [IDX_W-1:0] cmt_slot0 = head_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] cmt_slot1 = head_reg[IDX_W-1:0] + 1'b1;
 
   wire cmt_held0 = redir_valid_reg && redir_slot_reg == cmt_slot0;
   wire cmt_held1 = redir_valid_reg && redir_slot_reg == cmt_slot1;
 
-  wire [W-1:0] upd_rec0;
-  wire [W-1:0] upd_rec1;
+  wire [UPD_W-1:0] upd_rec0;
+  wire [UPD_W-1:0] upd_rec1;
 
   assign upd_rec0[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_END_OFF]     = cmt_held0 ? redir_end_off_reg : end_off_reg[cmt_slot0];
@@ -437,10 +497,10 @@ module af_ftq (
   assign upd_rec0[`AF_UPD_HIST]        = hist_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_RAS]         = ras_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_TAKEN]       = cmt_taken[0];
-  assign upd_rec0[`AF_UPD_OFF]         = cmt_pc_off[O-1:0];
+  assign upd_rec0[`AF_UPD_OFF]         = cmt_pc_off[OFF_W-1:0];
   assign upd_rec0[`AF_UPD_HWLEN]       = cmt_hw_len[2:0];
-  assign upd_rec0[`AF_UPD_KIND]        = cmt_kind[K-1:0];
-  assign upd_rec0[`AF_UPD_TARGET]      = cmt_target[P-1:0];
+  assign upd_rec0[`AF_UPD_KIND]        = cmt_kind[KIND_W-1:0];
+  assign upd_rec0[`AF_UPD_TARGET]      = cmt_target[PC_W-1:0];
 
   assign upd_rec1[`AF_UPD_START_PC]    = start_pc_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_END_OFF]     = cmt_held1 ? redir_end_off_reg : end_off_reg[cmt_slot1];
@@ -451,10 +511,10 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_HIST]        = hist_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_RAS]         = ras_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_TAKEN]       = cmt_taken[1];
-  assign upd_rec1[`AF_UPD_OFF]         = cmt_pc_off[2*O-1:O];
+  assign upd_rec1[`AF_UPD_OFF]         = cmt_pc_off[2*OFF_W-1:OFF_W];
   assign upd_rec1[`AF_UPD_HWLEN]       = cmt_hw_len[5:3];
-  assign upd_rec1[`AF_UPD_KIND]        = cmt_kind[2*K-1:K];
-  assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*P-1:P];
+  assign upd_rec1[`AF_UPD_KIND]        = cmt_kind[2*KIND_W-1:KIND_W];
+  assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*PC_W-1:PC_W];
 
   assign updq_push                     = cmt_valid;
   assign updq_push_rec                 = {upd_rec1, upd_rec0};
@@ -481,22 +541,22 @@ module af_ftq (
   assign ftq_rs_ras      = ras_reg[rs_slot];
 
   // Offer the fetch pair, verified entries only
-  wire [X-1:0] fetch_slot1 = fetch_reg[X-1:0] + 1'b1;
-  wire [I-1:0] fetch_plus1_off = fetch_off + 1'b1;
+  wire [IDX_W-1:0] fetch_slot1 = fetch_reg[IDX_W-1:0] + 1'b1;
+  wire [PTR_W-1:0] fetch_plus1_off = fetch_off + 1'b1;
 
   assign ftq_fetch_valid[0] = (fetch_off < verified_off);
   assign ftq_fetch_valid[1] = (fetch_plus1_off < verified_off);
   assign ftq_fetch_idx      = fetch_reg;
-  assign ftq_fetch_start_pc = {start_pc_reg[fetch_slot1], start_pc_reg[fetch_reg[X-1:0]]};
-  assign ftq_fetch_end_off  = {end_off_reg[fetch_slot1], end_off_reg[fetch_reg[X-1:0]]};
+  assign ftq_fetch_start_pc = {start_pc_reg[fetch_slot1], start_pc_reg[fetch_reg[IDX_W-1:0]]};
+  assign ftq_fetch_end_off  = {end_off_reg[fetch_slot1], end_off_reg[fetch_reg[IDX_W-1:0]]};
 
   // Offer prefetch, written entries only
   assign ftq_pf_valid       = (prefetch_off < tail_off);
   assign ftq_pf_idx         = prefetch_reg;
-  assign ftq_pf_pc          = start_pc_reg[prefetch_reg[X-1:0]];
+  assign ftq_pf_pc          = start_pc_reg[prefetch_reg[IDX_W-1:0]];
 
   // Serve the queue read ports
-  wire [X-1:0] align_slot = uq_align_idx[X-1:0];
+  wire [IDX_W-1:0] align_slot = uq_align_idx[IDX_W-1:0];
   wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
 
   assign ftq_align_end_off = align_held ? redir_end_off_reg : end_off_reg[align_slot];
@@ -504,11 +564,11 @@ module af_ftq (
 
   genvar g;
   generate
-    for (g = 0; g < G; g = g + 1) begin : g_grp
-      wire [X-1:0] grp_slot = uq_grp_idx[g*I+X-1:g*I];
+    for (g = 0; g < GRP_ENTRIES; g = g + 1) begin : g_grp
+      wire [IDX_W-1:0] grp_slot = uq_grp_idx[g*PTR_W+IDX_W-1:g*PTR_W];
       wire grp_held = redir_valid_reg && redir_slot_reg == grp_slot;
-      assign ftq_grp_start_pc[g*P+:P] = start_pc_reg[grp_slot];
-      assign ftq_grp_target[g*P+:P]   = grp_held ? redir_target_reg : target_reg[grp_slot];
+      assign ftq_grp_start_pc[g*PC_W+:PC_W] = start_pc_reg[grp_slot];
+      assign ftq_grp_target[g*PC_W+:PC_W]   = grp_held ? redir_target_reg : target_reg[grp_slot];
     end
   endgenerate
 
