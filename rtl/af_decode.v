@@ -34,58 +34,58 @@ module af_decode (
     output wire                                 dec_uq_first
 );
 
-  localparam L = `AF_DEC_LANES;
-  localparam U = `AF_UOP_W;
-  localparam I = `AF_FTQ_PTR_W;
+  localparam LANES = `AF_DEC_LANES;
+  localparam UOP_W = `AF_UOP_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam OFF = `AF_OFF_W;
-  localparam FW = `AF_FAULT_W;
+  localparam FAULT_W = `AF_FAULT_W;
   localparam POS_W = 5;
 
   // Entries younger than the override are dropped
   function younger;
-    input [I-1:0] idx;
-    input [I-1:0] ovr_idx;
-    reg [I-1:0] distance;
+    input [PTR_W-1:0] idx;
+    input [PTR_W-1:0] ovr_idx;
+    reg [PTR_W-1:0] distance;
     begin
       distance = idx - ovr_idx;
-      younger  = (distance != {I{1'b0}}) && (distance <= (1 << (I - 1)));
+      younger  = (distance != {PTR_W{1'b0}}) && (distance <= (1 << (PTR_W - 1)));
     end
   endfunction
 
   // Lane decode
-  wire [L*32-1:0] inst_expanded;
-  wire [L*U-1:0] uop_first;
-  wire [L*U-1:0] uop_second;
-  wire [L-1:0] uop_two;
+  wire [LANES*32-1:0] inst_expanded;
+  wire [LANES*UOP_W-1:0] uop_first;
+  wire [LANES*UOP_W-1:0] uop_second;
+  wire [LANES-1:0] uop_two;
 
   genvar lane;
   generate
-    for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       af_decode_lane u_lane (
           .inst_raw     (pd_dec_inst[lane*32+:32]),
           .pc_off       (pd_dec_pc_off[lane*OFF+:OFF]),
-          .fault        (pd_dec_fault[lane*FW+:FW]),
+          .fault        (pd_dec_fault[lane*FAULT_W+:FAULT_W]),
           .fault_hi     (pd_dec_fault_hi[lane]),
           .inst_expanded(inst_expanded[lane*32+:32]),
-          .uop_first    (uop_first[lane*U+:U]),
-          .uop_second   (uop_second[lane*U+:U]),
+          .uop_first    (uop_first[lane*UOP_W+:UOP_W]),
+          .uop_second   (uop_second[lane*UOP_W+:UOP_W]),
           .uop_two      (uop_two[lane])
       );
     end
   endgenerate
 
   // Find fused pairs in adjacent lanes
-  wire [L-1:0] lane_plain;
-  wire [L-1:0] fuse_head;
-  wire [L-1:0] fuse_jalr;
+  wire [LANES-1:0] lane_plain;
+  wire [LANES-1:0] fuse_head;
+  wire [LANES-1:0] fuse_jalr;
 
   generate
-    for (lane = 0; lane < L; lane = lane + 1) begin : g_plain
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_plain
       assign lane_plain[lane] = pd_dec_inst_valid[lane] && !pd_dec_cross[lane] &&
-          (pd_dec_fault[lane*FW+:FW] == `AF_FAULT_NONE);
+          (pd_dec_fault[lane*FAULT_W+:FAULT_W] == `AF_FAULT_NONE);
     end
 
-    for (lane = 0; lane < L - 1; lane = lane + 1) begin : g_fuse
+    for (lane = 0; lane < LANES - 1; lane = lane + 1) begin : g_fuse
       wire pair_fuse;
       wire pair_jalr;
 
@@ -101,39 +101,39 @@ module af_decode (
     end
   endgenerate
 
-  assign fuse_head[L-1] = 1'b0;
-  assign fuse_jalr[L-1] = 1'b0;
+  assign fuse_head[LANES-1] = 1'b0;
+  assign fuse_jalr[LANES-1] = 1'b0;
 
   // Build the micro-ops of each lane
-  wire [L*3-1:0] lane_hw_len;
+  wire [LANES*3-1:0] lane_hw_len;
 
   generate
-    for (lane = 0; lane < L; lane = lane + 1) begin : g_len
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_len
       assign lane_hw_len[lane*3+:3] = (pd_dec_inst[lane*32+:2] == 2'b11) ? 3'd2 : 3'd1;
     end
   endgenerate
 
-  reg [L*U-1:0] slot_first;
-  reg [L*2-1:0] slot_count;
-  reg [U-1:0] fused;
+  reg [LANES*UOP_W-1:0] slot_first;
+  reg [LANES*2-1:0] slot_count;
+  reg [UOP_W-1:0] fused;
   reg [31:7] head_word;
   reg [31:0] tail_word;
   integer i;
 
   always @* begin
     slot_first = uop_first;
-    slot_count = {2 * L{1'b0}};
-    for (i = 0; i < L; i = i + 1) begin
+    slot_count = {2 * LANES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
       if (pd_dec_inst_valid[i]) slot_count[i*2+:2] = uop_two[i] ? 2'd2 : 2'd1;
     end
-    for (i = 1; i < L; i = i + 1) begin
+    for (i = 1; i < LANES; i = i + 1) begin
       if (fuse_head[i-1]) slot_count[i*2+:2] = 2'd0;
     end
 
-    for (i = 0; i < L - 1; i = i + 1) begin
+    for (i = 0; i < LANES - 1; i = i + 1) begin
       head_word = inst_expanded[i*32+7+:25];
       tail_word = inst_expanded[(i+1)*32+:32];
-      fused = {U{1'b0}};
+      fused = {UOP_W{1'b0}};
       fused[`AF_UOP_INST] = tail_word;
       fused[`AF_UOP_IMM] = {head_word[31:12], tail_word[31:20]};
       fused[`AF_UOP_FU] = fuse_jalr[i] ? `AF_FU_JALR : `AF_FU_ALU;
@@ -143,13 +143,13 @@ module af_decode (
       fused[`AF_UOP_LAST] = 1'b1;
       fused[`AF_UOP_HWLEN] = lane_hw_len[i*3+:3] + lane_hw_len[(i+1)*3+:3];
       fused[`AF_UOP_PCOFF] = pd_dec_pc_off[i*OFF+:OFF];
-      if (fuse_head[i]) slot_first[i*U+:U] = fused;
+      if (fuse_head[i]) slot_first[i*UOP_W+:UOP_W] = fused;
     end
   end
 
   // Output position of each lane's first micro-op, by a parallel prefix
-  reg [L*POS_W-1:0] slot_pos;
-  reg [L*POS_W-1:0] pos_prev;
+  reg [LANES*POS_W-1:0] slot_pos;
+  reg [LANES*POS_W-1:0] pos_prev;
   // The total is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   reg [POS_W-1:0] pos_sum;
@@ -157,42 +157,42 @@ module af_decode (
   integer level;
 
   always @* begin
-    for (i = 0; i < L; i = i + 1) begin
+    for (i = 0; i < LANES; i = i + 1) begin
       slot_pos[i*POS_W+:POS_W] = {{(POS_W - 2) {1'b0}}, slot_count[i*2+:2]};
     end
     for (level = 0; level < 3; level = level + 1) begin
       pos_prev = slot_pos;
-      for (i = 0; i < L; i = i + 1) begin
+      for (i = 0; i < LANES; i = i + 1) begin
         if (i >= (1 << level)) begin
           slot_pos[i*POS_W+:POS_W] = pos_prev[i*POS_W+:POS_W] +
               pos_prev[(i-(1<<level))*POS_W+:POS_W];
         end
       end
     end
-    pos_sum  = slot_pos[(L-1)*POS_W+:POS_W];
+    pos_sum  = slot_pos[(LANES-1)*POS_W+:POS_W];
 
     // Shift the inclusive sums to exclusive ones
-    slot_pos = {slot_pos[(L-1)*POS_W-1:0], {POS_W{1'b0}}};
+    slot_pos = {slot_pos[(LANES-1)*POS_W-1:0], {POS_W{1'b0}}};
   end
 
   // Compact the micro-ops from lane 0
-  reg [L*U-1:0] packed_uop;
-  reg [L-1:0] packed_valid;
+  reg [LANES*UOP_W-1:0] packed_uop;
+  reg [LANES-1:0] packed_valid;
   reg [POS_W-1:0] out_pos;
   integer k;
 
   always @* begin
-    packed_uop   = {L * U{1'b0}};
-    packed_valid = {L{1'b0}};
-    for (k = 0; k < L; k = k + 1) begin
+    packed_uop   = {LANES * UOP_W{1'b0}};
+    packed_valid = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
       out_pos = k[POS_W-1:0];
-      for (i = 0; i < L; i = i + 1) begin
+      for (i = 0; i < LANES; i = i + 1) begin
         if (slot_count[i*2+:2] != 2'd0 && slot_pos[i*POS_W+:POS_W] == out_pos) begin
-          packed_uop[k*U+:U] = packed_uop[k*U+:U] | slot_first[i*U+:U];
+          packed_uop[k*UOP_W+:UOP_W] = packed_uop[k*UOP_W+:UOP_W] | slot_first[i*UOP_W+:UOP_W];
           packed_valid[k]    = 1'b1;
         end
         if (slot_count[i*2+:2] == 2'd2 && slot_pos[i*POS_W+:POS_W] + 1'b1 == out_pos) begin
-          packed_uop[k*U+:U] = packed_uop[k*U+:U] | uop_second[i*U+:U];
+          packed_uop[k*UOP_W+:UOP_W] = packed_uop[k*UOP_W+:UOP_W] | uop_second[i*UOP_W+:UOP_W];
           packed_valid[k]    = 1'b1;
         end
       end
@@ -201,9 +201,9 @@ module af_decode (
 
   // Handshake
   reg out_valid_reg;
-  reg [L-1:0] out_uop_valid_reg;
-  reg [L*U-1:0] out_uop_reg;
-  reg [I-1:0] out_ftq_idx_reg;
+  reg [LANES-1:0] out_uop_valid_reg;
+  reg [LANES*UOP_W-1:0] out_uop_reg;
+  reg [PTR_W-1:0] out_ftq_idx_reg;
   reg [`AF_PC_W-1:0] out_pc_reg;
   reg out_done_reg;
   reg out_entry_done_reg;
@@ -230,11 +230,11 @@ module af_decode (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg     <= 1'b0;
-      out_uop_valid_reg <= {L{1'b0}};
+      out_uop_valid_reg <= {LANES{1'b0}};
     end else begin
       out_valid_reg <= out_valid_next;
       if (load) out_uop_valid_reg <= packed_valid;
-      else if (!out_valid_next) out_uop_valid_reg <= {L{1'b0}};
+      else if (!out_valid_next) out_uop_valid_reg <= {LANES{1'b0}};
     end
   end
 

@@ -79,8 +79,8 @@ module af_icache #(
     input  wire                      m_axi_rlast
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam OFF_W = `AF_OFF_W;
   localparam WAYS = `AF_IC_WAYS;
   localparam WAY_W = `AF_IC_WAY_W;
@@ -113,17 +113,17 @@ module af_icache #(
   localparam [S3_W-1:0] S3_ERR = 2'd3;
 
   // An entry is younger than the override when (idx - ovr) mod 64 is 1 to 32
-  localparam [I-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
+  localparam [PTR_W-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
 
   integer i;
 
   function younger;
-    input [I-1:0] idx;
-    input [I-1:0] ovr;
-    reg [I-1:0] distance;
+    input [PTR_W-1:0] idx;
+    input [PTR_W-1:0] ovr;
+    reg [PTR_W-1:0] distance;
     begin
       distance = idx - ovr;
-      younger  = (distance != {I{1'b0}}) && (distance <= YOUNGER_MAX);
+      younger  = (distance != {PTR_W{1'b0}}) && (distance <= YOUNGER_MAX);
     end
   endfunction
 
@@ -132,10 +132,10 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   // Access queue payload
-  reg [P-1:0] aq_pc_reg[0:AQ_DEPTH-1];
+  reg [PC_W-1:0] aq_pc_reg[0:AQ_DEPTH-1];
   reg [OFF_W-1:0] aq_start_reg[0:AQ_DEPTH-1];
   reg [OFF_W-1:0] aq_end_reg[0:AQ_DEPTH-1];
-  reg [I-1:0] aq_ftq_reg[0:AQ_DEPTH-1];
+  reg [PTR_W-1:0] aq_ftq_reg[0:AQ_DEPTH-1];
   reg aq_tail_reg[0:AQ_DEPTH-1];
   reg aq_first_reg[0:AQ_DEPTH-1];
   reg [PRIV_W-1:0] aq_priv_reg[0:AQ_DEPTH-1];
@@ -324,8 +324,9 @@ module af_icache #(
                    ~aq_tail_reg[aq_last_slot] & (aq_ftq_reg[aq_last_slot] == fetch_ic_ftq_idx) &
                    (aq_pc_reg[aq_last_slot][PAGE_LO+:`AF_VPN_W] ==
                     fetch_ic_pc[PAGE_LO+:`AF_VPN_W]);
-  wire acc_kill = (bpu_ovr_valid & younger(fetch_ic_ftq_idx, bpu_ovr_idx)) |
-                  (fetch_ic_kill & fetch_ic_first);
+  wire acc_kill = (bpu_ovr_valid & younger(
+      fetch_ic_ftq_idx, bpu_ovr_idx
+  )) | (fetch_ic_kill & fetch_ic_first);
   wire acc_keep = acc_fire & ~rs_valid & ~acc_kill;
   wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
 
@@ -403,7 +404,7 @@ module af_icache #(
   wire r_free = ~r_valid_reg | s3_pass;
   wire a_valid;
   wire [AQ_PTR_W-1:0] a_slot;
-  wire [P-1:0] a_pc;
+  wire [PC_W-1:0] a_pc;
   wire a_grant = ~(fill_prio & (a_pc[PAR_BIT] == mq_fill_half));
   wire front_adv = r_free & (~a_valid | a_grant);
   wire issue = cand_valid & ~issue_block & front_adv;
@@ -421,19 +422,19 @@ module af_icache #(
       assign a_pc = aq_unissued ? aq_pc_reg[iss_slot_q] : fetch_ic_pc;
     end else begin : g_delay
       // Delay the RAM read until the cycle before the ITLB response
-      localparam D = LAT - 1;
+      localparam DELAY_STAGES = LAT - 1;
 
-      reg     [         D-1:0] d_valid_reg;
-      reg     [         D-1:0] d_valid_next;
-      reg     [D*AQ_PTR_W-1:0] d_slot_reg;
-      reg     [D*AQ_PTR_W-1:0] d_slot_next;
+      reg     [         DELAY_STAGES-1:0] d_valid_reg;
+      reg     [         DELAY_STAGES-1:0] d_valid_next;
+      reg     [DELAY_STAGES*AQ_PTR_W-1:0] d_slot_reg;
+      reg     [DELAY_STAGES*AQ_PTR_W-1:0] d_slot_next;
 
-      integer                  j;
+      integer                             j;
 
       always @* begin
         d_valid_next = d_valid_reg;
         d_slot_next  = d_slot_reg;
-        for (j = 0; j < D; j = j + 1) begin
+        for (j = 0; j < DELAY_STAGES; j = j + 1) begin
           if (aq_kill[d_slot_reg[j*AQ_PTR_W+:AQ_PTR_W]]) begin
             d_valid_next[j] = 1'b0;
           end
@@ -441,28 +442,28 @@ module af_icache #(
         if (front_adv) begin
           d_valid_next[0]          = issue;
           d_slot_next[0+:AQ_PTR_W] = cand_slot;
-          for (j = 1; j < D; j = j + 1) begin
+          for (j = 1; j < DELAY_STAGES; j = j + 1) begin
             d_valid_next[j] = d_valid_reg[j-1] & ~aq_kill[d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W]];
             d_slot_next[j*AQ_PTR_W+:AQ_PTR_W] = d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W];
           end
         end
         if (rs_valid || s3_stuck) begin
-          d_valid_next = {D{1'b0}};
+          d_valid_next = {DELAY_STAGES{1'b0}};
         end
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          d_valid_reg <= {D{1'b0}};
-          d_slot_reg  <= {D * AQ_PTR_W{1'b0}};
+          d_valid_reg <= {DELAY_STAGES{1'b0}};
+          d_slot_reg  <= {DELAY_STAGES * AQ_PTR_W{1'b0}};
         end else begin
           d_valid_reg <= d_valid_next;
           d_slot_reg  <= d_slot_next;
         end
       end
 
-      assign a_slot  = d_slot_reg[(D-1)*AQ_PTR_W+:AQ_PTR_W];
-      assign a_valid = d_valid_reg[D-1] & ~aq_kill[a_slot] & ~s3_stuck;
+      assign a_slot  = d_slot_reg[(DELAY_STAGES-1)*AQ_PTR_W+:AQ_PTR_W];
+      assign a_valid = d_valid_reg[DELAY_STAGES-1] & ~aq_kill[a_slot] & ~s3_stuck;
       assign a_pc    = aq_pc_reg[a_slot];
     end
   endgenerate
@@ -727,10 +728,10 @@ module af_icache #(
   // Block leaving stage 3
   wire s3_faulty = s3_tlb_flt | s3_err;
   wire [BLK-1:0] s3_out_data = s3_faulty ? {BLK{1'b0}} : s3_data_reg;
-  wire [P-1:0] s3_out_pc = aq_pc_reg[s3_slot_reg];
+  wire [PC_W-1:0] s3_out_pc = aq_pc_reg[s3_slot_reg];
   wire [OFF_W-1:0] s3_out_start = aq_start_reg[s3_slot_reg];
   wire [OFF_W-1:0] s3_out_end = aq_end_reg[s3_slot_reg];
-  wire [I-1:0] s3_out_ftq = aq_ftq_reg[s3_slot_reg];
+  wire [PTR_W-1:0] s3_out_ftq = aq_ftq_reg[s3_slot_reg];
   wire s3_out_tail = aq_tail_reg[s3_slot_reg];
   wire s3_out_first = aq_first_reg[s3_slot_reg];
   wire [`AF_FAULT_W-1:0] s3_out_fault = s3_err ? `AF_FAULT_ACCESS :
@@ -775,7 +776,7 @@ module af_icache #(
 
   reg [AQ_CNT_W-1:0] aq_issued_tmp;
   always @* begin
-    aq_head_next  = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq} + first_run[AQ_PTR_W-1:0];
+    aq_head_next = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq} + first_run[AQ_PTR_W-1:0];
     aq_count_next = aq_keep + {{AQ_CNT_W - 1{1'b0}}, acc_keep} - {{AQ_CNT_W - 1{1'b0}}, s3_deq} -
                     first_run;
     aq_issued_tmp = aq_issued_reg + {{AQ_CNT_W - 1{1'b0}}, issue};

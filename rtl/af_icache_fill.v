@@ -177,7 +177,7 @@ module af_icache_fill (
   wire fill_go = fill_write & ~fence;
   wire fill_first_go = fill_go & ~fill_second;
   assign fill_line_done = fill_go & fill_second & (mq_fill_half != fill_half_reg[mq_fill_id]);
-  assign fill_way   = fill_second ? fill_prev_way : victim_way_reg;
+  assign fill_way = fill_second ? fill_prev_way : victim_way_reg;
   assign victim_way = victim_way_reg;
 
   // Ways whose valid bit the first-half write clears this cycle

@@ -52,8 +52,8 @@ module af_icache_miss (
     input  wire                      m_axi_rlast
 );
 
-  localparam N = `AF_MSHRS;
-  localparam W = `AF_MSHR_W;
+  localparam MSHRS = `AF_MSHRS;
+  localparam ID_W = `AF_MSHR_W;
   localparam LW = `AF_LINE_W;
   localparam BEATS = 4;
   localparam BEAT_W = 2;
@@ -61,54 +61,54 @@ module af_icache_miss (
   localparam LINE_OFF_W = `AF_PA_W - `AF_LINE_W;
   localparam WAIT_W = 3;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 3'd4;
-  localparam CNT_W = W + 1;
+  localparam CNT_W = ID_W + 1;
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [1:0] RESP_DECERR = 2'b11;
 
   // MSHR state
-  reg [N-1:0] busy_reg;
-  reg [N-1:0] busy_next;
-  reg [N-1:0] barred_reg;
-  reg [N-1:0] barred_next;
-  reg [N-1:0] demand_reg;
-  reg [N-1:0] demand_next;
-  reg [N-1:0] prot_reg;
-  reg [N-1:0] prot_next;
-  reg [N-1:0] err_reg;
-  reg [N-1:0] err_next;
-  reg [N-1:0] arrived_reg;
-  reg [N-1:0] arrived_next;
-  reg [2*N-1:0] written_reg;
-  reg [2*N-1:0] written_next;
-  reg [N*BEAT_W-1:0] beat_reg;
-  reg [N*BEAT_W-1:0] beat_next;
-  reg [N*LW-1:0] line_reg;
-  reg [N*LW-1:0] line_next;
+  reg [MSHRS-1:0] busy_reg;
+  reg [MSHRS-1:0] busy_next;
+  reg [MSHRS-1:0] barred_reg;
+  reg [MSHRS-1:0] barred_next;
+  reg [MSHRS-1:0] demand_reg;
+  reg [MSHRS-1:0] demand_next;
+  reg [MSHRS-1:0] prot_reg;
+  reg [MSHRS-1:0] prot_next;
+  reg [MSHRS-1:0] err_reg;
+  reg [MSHRS-1:0] err_next;
+  reg [MSHRS-1:0] arrived_reg;
+  reg [MSHRS-1:0] arrived_next;
+  reg [2*MSHRS-1:0] written_reg;
+  reg [2*MSHRS-1:0] written_next;
+  reg [MSHRS*BEAT_W-1:0] beat_reg;
+  reg [MSHRS*BEAT_W-1:0] beat_next;
+  reg [MSHRS*LW-1:0] line_reg;
+  reg [MSHRS*LW-1:0] line_next;
 
   // Line buffers, one beat per row, row index {mshr, beat}
-  reg [BEAT_BITS-1:0] beat_buf_reg[0:N*BEATS-1];
+  reg [BEAT_BITS-1:0] beat_buf_reg[0:MSHRS*BEATS-1];
 
   // AR queue in allocation order
-  reg [N*W-1:0] arq_reg;
-  reg [N*W-1:0] arq_next;
-  reg [W-1:0] arq_head_reg;
-  reg [W-1:0] arq_head_next;
+  reg [MSHRS*ID_W-1:0] arq_reg;
+  reg [MSHRS*ID_W-1:0] arq_next;
+  reg [ID_W-1:0] arq_head_reg;
+  reg [ID_W-1:0] arq_head_next;
   reg [CNT_W-1:0] arq_count_reg;
   reg [CNT_W-1:0] arq_count_next;
 
   // Fill offer
   reg offer_valid_reg;
   reg offer_valid_next;
-  reg [W-1:0] offer_id_reg;
-  reg [W-1:0] offer_id_next;
+  reg [ID_W-1:0] offer_id_reg;
+  reg [ID_W-1:0] offer_id_next;
   reg offer_half_reg;
   reg offer_half_next;
   reg [LW-1:0] offer_line_reg;
   reg [LW-1:0] offer_line_next;
   reg [WAIT_W-1:0] offer_wait_reg;
   reg [WAIT_W-1:0] offer_wait_next;
-  reg [W-1:0] rr_reg;
-  reg [W-1:0] rr_next;
+  reg [ID_W-1:0] rr_reg;
+  reg [ID_W-1:0] rr_next;
 
   integer i;
 
@@ -116,30 +116,30 @@ module af_icache_miss (
   wire fence = rs_valid & rs_flush & (rs_flush_kind == `AF_FLUSH_FENCEI);
 
   // Match the line against live MSHRs
-  reg [N-1:0] match_vec;
+  reg [MSHRS-1:0] match_vec;
   always @* begin
-    for (i = 0; i < N; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
       match_vec[i] = busy_reg[i] & ~barred_reg[i] & (line_reg[i*LW+:LW] == mq_req_line);
     end
   end
 
-  reg         match_any;
-  reg [W-1:0] match_id;
-  reg         free_any;
-  reg [W-1:0] free_id;
+  reg            match_any;
+  reg [ID_W-1:0] match_id;
+  reg            free_any;
+  reg [ID_W-1:0] free_id;
   always @* begin
     match_any = 1'b0;
-    match_id  = {W{1'b0}};
+    match_id  = {ID_W{1'b0}};
     free_any  = 1'b0;
-    free_id   = {W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
+    free_id   = {ID_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (match_vec[i]) begin
         match_any = 1'b1;
-        match_id  = i[W-1:0];
+        match_id  = i[ID_W-1:0];
       end
       if (!busy_reg[i]) begin
         free_any = 1'b1;
-        free_id  = i[W-1:0];
+        free_id  = i[ID_W-1:0];
       end
     end
   end
@@ -147,28 +147,28 @@ module af_icache_miss (
   assign mq_req_ready = match_any | free_any;
   assign mq_req_id    = match_any ? match_id : free_id;
 
-  wire         req_fire = mq_req_valid & mq_req_ready;
-  wire         alloc = req_fire & ~match_any;
-  wire         join_hit = req_fire & match_any;
+  wire             req_fire = mq_req_valid & mq_req_ready;
+  wire             alloc = req_fire & ~match_any;
+  wire             join_hit = req_fire & match_any;
 
   // Pick the MSHR to report as done
-  reg  [N-1:0] finish_vec;
+  reg  [MSHRS-1:0] finish_vec;
   always @* begin
-    for (i = 0; i < N; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
       finish_vec[i] = busy_reg[i] & ((arrived_reg[i] & (err_reg[i] | barred_reg[i])) |
                                      (written_reg[2*i+:2] == 2'b11));
     end
   end
 
-  reg         done_any;
-  reg [W-1:0] done_id;
+  reg            done_any;
+  reg [ID_W-1:0] done_id;
   always @* begin
     done_any = 1'b0;
-    done_id  = {W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
+    done_id  = {ID_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (finish_vec[i]) begin
         done_any = 1'b1;
-        done_id  = i[W-1:0];
+        done_id  = i[ID_W-1:0];
       end
     end
   end
@@ -181,13 +181,13 @@ module af_icache_miss (
   // last beat, because any later beat can still end the burst with an error.
   wire fill_fire = offer_valid_reg & mq_fill_ready;
 
-  reg [N-1:0] pending_vec;
-  reg [N-1:0] started_vec;
-  reg [N-1:0] pending_demand_vec;
+  reg [MSHRS-1:0] pending_vec;
+  reg [MSHRS-1:0] started_vec;
+  reg [MSHRS-1:0] pending_demand_vec;
   reg [1:0] offered_halves;
   always @* begin
-    for (i = 0; i < N; i = i + 1) begin
-      offered_halves = (offer_valid_reg && offer_id_reg == i[W-1:0]) ?
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      offered_halves = (offer_valid_reg && offer_id_reg == i[ID_W-1:0]) ?
           (offer_half_reg ? 2'b10 : 2'b01) : 2'b00;
       pending_vec[i] = busy_reg[i] & ~barred_reg[i] & arrived_reg[i] & ~err_reg[i] &
                        ((~written_reg[2*i+:2] & ~offered_halves) != 2'b00);
@@ -197,30 +197,30 @@ module af_icache_miss (
   end
 
   // Prefer a started line, then demand lines, round robin within a class
-  reg [N-1:0] class_vec;
+  reg [MSHRS-1:0] class_vec;
   always @* begin
-    if ((pending_vec & started_vec) != {N{1'b0}}) begin
+    if ((pending_vec & started_vec) != {MSHRS{1'b0}}) begin
       class_vec = pending_vec & started_vec;
-    end else if (pending_demand_vec != {N{1'b0}}) begin
+    end else if (pending_demand_vec != {MSHRS{1'b0}}) begin
       class_vec = pending_demand_vec;
     end else begin
       class_vec = pending_vec;
     end
   end
 
-  reg [2*N-1:0] class_twice;
-  reg [2*N-1:0] class_rot;
-  reg           pick_any;
-  reg [  W-1:0] pick_id;
+  reg [2*MSHRS-1:0] class_twice;
+  reg [2*MSHRS-1:0] class_rot;
+  reg               pick_any;
+  reg [   ID_W-1:0] pick_id;
   always @* begin
     class_twice = {class_vec, class_vec};
     class_rot   = class_twice >> rr_reg;
     pick_any    = 1'b0;
-    pick_id     = {W{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
+    pick_id     = {ID_W{1'b0}};
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (class_rot[i]) begin
         pick_any = 1'b1;
-        pick_id  = i[W-1:0] + rr_reg;
+        pick_id  = i[ID_W-1:0] + rr_reg;
       end
     end
   end
@@ -336,14 +336,14 @@ module af_icache_miss (
   end
 
   // Queue allocations for the address channel
-  wire         ar_fire = m_axi_arvalid & m_axi_arready;
-  wire [W-1:0] arq_tail = arq_head_reg + arq_count_reg[W-1:0];
+  wire            ar_fire = m_axi_arvalid & m_axi_arready;
+  wire [ID_W-1:0] arq_tail = arq_head_reg + arq_count_reg[ID_W-1:0];
   always @* begin
     arq_next       = arq_reg;
     arq_head_next  = arq_head_reg;
     arq_count_next = arq_count_reg;
     if (alloc) begin
-      arq_next[arq_tail*W+:W] = free_id;
+      arq_next[arq_tail*ID_W+:ID_W] = free_id;
     end
     if (ar_fire) begin
       arq_head_next = arq_head_reg + 1'b1;
@@ -351,7 +351,7 @@ module af_icache_miss (
     arq_count_next = arq_count_reg + {{CNT_W - 1{1'b0}}, alloc} - {{CNT_W - 1{1'b0}}, ar_fire};
   end
 
-  wire [W-1:0] ar_id = arq_reg[arq_head_reg*W+:W];
+  wire [ID_W-1:0] ar_id = arq_reg[arq_head_reg*ID_W+:ID_W];
 
   // Gate ARVALID with reset, because the queue count clears only at the edge
   assign m_axi_arvalid = rst_n & (arq_count_reg != {CNT_W{1'b0}});
@@ -368,24 +368,24 @@ module af_icache_miss (
   // Register state
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg        <= {N{1'b0}};
-      barred_reg      <= {N{1'b0}};
-      demand_reg      <= {N{1'b0}};
-      prot_reg        <= {N{1'b0}};
-      err_reg         <= {N{1'b0}};
-      arrived_reg     <= {N{1'b0}};
-      written_reg     <= {2 * N{1'b0}};
-      beat_reg        <= {N * BEAT_W{1'b0}};
-      line_reg        <= {N * LW{1'b0}};
-      arq_reg         <= {N * W{1'b0}};
-      arq_head_reg    <= {W{1'b0}};
+      busy_reg        <= {MSHRS{1'b0}};
+      barred_reg      <= {MSHRS{1'b0}};
+      demand_reg      <= {MSHRS{1'b0}};
+      prot_reg        <= {MSHRS{1'b0}};
+      err_reg         <= {MSHRS{1'b0}};
+      arrived_reg     <= {MSHRS{1'b0}};
+      written_reg     <= {2 * MSHRS{1'b0}};
+      beat_reg        <= {MSHRS * BEAT_W{1'b0}};
+      line_reg        <= {MSHRS * LW{1'b0}};
+      arq_reg         <= {MSHRS * ID_W{1'b0}};
+      arq_head_reg    <= {ID_W{1'b0}};
       arq_count_reg   <= {CNT_W{1'b0}};
       offer_valid_reg <= 1'b0;
-      offer_id_reg    <= {W{1'b0}};
+      offer_id_reg    <= {ID_W{1'b0}};
       offer_half_reg  <= 1'b0;
       offer_line_reg  <= {LW{1'b0}};
       offer_wait_reg  <= {WAIT_W{1'b0}};
-      rr_reg          <= {W{1'b0}};
+      rr_reg          <= {ID_W{1'b0}};
     end else begin
       busy_reg        <= busy_next;
       barred_reg      <= barred_next;

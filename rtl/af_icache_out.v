@@ -39,22 +39,22 @@ module af_icache_out (
     output wire [  `AF_IC_WAY_W-1:0] ic_pd_way
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam OFF_W = `AF_OFF_W;
   localparam WAY_W = `AF_IC_WAY_W;
   localparam BLK = `AF_BLOCK_BITS;
 
   // An entry is younger than the override when (idx - ovr) mod 64 is 1 to 32
-  localparam [I-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
+  localparam [PTR_W-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
 
   function younger;
-    input [I-1:0] idx;
-    input [I-1:0] ovr;
-    reg [I-1:0] distance;
+    input [PTR_W-1:0] idx;
+    input [PTR_W-1:0] ovr;
+    reg [PTR_W-1:0] distance;
     begin
       distance = idx - ovr;
-      younger  = (distance != {I{1'b0}}) && (distance <= YOUNGER_MAX);
+      younger  = (distance != {PTR_W{1'b0}}) && (distance <= YOUNGER_MAX);
     end
   endfunction
 
@@ -63,14 +63,14 @@ module af_icache_out (
   reg out_valid_next;
   reg [BLK-1:0] out_data_reg;
   reg [BLK-1:0] out_data_next;
-  reg [P-1:0] out_pc_reg;
-  reg [P-1:0] out_pc_next;
+  reg [PC_W-1:0] out_pc_reg;
+  reg [PC_W-1:0] out_pc_next;
   reg [OFF_W-1:0] out_start_reg;
   reg [OFF_W-1:0] out_start_next;
   reg [OFF_W-1:0] out_end_reg;
   reg [OFF_W-1:0] out_end_next;
-  reg [I-1:0] out_ftq_reg;
-  reg [I-1:0] out_ftq_next;
+  reg [PTR_W-1:0] out_ftq_reg;
+  reg [PTR_W-1:0] out_ftq_next;
   reg out_tail_reg;
   reg out_tail_next;
   reg out_first_reg;
@@ -85,14 +85,14 @@ module af_icache_out (
   reg skid_valid_next;
   reg [BLK-1:0] skid_data_reg;
   reg [BLK-1:0] skid_data_next;
-  reg [P-1:0] skid_pc_reg;
-  reg [P-1:0] skid_pc_next;
+  reg [PC_W-1:0] skid_pc_reg;
+  reg [PC_W-1:0] skid_pc_next;
   reg [OFF_W-1:0] skid_start_reg;
   reg [OFF_W-1:0] skid_start_next;
   reg [OFF_W-1:0] skid_end_reg;
   reg [OFF_W-1:0] skid_end_next;
-  reg [I-1:0] skid_ftq_reg;
-  reg [I-1:0] skid_ftq_next;
+  reg [PTR_W-1:0] skid_ftq_reg;
+  reg [PTR_W-1:0] skid_ftq_next;
   reg skid_tail_reg;
   reg skid_tail_next;
   reg skid_first_reg;
@@ -104,10 +104,12 @@ module af_icache_out (
 
   // The output register takes new content when it is empty, taken or dropped
   // A kill drops the first entry's blocks
-  wire out_kill = (bpu_ovr_valid & younger(out_ftq_reg, bpu_ovr_idx)) |
-                  (fetch_ic_kill & out_first_reg);
-  wire skid_kill = (bpu_ovr_valid & younger(skid_ftq_reg, bpu_ovr_idx)) |
-                   (fetch_ic_kill & skid_first_reg);
+  wire out_kill = (bpu_ovr_valid & younger(
+      out_ftq_reg, bpu_ovr_idx
+  )) | (fetch_ic_kill & out_first_reg);
+  wire skid_kill = (bpu_ovr_valid & younger(
+      skid_ftq_reg, bpu_ovr_idx
+  )) | (fetch_ic_kill & skid_first_reg);
   wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
@@ -206,10 +208,10 @@ module af_icache_out (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg  <= 1'b0;
-      out_ftq_reg    <= {I{1'b0}};
+      out_ftq_reg    <= {PTR_W{1'b0}};
       out_fault_reg  <= `AF_FAULT_NONE;
       skid_valid_reg <= 1'b0;
-      skid_ftq_reg   <= {I{1'b0}};
+      skid_ftq_reg   <= {PTR_W{1'b0}};
       skid_fault_reg <= `AF_FAULT_NONE;
     end else begin
       out_valid_reg  <= out_valid_next;

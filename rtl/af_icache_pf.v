@@ -49,7 +49,7 @@ module af_icache_pf #(
     input wire [`AF_LINE_W-1:0] mq_fill_line
 );
 
-  localparam I = `AF_FTQ_PTR_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam LAT = ITLB_LATENCY;
   localparam WAYS = `AF_IC_WAYS;
   localparam SET_W = `AF_IC_SET_W;
@@ -66,7 +66,7 @@ module af_icache_pf #(
   localparam PQ_CNT_W = 2;
   localparam [PQ_CNT_W-1:0] PQ_FULL = PQ_DEPTH;
 
-  localparam [I-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
+  localparam [PTR_W-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
 
   integer i;
 
@@ -77,8 +77,8 @@ module af_icache_pf #(
   reg [VLINE_W-1:0] in_line_next;
   reg [PRIV_W-1:0] in_priv_reg;
   reg [PRIV_W-1:0] in_priv_next;
-  reg [I-1:0] in_idx_reg;
-  reg [I-1:0] in_idx_next;
+  reg [PTR_W-1:0] in_idx_reg;
+  reg [PTR_W-1:0] in_idx_next;
 
   // Line of the last entry taken, to skip repeats
   reg last_valid_reg;
@@ -128,8 +128,8 @@ module af_icache_pf #(
   reg [PRIV_W-1:0] rq_priv_next;
 
   // Drop a waiting entry that an override removed
-  wire [I-1:0] in_dist = in_idx_reg - bpu_ovr_idx;
-  wire in_kill = bpu_ovr_valid & (in_dist != {I{1'b0}}) & (in_dist <= YOUNGER_MAX);
+  wire [PTR_W-1:0] in_dist = in_idx_reg - bpu_ovr_idx;
+  wire in_kill = bpu_ovr_valid & (in_dist != {PTR_W{1'b0}}) & (in_dist <= YOUNGER_MAX);
 
   // Count translations in flight
   reg [PQ_CNT_W:0] pend_count;
@@ -274,7 +274,7 @@ module af_icache_pf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg   <= 1'b0;
-      in_idx_reg     <= {I{1'b0}};
+      in_idx_reg     <= {PTR_W{1'b0}};
       last_valid_reg <= 1'b0;
       pend_reg       <= {LAT{1'b0}};
       pq_head_reg    <= 1'b0;

@@ -36,17 +36,17 @@ module af_predecode (
     output wire                                 pd_dec_first
 );
 
-  localparam L = `AF_DEC_LANES;
+  localparam LANES = `AF_DEC_LANES;
   localparam HW = `AF_BLOCK_HW;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam P = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam PC_W = `AF_PC_W;
   localparam OFF = `AF_OFF_W;
-  localparam FW = `AF_FAULT_W;
-  localparam BLOCK_W = P - 5;
+  localparam FAULT_W = `AF_FAULT_W;
+  localparam BLOCK_W = PC_W - 5;
   localparam SUM_W = 6;
   localparam RANK_W = 5;
   localparam [OFF-1:0] LAST_OFF = {OFF{1'b1}};
-  localparam [SUM_W-1:0] UOP_LIMIT = L;
+  localparam [SUM_W-1:0] UOP_LIMIT = LANES;
 
   // Group kinds
   localparam [2:0] GRP_BLOCK = 3'd0;
@@ -58,52 +58,52 @@ module af_predecode (
 
   // Entries younger than the override are dropped
   function younger;
-    input [I-1:0] idx;
-    input [I-1:0] ovr_idx;
-    reg [I-1:0] distance;
+    input [PTR_W-1:0] idx;
+    input [PTR_W-1:0] ovr_idx;
+    reg [PTR_W-1:0] distance;
     begin
       distance = idx - ovr_idx;
-      younger  = (distance != {I{1'b0}}) && (distance <= (1 << (I - 1)));
+      younger  = (distance != {PTR_W{1'b0}}) && (distance <= (1 << (PTR_W - 1)));
     end
   endfunction
 
   // Open entry, whose straddler waits for its second half
-  reg                     open_valid_reg;
-  reg  [            15:0] open_half_reg;
-  reg  [           I-1:0] open_idx_reg;
-  reg  [           P-1:0] open_pc_reg;
-  reg  [     BLOCK_W-1:0] open_next_block_reg;
-  reg  [`AF_IC_WAY_W-1:0] open_way_reg;
-  reg                     open_first_reg;
+  reg                      open_valid_reg;
+  reg  [             15:0] open_half_reg;
+  reg  [        PTR_W-1:0] open_idx_reg;
+  reg  [         PC_W-1:0] open_pc_reg;
+  reg  [      BLOCK_W-1:0] open_next_block_reg;
+  reg  [ `AF_IC_WAY_W-1:0] open_way_reg;
+  reg                      open_first_reg;
 
   // Successor of a straddler completed by a tail access
-  reg                     skip_valid_reg;
-  reg  [           I-1:0] skip_idx_reg;
-  reg  [     BLOCK_W-1:0] skip_block_reg;
+  reg                      skip_valid_reg;
+  reg  [        PTR_W-1:0] skip_idx_reg;
+  reg  [      BLOCK_W-1:0] skip_block_reg;
 
   // Second group of the current access
-  reg                     resume_valid_reg;
-  reg  [         OFF-1:0] resume_off_reg;
+  reg                      resume_valid_reg;
+  reg  [          OFF-1:0] resume_off_reg;
 
   // Output registers
-  reg                     out_valid_reg;
-  reg  [           L-1:0] out_inst_valid_reg;
-  reg  [        L*32-1:0] out_inst_reg;
-  reg  [       L*OFF-1:0] out_pc_off_reg;
-  reg  [           L-1:0] out_cross_reg;
-  reg  [        L*FW-1:0] out_fault_reg;
-  reg  [           L-1:0] out_fault_hi_reg;
-  reg  [           I-1:0] out_ftq_idx_reg;
-  reg  [           P-1:0] out_pc_reg;
-  reg                     out_done_reg;
-  reg                     out_entry_done_reg;
-  reg  [`AF_IC_WAY_W-1:0] out_way_reg;
-  reg                     out_first_reg;
+  reg                      out_valid_reg;
+  reg  [        LANES-1:0] out_inst_valid_reg;
+  reg  [     LANES*32-1:0] out_inst_reg;
+  reg  [    LANES*OFF-1:0] out_pc_off_reg;
+  reg  [        LANES-1:0] out_cross_reg;
+  reg  [LANES*FAULT_W-1:0] out_fault_reg;
+  reg  [        LANES-1:0] out_fault_hi_reg;
+  reg  [        PTR_W-1:0] out_ftq_idx_reg;
+  reg  [         PC_W-1:0] out_pc_reg;
+  reg                      out_done_reg;
+  reg                      out_entry_done_reg;
+  reg  [ `AF_IC_WAY_W-1:0] out_way_reg;
+  reg                      out_first_reg;
 
   // Split the block into halfword windows
-  wire [       HW*32-1:0] window;
-  wire [          HW-1:0] full;
-  wire [          HW-1:0] two_uops;
+  wire [        HW*32-1:0] window;
+  wire [           HW-1:0] full;
+  wire [           HW-1:0] two_uops;
 
   genvar pos;
   generate
@@ -133,7 +133,7 @@ module af_predecode (
   // Start offset of the scan
   // The sequential successor of a straddler starts past its second half
   wire skip_hit = skip_valid_reg && !ic_pd_tail && (ic_pd_ftq_idx == skip_idx_reg) &&
-      (ic_pd_pc[P-1:5] == skip_block_reg);
+      (ic_pd_pc[PC_W-1:5] == skip_block_reg);
   wire [OFF-1:0] entry_off = (skip_hit && ic_pd_start_off == {OFF{1'b0}}) ?
       {{(OFF - 1) {1'b0}}, 1'b1} : ic_pd_start_off;
   wire [OFF-1:0] scan_off = resume_valid_reg ? resume_off_reg : entry_off;
@@ -279,17 +279,17 @@ module af_predecode (
   end
 
   // Place the taken instructions into lanes
-  reg [L-1:0] block_valid;
-  reg [L*32-1:0] block_inst;
-  reg [L*OFF-1:0] block_pc_off;
+  reg [LANES-1:0] block_valid;
+  reg [LANES*32-1:0] block_inst;
+  reg [LANES*OFF-1:0] block_pc_off;
   reg [RANK_W-1:0] lane_rank;
   integer k;
 
   always @* begin
-    block_valid  = {L{1'b0}};
-    block_inst   = {L * 32{1'b0}};
-    block_pc_off = {L * OFF{1'b0}};
-    for (k = 0; k < L; k = k + 1) begin
+    block_valid  = {LANES{1'b0}};
+    block_inst   = {LANES * 32{1'b0}};
+    block_pc_off = {LANES * OFF{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
       lane_rank = k[RANK_W-1:0] + 1'b1;
       for (j = 0; j < HW; j = j + 1) begin
         if (take[j] && rank_sum[j*RANK_W+:RANK_W] == lane_rank) begin
@@ -311,7 +311,7 @@ module af_predecode (
 
   wire open_tail = ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg);
   wire open_next = !ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg + 1'b1) &&
-      (ic_pd_pc[P-1:5] == open_next_block_reg);
+      (ic_pd_pc[PC_W-1:5] == open_next_block_reg);
 
   reg [2:0] kind;
   always @* begin
@@ -329,31 +329,31 @@ module af_predecode (
   end
 
   // Form the group
-  reg                    accept;
-  reg [           L-1:0] group_valid;
-  reg [        L*32-1:0] group_inst;
-  reg [       L*OFF-1:0] group_pc_off;
-  reg [           L-1:0] group_cross;
-  reg [        L*FW-1:0] group_fault;
-  reg [           L-1:0] group_fault_hi;
-  reg [           I-1:0] group_ftq_idx;
-  reg [           P-1:0] group_pc;
-  reg                    group_done;
-  reg                    group_entry_done;
-  reg [`AF_IC_WAY_W-1:0] group_way;
-  reg                    group_first;
-  reg                    open_set;
-  reg                    open_clear;
-  reg                    straddle_lane;
+  reg                     accept;
+  reg [        LANES-1:0] group_valid;
+  reg [     LANES*32-1:0] group_inst;
+  reg [    LANES*OFF-1:0] group_pc_off;
+  reg [        LANES-1:0] group_cross;
+  reg [LANES*FAULT_W-1:0] group_fault;
+  reg [        LANES-1:0] group_fault_hi;
+  reg [        PTR_W-1:0] group_ftq_idx;
+  reg [         PC_W-1:0] group_pc;
+  reg                     group_done;
+  reg                     group_entry_done;
+  reg [ `AF_IC_WAY_W-1:0] group_way;
+  reg                     group_first;
+  reg                     open_set;
+  reg                     open_clear;
+  reg                     straddle_lane;
 
   always @* begin
     accept           = 1'b0;
-    group_valid      = {L{1'b0}};
-    group_inst       = {L * 32{1'b0}};
-    group_pc_off     = {L * OFF{1'b0}};
-    group_cross      = {L{1'b0}};
-    group_fault      = {L * FW{1'b0}};
-    group_fault_hi   = {L{1'b0}};
+    group_valid      = {LANES{1'b0}};
+    group_inst       = {LANES * 32{1'b0}};
+    group_pc_off     = {LANES * OFF{1'b0}};
+    group_cross      = {LANES{1'b0}};
+    group_fault      = {LANES * FAULT_W{1'b0}};
+    group_fault_hi   = {LANES{1'b0}};
     group_ftq_idx    = ic_pd_ftq_idx;
     group_pc         = ic_pd_pc;
     group_done       = 1'b1;
@@ -383,10 +383,10 @@ module af_predecode (
         accept = 1'b1;
       end
       GRP_FAULT: begin
-        accept                = 1'b1;
-        group_valid[0]        = 1'b1;
-        group_pc_off[OFF-1:0] = ic_pd_start_off;
-        group_fault[FW-1:0]   = ic_pd_fault;
+        accept                   = 1'b1;
+        group_valid[0]           = 1'b1;
+        group_pc_off[OFF-1:0]    = ic_pd_start_off;
+        group_fault[FAULT_W-1:0] = ic_pd_fault;
       end
       default: begin
         accept           = last_group;
@@ -409,12 +409,12 @@ module af_predecode (
 
     // Complete the straddler from halfword 0, or report the fault on it
     if (straddle_lane) begin
-      group_valid[0]        = 1'b1;
-      group_inst[31:0]      = has_fault ? 32'd0 : {ic_pd_data[15:0], open_half_reg};
-      group_pc_off[OFF-1:0] = LAST_OFF;
-      group_cross[0]        = 1'b1;
-      group_fault[FW-1:0]   = ic_pd_fault;
-      group_fault_hi[0]     = has_fault;
+      group_valid[0]           = 1'b1;
+      group_inst[31:0]         = has_fault ? 32'd0 : {ic_pd_data[15:0], open_half_reg};
+      group_pc_off[OFF-1:0]    = LAST_OFF;
+      group_cross[0]           = 1'b1;
+      group_fault[FAULT_W-1:0] = ic_pd_fault;
+      group_fault_hi[0]        = has_fault;
     end
   end
 
@@ -473,7 +473,7 @@ module af_predecode (
       open_half_reg       <= ic_pd_data[(HW-1)*16+:16];
       open_idx_reg        <= ic_pd_ftq_idx;
       open_pc_reg         <= ic_pd_pc;
-      open_next_block_reg <= ic_pd_pc[P-1:5] + 1'b1;
+      open_next_block_reg <= ic_pd_pc[PC_W-1:5] + 1'b1;
       open_way_reg        <= ic_pd_way;
       open_first_reg      <= ic_pd_first;
     end
@@ -491,11 +491,11 @@ module af_predecode (
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg      <= 1'b0;
-      out_inst_valid_reg <= {L{1'b0}};
+      out_inst_valid_reg <= {LANES{1'b0}};
     end else begin
       out_valid_reg <= out_valid_next;
       if (load) out_inst_valid_reg <= group_valid;
-      else if (!out_valid_next) out_inst_valid_reg <= {L{1'b0}};
+      else if (!out_valid_next) out_inst_valid_reg <= {LANES{1'b0}};
     end
   end
 

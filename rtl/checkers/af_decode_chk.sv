@@ -21,8 +21,8 @@ module af_decode_chk (
     input logic [                        4:0] pos_sum
 );
 
-  localparam int L = `AF_DEC_LANES;
-  localparam int U = `AF_UOP_W;
+  localparam int LANES = `AF_DEC_LANES;
+  localparam int UOP_W = `AF_UOP_W;
 
   // Nothing leaves during reset
   a_reset_idle :
@@ -65,10 +65,10 @@ module af_decode_chk (
       pd_dec_valid && dec_pd_ready |-> (pos_sum <= 5'd8));
 
   // Every exception micro-op ends its instruction and has no operands
-  for (genvar lane = 0; lane < L; lane++) begin : g_uop
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_uop
     // The checks below read only some of the fields
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [U-1:0] uop = dec_uq_uop[lane*U+:U];
+    wire [UOP_W-1:0] uop = dec_uq_uop[lane*UOP_W+:UOP_W];
     /* verilator lint_on UNUSEDSIGNAL */
     a_exc_shape :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,27 +32,27 @@ module af_ftq_chk (
     input logic [  `AF_FTQ_IDX_W-1:0] redir_slot
 );
 
-  localparam int I = `AF_FTQ_PTR_W;
-  localparam int X = `AF_FTQ_IDX_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
+  localparam int IDX_W = `AF_FTQ_IDX_W;
   localparam int DEPTH = `AF_FTQ_DEPTH;
   localparam int UPDQ_DEPTH = `AF_UPDQ_DEPTH;
 
   // Offsets from the head
-  logic [I-1:0] tail_off;
-  logic [I-1:0] verified_off;
-  logic [I-1:0] fetch_off;
-  logic [I-1:0] prefetch_off;
-  logic [I-1:0] ovr_off;
-  logic [X-1:0] rs_off;
-  logic [  1:0] cmt_count;
-  logic [  1:0] wr_count;
+  logic [PTR_W-1:0] tail_off;
+  logic [PTR_W-1:0] verified_off;
+  logic [PTR_W-1:0] fetch_off;
+  logic [PTR_W-1:0] prefetch_off;
+  logic [PTR_W-1:0] ovr_off;
+  logic [IDX_W-1:0] rs_off;
+  logic [1:0] cmt_count;
+  logic [1:0] wr_count;
 
   assign tail_off     = tail - head;
   assign verified_off = verified - head;
   assign fetch_off    = fetch - head;
   assign prefetch_off = prefetch - head;
   assign ovr_off      = bpu_ovr_idx - head;
-  assign rs_off       = rs_ftq_idx - head[X-1:0];
+  assign rs_off       = rs_ftq_idx - head[IDX_W-1:0];
   assign cmt_count    = 2'(cmt_valid[0]) + 2'(cmt_valid[1]);
   assign wr_count     = 2'(bpu_wr_valid[0]) + 2'(bpu_wr_valid[1]);
 
@@ -75,12 +75,12 @@ module af_ftq_chk (
   // Restart index inside the live entries
   a_redirect_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_valid && !rs_flush |-> I'(rs_off) < tail_off)
+    rs_valid && !rs_flush |-> PTR_W'(rs_off) < tail_off)
   else $error("af_ftq_chk: redirect index outside the live entries");
 
   a_flush_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_valid && rs_flush && written |-> I'(rs_off) <= tail_off)
+    rs_valid && rs_flush && written |-> PTR_W'(rs_off) <= tail_off)
   else $error("af_ftq_chk: flush index outside the live entries");
 
   // Commit records name the head pair
@@ -90,27 +90,27 @@ module af_ftq_chk (
 
   a_cmt_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmt_valid[0] |-> cmt_ftq_idx[X-1:0] == head[X-1:0] && tail_off != '0)
+    cmt_valid[0] |-> cmt_ftq_idx[IDX_W-1:0] == head[IDX_W-1:0] && tail_off != '0)
   else $error("af_ftq_chk: commit record 0 does not name the oldest live entry");
 
   a_cmt_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmt_valid[1] |-> cmt_ftq_idx[2*X-1:X] == X'(head[X-1:0] + 1'b1) && tail_off > I'(1))
+    cmt_valid[1] |-> cmt_ftq_idx[2*IDX_W-1:IDX_W] == IDX_W'(head[IDX_W-1:0] + 1'b1) && tail_off > PTR_W'(1))
   else $error("af_ftq_chk: commit record 1 does not name the entry after record 0");
 
   a_cmt_verified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmt_valid[0] |-> I'(cmt_count) <= verified_off)
+    cmt_valid[0] |-> PTR_W'(cmt_count) <= verified_off)
   else $error("af_ftq_chk: commit record for an entry not yet verified");
 
   a_cmt_before_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_valid && rs_flush && written |-> X'(cmt_count) <= rs_off)
+    rs_valid && rs_flush && written |-> IDX_W'(cmt_count) <= rs_off)
   else $error("af_ftq_chk: commit record for the flushed entry or a younger one");
 
   a_cmt_before_redirect :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_valid && !rs_flush |-> X'(cmt_count) <= rs_off + 1'b1)
+    rs_valid && !rs_flush |-> IDX_W'(cmt_count) <= rs_off + 1'b1)
   else $error("af_ftq_chk: commit record younger than the redirected entry");
 
   // Allocation
@@ -126,13 +126,13 @@ module af_ftq_chk (
 
   a_wr_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |-> tail_off + I'(wr_count) <= I'(DEPTH))
+    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |-> tail_off + PTR_W'(wr_count) <= PTR_W'(DEPTH))
   else $error("af_ftq_chk: FTQ write over a live entry");
 
   // Verify and override stay inside the written entries
   a_verify_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !rs_valid && !bpu_ovr_valid |-> bpu_verify != 2'd3 && verified_off + I'(bpu_verify) <= tail_off)
+    !rs_valid && !bpu_ovr_valid |-> bpu_verify != 2'd3 && verified_off + PTR_W'(bpu_verify) <= tail_off)
   else $error("af_ftq_chk: verify past the tail");
 
   a_ovr_range :
@@ -144,7 +144,7 @@ module af_ftq_chk (
   // discards, so the FTQ may write its fields without looking at the restart
   a_ovr_dead_on_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rs_valid && bpu_ovr_valid |-> ovr_off >= I'(rs_off) + I'(!rs_flush))
+    rs_valid && bpu_ovr_valid |-> ovr_off >= PTR_W'(rs_off) + PTR_W'(!rs_flush))
   else $error("af_ftq_chk: override of an entry that stays live across a restart");
 
   // Consumers take only what is offered
@@ -168,18 +168,18 @@ module af_ftq_chk (
   a_held_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     redir_valid && !rs_valid && !bpu_ovr_valid |->
-      (!bpu_wr_valid[0] || tail[X-1:0] != redir_slot)
-      && (!bpu_wr_valid[1] || X'(tail[X-1:0] + 1'b1) != redir_slot))
+      (!bpu_wr_valid[0] || tail[IDX_W-1:0] != redir_slot)
+      && (!bpu_wr_valid[1] || IDX_W'(tail[IDX_W-1:0] + 1'b1) != redir_slot))
   else $error("af_ftq_chk: entry write on the slot of a held truncation");
 
   a_held_no_override :
   assert property (@(posedge clk) disable iff (!rst_n)
-    redir_valid && !rs_valid && bpu_ovr_valid |-> bpu_ovr_idx[X-1:0] != redir_slot)
+    redir_valid && !rs_valid && bpu_ovr_valid |-> bpu_ovr_idx[IDX_W-1:0] != redir_slot)
   else $error("af_ftq_chk: override on the slot of a held truncation");
 
   a_held_fetch_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    redir_valid |-> fetch[X-1:0] != redir_slot && X'(fetch[X-1:0] + 1'b1) != redir_slot)
+    redir_valid |-> fetch[IDX_W-1:0] != redir_slot && IDX_W'(fetch[IDX_W-1:0] + 1'b1) != redir_slot)
   else $error("af_ftq_chk: fetch pair reads the slot of a held truncation");
 
   // Update queue space
@@ -196,7 +196,7 @@ module af_ftq_chk (
   // Pointer order
   a_ptr_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tail_off <= I'(DEPTH) && verified_off <= tail_off)
+    tail_off <= PTR_W'(DEPTH) && verified_off <= tail_off)
   else $error("af_ftq_chk: head, verified and tail out of order");
 
   a_ptr_fetch :
@@ -211,17 +211,17 @@ module af_ftq_chk (
 
   a_alloc_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_alloc_ok == (tail_off <= I'(DEPTH - 4) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+    ftq_alloc_ok == (tail_off <= PTR_W'(DEPTH - 4) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
   else $error("af_ftq_chk: alloc_ok does not match the free entries");
 
   a_restart_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_restart_ok == (tail_off <= I'(DEPTH - 2) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+    ftq_restart_ok == (tail_off <= PTR_W'(DEPTH - 2) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
   else $error("af_ftq_chk: restart_ok does not match the free entries");
 
   // Corner cases reached
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) tail_off == I'(DEPTH));
+  cover property (@(posedge clk) disable iff (!rst_n) tail_off == PTR_W'(DEPTH));
   c_restart_wait :
   cover property (@(posedge clk) disable iff (!rst_n) restart_pending && !ftq_restart_ok);
   c_updq_full :
@@ -232,8 +232,8 @@ module af_ftq_chk (
   cover property (@(posedge clk) disable iff (!rst_n) redir_valid && rs_valid);
   c_held_commit :
   cover property (@(posedge clk) disable iff (!rst_n)
-    redir_valid && cmt_valid[0] && (head[X-1:0] == redir_slot
-      || cmt_valid[1] && X'(head[X-1:0] + 1'b1) == redir_slot));
+    redir_valid && cmt_valid[0] && (head[IDX_W-1:0] == redir_slot
+      || cmt_valid[1] && IDX_W'(head[IDX_W-1:0] + 1'b1) == redir_slot));
 
 endmodule
 

@@ -61,9 +61,9 @@ module af_icache_chk #(
     input logic                               skid_valid
 );
 
-  localparam int I = `AF_FTQ_PTR_W;
-  localparam int N = `AF_MSHRS;
-  localparam int ACC_W = `AF_PC_W + 2 * `AF_OFF_W + I + 2;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
+  localparam int MSHRS = `AF_MSHRS;
+  localparam int ACC_W = `AF_PC_W + 2 * `AF_OFF_W + PTR_W + 2;
 
   logic fence;
   assign fence = rs_valid && rs_flush && rs_flush_kind == `AF_FLUSH_FENCEI;
@@ -72,10 +72,10 @@ module af_icache_chk #(
   logic demand_drop;
   assign demand_drop = rs_valid || fetch_ic_kill;
 
-  function automatic logic younger(input logic [I-1:0] idx, input logic [I-1:0] ovr);
-    logic [I-1:0] distance;
+  function automatic logic younger(input logic [PTR_W-1:0] idx, input logic [PTR_W-1:0] ovr);
+    logic [PTR_W-1:0] distance;
     distance = idx - ovr;
-    return distance != '0 && distance <= I'(`AF_FTQ_DEPTH);
+    return distance != '0 && distance <= PTR_W'(`AF_FTQ_DEPTH);
   endfunction
 
   // ITLB timing
@@ -149,9 +149,7 @@ module af_icache_chk #(
 
   // A kill comes only in cycle 2 of a restart
   a_kill_cycle2 :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> $past(
-      rs_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> $past(rs_valid, 2));
 
   // No block of the first entry is left after a kill
   a_kill_first :
@@ -169,16 +167,16 @@ module af_icache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fence |=> valid_bits == '0);
 
   // Track MSHRs that FENCE.I barred
-  logic [N-1:0] busy_reg;
-  logic [N-1:0] barred_reg;
+  logic [MSHRS-1:0] busy_reg;
+  logic [MSHRS-1:0] barred_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_reg   <= '0;
       barred_reg <= '0;
     end else begin
-      logic [N-1:0] busy;
-      logic [N-1:0] barred;
+      logic [MSHRS-1:0] busy;
+      logic [MSHRS-1:0] barred;
       busy   = busy_reg;
       barred = barred_reg;
       if (mq_req_valid && mq_req_ready) busy[mq_req_id] = 1'b1;
@@ -219,8 +217,13 @@ module af_icache_chk #(
         a_no_duplicate_line :
         assert (way == int'(fill_way) || !valid_bits[int'(set)*WAYS+way]
                 || tag_mirror[set][way] != mq_fill_line[SET_W+:TAG_W])
-        else $error("af_icache_chk: line %h made valid in way %0d while way %0d of its set holds it",
-                    mq_fill_line, fill_way, way);
+        else
+          $error(
+              "af_icache_chk: line %h made valid in way %0d while way %0d of its set holds it",
+              mq_fill_line,
+              fill_way,
+              way
+          );
       end
     end
   end
@@ -243,7 +246,7 @@ module af_icache_chk #(
       end
       if (bpu_ovr_valid) begin
         for (int k = order_q.size() - 1; k >= 0; k--) begin
-          if (younger(order_q[k][I+1:2], bpu_ovr_idx)) order_q.delete(k);
+          if (younger(order_q[k][PTR_W+1:2], bpu_ovr_idx)) order_q.delete(k);
         end
       end
       if (rs_valid) order_q.delete();

@@ -44,7 +44,7 @@ module af_icache_miss_chk (
     input logic [`AF_MSHRS*`AF_LINE_W-1:0] line
 );
 
-  localparam int N = `AF_MSHRS;
+  localparam int MSHRS = `AF_MSHRS;
   localparam int LW = `AF_LINE_W;
   localparam int ID_N = 1 << `AF_AXI_ID_W;
 
@@ -109,7 +109,7 @@ module af_icache_miss_chk (
       m_axi_arvalid && m_axi_arready |-> !outstanding_reg[m_axi_arid]);
 
   a_out_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= N);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MSHRS);
 
   // Read channel
   a_rready :
@@ -138,12 +138,12 @@ module af_icache_miss_chk (
       mq_req_line
   ))));
 
-  function automatic logic [N-1:0] match_mask(input logic [LW-1:0] req_line);
-    for (int i = 0; i < N; i++) match_mask[i] = line[i*LW+:LW] == req_line;
+  function automatic logic [MSHRS-1:0] match_mask(input logic [LW-1:0] req_line);
+    for (int i = 0; i < MSHRS; i++) match_mask[i] = line[i*LW+:LW] == req_line;
   endfunction
 
-  for (genvar a = 0; a < N; a++) begin : g_unique
-    for (genvar b = a + 1; b < N; b++) begin : g_pair
+  for (genvar a = 0; a < MSHRS; a++) begin : g_unique
+    for (genvar b = a + 1; b < MSHRS; b++) begin : g_pair
       a_one_live_per_line :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(busy[a] && busy[b] && !barred[a] && !barred[b] && line[a*LW+:LW] == line[b*LW+:LW]));
@@ -230,7 +230,7 @@ module af_icache_miss_chk (
       any_busy = 1'b0;
       any_full = 1'b0;
       any_half = 1'b0;
-      for (int i = 0; i < N; i++) begin
+      for (int i = 0; i < MSHRS; i++) begin
         any_busy |= busy[i] && !barred[i];
         any_full |= busy[i] && !barred[i] && arrived[i] && !err[i] && written[2*i+:2] == 2'b00;
         any_half |= busy[i] && !barred[i] && ^written[2*i+:2];

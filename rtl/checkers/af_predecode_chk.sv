@@ -27,10 +27,10 @@ module af_predecode_chk (
     input logic                                 work
 );
 
-  localparam int L = `AF_DEC_LANES;
+  localparam int LANES = `AF_DEC_LANES;
   localparam int OFF = `AF_OFF_W;
-  localparam int FW = `AF_FAULT_W;
-  localparam int I = `AF_FTQ_PTR_W;
+  localparam int FAULT_W = `AF_FAULT_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
 
   // Micro-ops that decode makes of a raw encoding
   // The weight depends on the opcode and funct fields only.
@@ -49,7 +49,7 @@ module af_predecode_chk (
   logic [4:0] group_uops;
   always_comb begin
     group_uops = '0;
-    for (int lane = 0; lane < L; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (pd_dec_inst_valid[lane]) group_uops += 5'(uop_weight(pd_dec_inst[lane*32+:32]));
     end
   end
@@ -100,7 +100,7 @@ module af_predecode_chk (
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) pd_dec_valid |-> (group_uops <= 5'd8));
 
-  for (genvar lane = 1; lane < L; lane++) begin : g_order
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_order
     a_offset_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         pd_dec_valid && pd_dec_inst_valid[lane] |->
@@ -117,12 +117,12 @@ module af_predecode_chk (
   a_fault_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       pd_dec_valid && (pd_dec_fault != '0) |->
-      (pd_dec_inst_valid == 8'h01) && (pd_dec_fault[L*FW-1:FW] == '0));
+      (pd_dec_inst_valid == 8'h01) && (pd_dec_fault[LANES*FAULT_W-1:FAULT_W] == '0));
 
   a_fault_hi_on_straddler :
   assert property (@(posedge clk) disable iff (!rst_n)
       pd_dec_valid && (pd_dec_fault_hi != '0) |->
-      (pd_dec_fault_hi == 8'h01) && pd_dec_cross[0] && (pd_dec_fault[FW-1:0] != '0));
+      (pd_dec_fault_hi == 8'h01) && pd_dec_cross[0] && (pd_dec_fault[FAULT_W-1:0] != '0));
 
   // Only the last group of an access or entry has no instruction
   a_empty_ends :
@@ -130,10 +130,10 @@ module af_predecode_chk (
       pd_dec_valid && (pd_dec_inst_valid == '0) |-> pd_dec_done || pd_dec_entry_done);
 
   // Track the last access taken that was not a tail
-  logic         prior_valid;
-  logic [I-1:0] prior_idx;
-  logic         prior_end_last;
-  logic         taken;
+  logic             prior_valid;
+  logic [PTR_W-1:0] prior_idx;
+  logic             prior_end_last;
+  logic             taken;
   assign taken = work && pd_ic_ready;
 
   always_ff @(posedge clk) begin

@@ -7,7 +7,7 @@
 /* verilator lint_off WIDTHTRUNC */
 package af_ftq_model_pkg;
 
-  localparam int P = `AF_PC_W;
+  localparam int PC_W = `AF_PC_W;
   localparam int DEPTH = `AF_FTQ_DEPTH;
   localparam int UPDQ_DEPTH = `AF_UPDQ_DEPTH;
   localparam int UPD_W = `AF_UPD_W;
@@ -15,22 +15,22 @@ package af_ftq_model_pkg;
   typedef bit [UPD_W-1:0] upd_rec_t;
 
   typedef struct {
-    bit [P-1:0]              start_pc;
+    bit [PC_W-1:0]           start_pc;
     bit [3:0]                end_off;
     bit                      taken;
     bit [2:0]                kind;
-    bit [P-1:0]              target;
+    bit [PC_W-1:0]           target;
     bit [`AF_META_W-1:0]     meta;
     bit [`AF_HIST_W-1:0]     hist;
     bit [`AF_RAS_CKPT_W-1:0] ras;
   } entry_t;
 
   typedef struct {
-    bit [3:0]   pc_off;
-    bit [2:0]   hw_len;
-    bit [2:0]   kind;
-    bit         taken;
-    bit [P-1:0] target;
+    bit [3:0]      pc_off;
+    bit [2:0]      hw_len;
+    bit [2:0]      kind;
+    bit            taken;
+    bit [PC_W-1:0] target;
   } exit_t;
 
   // One cycle of inputs

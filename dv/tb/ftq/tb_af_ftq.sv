@@ -9,72 +9,72 @@ module tb_af_ftq;
 
   import af_ftq_model_pkg::*;
 
-  localparam int I = `AF_FTQ_PTR_W;
-  localparam int X = `AF_FTQ_IDX_W;
-  localparam int G = `AF_GRP_ENTRIES;
-  localparam int W = `AF_UPD_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
+  localparam int IDX_W = `AF_FTQ_IDX_W;
+  localparam int GRP_ENTRIES = `AF_GRP_ENTRIES;
+  localparam int UPD_W = `AF_UPD_W;
   localparam int WATCHDOG_CYCLES = 4000;
   localparam int MAX_REPORTS = 20;
 
   // DUT ports
-  logic                        clk;
-  logic                        rst_n;
-  logic                        rs_valid;
-  logic                        rs_flush;
-  logic [               X-1:0] rs_ftq_idx;
-  logic [                 3:0] rs_pc_off;
-  logic [                 2:0] rs_hw_len;
-  logic [                 2:0] rs_kind;
-  logic                        rs_taken;
-  logic [               P-1:0] rs_target;
-  logic [                 1:0] cmt_valid;
-  logic [             2*X-1:0] cmt_ftq_idx;
-  logic [                 7:0] cmt_pc_off;
-  logic [                 5:0] cmt_hw_len;
-  logic [                 5:0] cmt_kind;
-  logic [                 1:0] cmt_taken;
-  logic [             2*P-1:0] cmt_target;
-  logic [                 1:0] bpu_wr_valid;
-  logic [             2*P-1:0] bpu_wr_start_pc;
-  logic [                 7:0] bpu_wr_end_off;
-  logic [                 1:0] bpu_wr_taken;
-  logic [                 5:0] bpu_wr_kind;
-  logic [             2*P-1:0] bpu_wr_target;
-  logic [    2*`AF_META_W-1:0] bpu_wr_meta;
-  logic [    2*`AF_HIST_W-1:0] bpu_wr_hist;
-  logic [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
-  logic [                 1:0] bpu_verify;
-  logic                        bpu_ovr_valid;
-  logic [               I-1:0] bpu_ovr_idx;
-  logic [                 3:0] bpu_ovr_end_off;
-  logic                        bpu_ovr_taken;
-  logic [                 2:0] bpu_ovr_kind;
-  logic [               P-1:0] bpu_ovr_target;
-  logic [      `AF_META_W-1:0] bpu_ovr_meta;
-  logic [               I-1:0] ftq_tail;
-  logic                        ftq_alloc_ok;
-  logic                        ftq_restart_ok;
-  logic [               P-1:0] ftq_rs_start_pc;
-  logic [      `AF_HIST_W-1:0] ftq_rs_hist;
-  logic [  `AF_RAS_CKPT_W-1:0] ftq_rs_ras;
-  logic [                 1:0] ftq_upd_valid;
-  logic [             2*W-1:0] ftq_upd_rec;
-  logic [                 1:0] bpu_upd_take;
-  logic [                 1:0] ftq_fetch_valid;
-  logic [               I-1:0] ftq_fetch_idx;
-  logic [             2*P-1:0] ftq_fetch_start_pc;
-  logic [                 7:0] ftq_fetch_end_off;
-  logic [                 1:0] fetch_ftq_take;
-  logic                        ftq_pf_valid;
-  logic [               I-1:0] ftq_pf_idx;
-  logic [               P-1:0] ftq_pf_pc;
-  logic                        ic_pf_take;
-  logic [               I-1:0] uq_align_idx;
-  logic [                 3:0] ftq_align_end_off;
-  logic                        ftq_align_taken;
-  logic [             G*I-1:0] uq_grp_idx;
-  logic [             G*P-1:0] ftq_grp_start_pc;
-  logic [             G*P-1:0] ftq_grp_target;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         rs_valid;
+  logic                         rs_flush;
+  logic [            IDX_W-1:0] rs_ftq_idx;
+  logic [                  3:0] rs_pc_off;
+  logic [                  2:0] rs_hw_len;
+  logic [                  2:0] rs_kind;
+  logic                         rs_taken;
+  logic [             PC_W-1:0] rs_target;
+  logic [                  1:0] cmt_valid;
+  logic [          2*IDX_W-1:0] cmt_ftq_idx;
+  logic [                  7:0] cmt_pc_off;
+  logic [                  5:0] cmt_hw_len;
+  logic [                  5:0] cmt_kind;
+  logic [                  1:0] cmt_taken;
+  logic [           2*PC_W-1:0] cmt_target;
+  logic [                  1:0] bpu_wr_valid;
+  logic [           2*PC_W-1:0] bpu_wr_start_pc;
+  logic [                  7:0] bpu_wr_end_off;
+  logic [                  1:0] bpu_wr_taken;
+  logic [                  5:0] bpu_wr_kind;
+  logic [           2*PC_W-1:0] bpu_wr_target;
+  logic [     2*`AF_META_W-1:0] bpu_wr_meta;
+  logic [     2*`AF_HIST_W-1:0] bpu_wr_hist;
+  logic [ 2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
+  logic [                  1:0] bpu_verify;
+  logic                         bpu_ovr_valid;
+  logic [            PTR_W-1:0] bpu_ovr_idx;
+  logic [                  3:0] bpu_ovr_end_off;
+  logic                         bpu_ovr_taken;
+  logic [                  2:0] bpu_ovr_kind;
+  logic [             PC_W-1:0] bpu_ovr_target;
+  logic [       `AF_META_W-1:0] bpu_ovr_meta;
+  logic [            PTR_W-1:0] ftq_tail;
+  logic                         ftq_alloc_ok;
+  logic                         ftq_restart_ok;
+  logic [             PC_W-1:0] ftq_rs_start_pc;
+  logic [       `AF_HIST_W-1:0] ftq_rs_hist;
+  logic [   `AF_RAS_CKPT_W-1:0] ftq_rs_ras;
+  logic [                  1:0] ftq_upd_valid;
+  logic [          2*UPD_W-1:0] ftq_upd_rec;
+  logic [                  1:0] bpu_upd_take;
+  logic [                  1:0] ftq_fetch_valid;
+  logic [            PTR_W-1:0] ftq_fetch_idx;
+  logic [           2*PC_W-1:0] ftq_fetch_start_pc;
+  logic [                  7:0] ftq_fetch_end_off;
+  logic [                  1:0] fetch_ftq_take;
+  logic                         ftq_pf_valid;
+  logic [            PTR_W-1:0] ftq_pf_idx;
+  logic [             PC_W-1:0] ftq_pf_pc;
+  logic                         ic_pf_take;
+  logic [            PTR_W-1:0] uq_align_idx;
+  logic [                  3:0] ftq_align_end_off;
+  logic                         ftq_align_taken;
+  logic [GRP_ENTRIES*PTR_W-1:0] uq_grp_idx;
+  logic [ GRP_ENTRIES*PC_W-1:0] ftq_grp_start_pc;
+  logic [ GRP_ENTRIES*PC_W-1:0] ftq_grp_target;
 
   af_ftq dut (
       .clk               (clk),
@@ -204,11 +204,11 @@ module tb_af_ftq;
 
   function automatic entry_t random_entry();
     entry_t e;
-    e.start_pc = {$urandom, $urandom} & {{(P - 1) {1'b1}}, 1'b0};
+    e.start_pc = {$urandom, $urandom} & {{(PC_W - 1) {1'b1}}, 1'b0};
     e.end_off  = $urandom;
     e.taken    = $urandom;
     e.kind     = rnd(6);
-    e.target   = {$urandom, $urandom} & {{(P - 1) {1'b1}}, 1'b0};
+    e.target   = {$urandom, $urandom} & {{(PC_W - 1) {1'b1}}, 1'b0};
     e.meta     = $urandom;
     e.hist     = {$urandom, $urandom};
     e.ras      = $urandom;
@@ -221,7 +221,7 @@ module tb_af_ftq;
     x.hw_len = 1 + rnd(4);
     x.kind   = rnd(6);
     x.taken  = $urandom;
-    x.target = {$urandom, $urandom} & {{(P - 1) {1'b1}}, 1'b0};
+    x.target = {$urandom, $urandom} & {{(PC_W - 1) {1'b1}}, 1'b0};
     return x;
   endfunction
 
@@ -367,22 +367,22 @@ module tb_af_ftq;
     ic_pf_take      = s.pf_take;
     uq_align_idx    = s.align_idx;
     for (int i = 0; i < 2; i++) begin
-      cmt_ftq_idx[i*X+:X]                          = s.cmt_idx[i];
+      cmt_ftq_idx[i*IDX_W+:IDX_W]                  = s.cmt_idx[i];
       cmt_pc_off[i*4+:4]                           = s.cmt_exit[i].pc_off;
       cmt_hw_len[i*3+:3]                           = s.cmt_exit[i].hw_len;
       cmt_kind[i*3+:3]                             = s.cmt_exit[i].kind;
       cmt_taken[i]                                 = s.cmt_exit[i].taken;
-      cmt_target[i*P+:P]                           = s.cmt_exit[i].target;
-      bpu_wr_start_pc[i*P+:P]                      = s.wr[i].start_pc;
+      cmt_target[i*PC_W+:PC_W]                     = s.cmt_exit[i].target;
+      bpu_wr_start_pc[i*PC_W+:PC_W]                = s.wr[i].start_pc;
       bpu_wr_end_off[i*4+:4]                       = s.wr[i].end_off;
       bpu_wr_taken[i]                              = s.wr[i].taken;
       bpu_wr_kind[i*3+:3]                          = s.wr[i].kind;
-      bpu_wr_target[i*P+:P]                        = s.wr[i].target;
+      bpu_wr_target[i*PC_W+:PC_W]                  = s.wr[i].target;
       bpu_wr_meta[i*`AF_META_W+:`AF_META_W]        = s.wr[i].meta;
       bpu_wr_hist[i*`AF_HIST_W+:`AF_HIST_W]        = s.wr[i].hist;
       bpu_wr_ras[i*`AF_RAS_CKPT_W+:`AF_RAS_CKPT_W] = s.wr[i].ras;
     end
-    for (int g = 0; g < G; g++) uq_grp_idx[g*I+:I] = s.grp_idx[g];
+    for (int g = 0; g < GRP_ENTRIES; g++) uq_grp_idx[g*PTR_W+:PTR_W] = s.grp_idx[g];
   endtask
 
   function automatic void compare(stim_t s);
@@ -412,10 +412,12 @@ module tb_af_ftq;
       check(ftq_upd_valid[i] === v, $sformatf(
             "ftq_upd_valid[%0d] %b, expected %b", i, ftq_upd_valid[i], v));
       if (v) begin
-        check(
-            ftq_upd_rec[i*W+:W] === model.updq[i], $sformatf(
-            "update record %0d\n  got      %h\n  expected %h", i, ftq_upd_rec[i*W+:W], model.updq[i]
-            ));
+        check(ftq_upd_rec[i*UPD_W+:UPD_W] === model.updq[i], $sformatf(
+              "update record %0d\n  got      %h\n  expected %h",
+              i,
+              ftq_upd_rec[i*UPD_W+:UPD_W],
+              model.updq[i]
+              ));
       end
     end
 
@@ -429,7 +431,7 @@ module tb_af_ftq;
       if (v) begin
         slot = int'((model.fetch + i) % DEPTH);
         check(
-            ftq_fetch_start_pc[i*P+:P] === model.slot[slot].start_pc && ftq_fetch_end_off[i*4+:4] === model.slot[slot].end_off,
+            ftq_fetch_start_pc[i*PC_W+:PC_W] === model.slot[slot].start_pc && ftq_fetch_end_off[i*4+:4] === model.slot[slot].end_off,
             $sformatf("fetch entry %0d fields", i));
       end
     end
@@ -445,17 +447,17 @@ module tb_af_ftq;
     end
 
     // Queue read ports
-    slot = int'(s.align_idx[X-1:0]);
+    slot = int'(s.align_idx[IDX_W-1:0]);
     if (model.live_slot(slot)) begin
       check(
           ftq_align_end_off === model.slot[slot].end_off && ftq_align_taken === model.slot[slot].taken,
           $sformatf("align read of slot %0d", slot));
     end
-    for (int g = 0; g < G; g++) begin
-      slot = int'(s.grp_idx[g][X-1:0]);
+    for (int g = 0; g < GRP_ENTRIES; g++) begin
+      slot = int'(s.grp_idx[g][IDX_W-1:0]);
       if (model.live_slot(slot)) begin
         check(
-            ftq_grp_start_pc[g*P+:P] === model.slot[slot].start_pc && ftq_grp_target[g*P+:P] === model.slot[slot].target,
+            ftq_grp_start_pc[g*PC_W+:PC_W] === model.slot[slot].start_pc && ftq_grp_target[g*PC_W+:PC_W] === model.slot[slot].target,
             $sformatf("group read %0d of slot %0d", g, slot));
       end
     end

@@ -8,23 +8,23 @@ module tb;
   parameter int WATCHDOG = 2000;
   parameter int OVERRIDES = 800;
 
-  localparam int L = `AF_DEC_LANES;
-  localparam int P = `AF_PC_W;
-  localparam int I = `AF_FTQ_PTR_W;
+  localparam int LANES = `AF_DEC_LANES;
+  localparam int PC_W = `AF_PC_W;
+  localparam int PTR_W = `AF_FTQ_PTR_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic rs_valid = 1'b0;
   logic bpu_ovr_valid = 1'b0;
-  logic [I-1:0] bpu_ovr_idx = '0;
+  logic [PTR_W-1:0] bpu_ovr_idx = '0;
 
   logic ic_pd_valid;
   logic pd_ic_ready;
   logic [255:0] ic_pd_data;
-  logic [P-1:0] ic_pd_pc;
+  logic [PC_W-1:0] ic_pd_pc;
   logic [3:0] ic_pd_start_off;
   logic [3:0] ic_pd_end_off;
-  logic [I-1:0] ic_pd_ftq_idx;
+  logic [PTR_W-1:0] ic_pd_ftq_idx;
   logic ic_pd_tail;
   logic ic_pd_first;
   logic [3:0] fetch_first_end_off = 4'd15;
@@ -33,14 +33,14 @@ module tb;
 
   logic pd_dec_valid;
   logic dec_pd_ready;
-  logic [L-1:0] pd_dec_inst_valid;
-  logic [L*32-1:0] pd_dec_inst;
-  logic [L*4-1:0] pd_dec_pc_off;
-  logic [L-1:0] pd_dec_cross;
-  logic [L*2-1:0] pd_dec_fault;
-  logic [L-1:0] pd_dec_fault_hi;
-  logic [I-1:0] pd_dec_ftq_idx;
-  logic [P-1:0] pd_dec_pc;
+  logic [LANES-1:0] pd_dec_inst_valid;
+  logic [LANES*32-1:0] pd_dec_inst;
+  logic [LANES*4-1:0] pd_dec_pc_off;
+  logic [LANES-1:0] pd_dec_cross;
+  logic [LANES*2-1:0] pd_dec_fault;
+  logic [LANES-1:0] pd_dec_fault_hi;
+  logic [PTR_W-1:0] pd_dec_ftq_idx;
+  logic [PC_W-1:0] pd_dec_pc;
   logic pd_dec_done;
   logic pd_dec_entry_done;
   logic [2:0] pd_dec_way;
@@ -52,7 +52,7 @@ module tb;
 
   typedef struct {
     logic [15:0] hw[16];
-    logic [P-1:0] pc;
+    logic [PC_W-1:0] pc;
     int start_off;
     int end_off;
     int idx;
@@ -64,13 +64,13 @@ module tb;
 
   typedef struct {
     int count;
-    logic [31:0] inst[L];
-    int pc_off[L];
-    bit crosses[L];
-    int fault[L];
-    bit fault_hi[L];
+    logic [31:0] inst[LANES];
+    int pc_off[LANES];
+    bit crosses[LANES];
+    int fault[LANES];
+    bit fault_hi[LANES];
     int idx;
-    logic [P-1:0] pc;
+    logic [PC_W-1:0] pc;
     bit done;
     bit entry_done;
     int serial;
@@ -78,23 +78,23 @@ module tb;
 
   access_t stimulus[$];
   group_t expected[$];
-  logic [15:0] memory[logic [P-1:0]][16];
+  logic [15:0] memory[logic [PC_W-1:0]][16];
 
   // Model state: the entry whose straddler waits for its second half
   bit open_valid;
   logic [15:0] open_half;
   int open_idx;
-  logic [P-1:0] open_pc;
+  logic [PC_W-1:0] open_pc;
   bit skip_valid;
   int skip_idx;
-  logic [P-1:0] skip_pc;
+  logic [PC_W-1:0] skip_pc;
 
   int checked_groups;
   int errors;
   int restarts;
 
   // Generator state
-  logic [P-1:0] run_pc;
+  logic [PC_W-1:0] run_pc;
   int run_start;
   bit run_first;
   int first_end_off = 15;
@@ -157,7 +157,7 @@ module tb;
     return 1;
   endfunction
 
-  function automatic group_t empty_group(int idx, logic [P-1:0] pc, bit done, bit entry_done);
+  function automatic group_t empty_group(int idx, logic [PC_W-1:0] pc, bit done, bit entry_done);
     group_t g;
     g.count = 0;
     g.idx = idx;
@@ -165,7 +165,7 @@ module tb;
     g.done = done;
     g.entry_done = entry_done;
     g.serial = model_serial;
-    for (int k = 0; k < L; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       g.inst[k] = 0;
       g.pc_off[k] = 0;
       g.crosses[k] = 0;
@@ -192,7 +192,7 @@ module tb;
 
     scan = a.start_off;
     if (skip_valid && !a.tail && !open_valid) begin
-      if (a.idx == skip_idx && a.pc[P-1:5] == skip_pc[P-1:5] && scan == 0) scan = 1;
+      if (a.idx == skip_idx && a.pc[PC_W-1:5] == skip_pc[PC_W-1:5] && scan == 0) scan = 1;
       skip_valid = 0;
     end
     if (open_valid) begin
@@ -213,7 +213,7 @@ module tb;
         return;
       end
       g = empty_group(open_idx, open_pc, 0, 1);
-      if (!a.tail && a.idx == ((open_idx + 1) % 64) && a.pc[P-1:5] == open_pc[P-1:5] + 1) begin
+      if (!a.tail && a.idx == ((open_idx + 1) % 64) && a.pc[PC_W-1:5] == open_pc[PC_W-1:5] + 1) begin
         g.count = 1;
         g.inst[0] = a.fault ? 0 : {a.hw[0], open_half};
         g.pc_off[0] = 15;
@@ -260,9 +260,9 @@ module tb;
       int n;
       uops = 0;
       n = 0;
-      while (n < starts.size() && n < L && uops + weight(
+      while (n < starts.size() && n < LANES && uops + weight(
           words[n]
-      ) <= L) begin
+      ) <= LANES) begin
         uops += weight(words[n]);
         n++;
       end
@@ -289,7 +289,7 @@ module tb;
   endtask
 
   // Instruction mix with pairs, stores, AMOs and 32-bit words at odd offsets
-  function automatic void fill_block(logic [P-1:0] block_pc);
+  function automatic void fill_block(logic [PC_W-1:0] block_pc);
     logic [15:0] hw[16];
     int pos;
     pos = 0;
@@ -331,12 +331,12 @@ module tb;
     memory[block_pc] = hw;
   endfunction
 
-  function automatic access_t make_access(logic [P-1:0] block_pc, int start_off, int end_off,
+  function automatic access_t make_access(logic [PC_W-1:0] block_pc, int start_off, int end_off,
                                           int idx, bit tail, bit first);
     access_t a;
     if (!memory.exists(block_pc)) fill_block(block_pc);
     a.hw = memory[block_pc];
-    a.pc = block_pc | (P'(start_off) << 1);
+    a.pc = block_pc | (PC_W'(start_off) << 1);
     a.start_off = start_off;
     a.end_off = end_off;
     a.idx = idx;
@@ -351,7 +351,7 @@ module tb;
 
   // Start a run at a random block
   task automatic start_run(bit first);
-    run_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+    run_pc = {$urandom, $urandom} & ~PC_W'(31) & ((PC_W'(1) << 20) - 1);
     run_start = $urandom_range(0, 15);
     run_first = first;
   endtask
@@ -385,7 +385,7 @@ module tb;
         run_pc = run_pc + 32;
         run_start = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 15) : 0;
       end else begin
-        run_pc = {$urandom, $urandom} & ~P'(31) & ((P'(1) << 20) - 1);
+        run_pc = {$urandom, $urandom} & ~PC_W'(31) & ((PC_W'(1) << 20) - 1);
         run_start = $urandom_range(0, 15);
       end
     end
@@ -431,7 +431,7 @@ module tb;
 
       if (target >= 0) begin
         bpu_ovr_valid = 1;
-        bpu_ovr_idx = I'(target);
+        bpu_ovr_idx = PTR_W'(target);
         ovr_pending = 0;
 
         // Withdraw the accesses of younger entries, a held one only after this cycle
@@ -458,7 +458,7 @@ module tb;
       ic_pd_pc = a.pc;
       ic_pd_start_off = 4'(a.start_off);
       ic_pd_end_off = a.first && !a.tail ? 4'd15 : 4'(a.end_off);
-      ic_pd_ftq_idx = I'(a.idx);
+      ic_pd_ftq_idx = PTR_W'(a.idx);
       ic_pd_tail = a.tail;
       ic_pd_first = a.first;
       ic_pd_fault = 2'(a.fault);
@@ -481,7 +481,7 @@ module tb;
     have_taken = 1;
     last_taken_idx = g.idx;
     last_taken_serial = g.serial;
-    if (count != g.count || pd_dec_ftq_idx != I'(g.idx) || pd_dec_pc != g.pc ||
+    if (count != g.count || pd_dec_ftq_idx != PTR_W'(g.idx) || pd_dec_pc != g.pc ||
         pd_dec_done != g.done || pd_dec_entry_done != g.entry_done) begin
       $error(
           "group %0d: got entry %0d pc %h lanes %0d done %0d/%0d, expected entry %0d pc %h lanes %0d done %0d/%0d",
@@ -541,8 +541,8 @@ module tb;
     bit work;
     bit carry_dropped;
     bit skip_dropped;
-    logic [P-1:0] carry_pc;
-    logic [P-1:0] skip_block;
+    logic [PC_W-1:0] carry_pc;
+    logic [PC_W-1:0] skip_block;
     int skip_owner;
 
     work = expected.size() != 0 || open_valid || skip_valid || stimulus.size() != 0;
@@ -564,7 +564,7 @@ module tb;
     if (carry_dropped) open_valid = 0;
 
     skip_dropped = skip_valid && younger(skip_idx, target);
-    skip_block = skip_pc & ~P'(31);
+    skip_block = skip_pc & ~PC_W'(31);
     skip_owner = (skip_idx + 63) % 64;
     if (skip_dropped) skip_valid = 0;
 
@@ -583,13 +583,13 @@ module tb;
     // Continue where the dropped state would have resumed, so that leftover state shows
     start_run(0);
     if (carry_dropped && $urandom_range(0, 1) == 0) begin
-      run_pc = (carry_pc & ~P'(31)) + 32;
+      run_pc = (carry_pc & ~PC_W'(31)) + 32;
       run_start = 0;
     end else if (skip_dropped && skip_owner != target && $urandom_range(0, 1) == 0) begin
       run_pc = skip_block;
       run_start = 0;
     end else if (open_valid && open_idx == target && $urandom_range(0, 1) == 0) begin
-      run_pc = (open_pc & ~P'(31)) + 32;
+      run_pc = (open_pc & ~PC_W'(31)) + 32;
       run_start = 0;
     end
   endtask
