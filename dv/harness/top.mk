@@ -9,6 +9,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 l0_loops l0_chain l0_stale \
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4
+TOP_L0_PROGS := l0_loops l0_chain l0_stale
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
 TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
@@ -19,12 +20,12 @@ TOP_VFLAGS   ?=
 RISCV_CC     ?= riscv64-unknown-elf-gcc
 SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(riscv.__file__))" 2>/dev/null)/data/bin/spike
 
-# Builds of the suite. Every build runs every program and every fast run: the
-# three reduced builds because each must pass the suite, and the ITLB_LATENCY=2
-# and 3 builds because their longer lookups move every restart. From an empty build
-# folder, make top-test took 1 min 23 s on two cores, oracle logs and the five
-# verilations included, so no program is left out. If the five-minute budget is
-# ever exceeded, trim TOP_RUN_itlb2 first.
+# Builds of the suite. The three reduced builds run every program and every
+# fast run, because each must pass the suite. The ITLB_LATENCY=2 and 3 builds
+# run every program but the L0 ones, because their longer lookups move every
+# restart but change nothing in prediction. With all six builds running every
+# program, make top-test took 363 s of runs on two cores, above the five-minute
+# budget, so the L0 programs were taken out of those two builds first.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -39,8 +40,8 @@ TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
 TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
 TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
-TOP_RUN_itlb2      := $(TOP_PROGS)
-TOP_RUN_itlb3      := $(TOP_PROGS)
+TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
+TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
 TOP_RUN_no_uc      := $(TOP_PROGS)
 TOP_RUN_no_dual    := $(TOP_PROGS)
 TOP_RUN_no_coarse  := $(TOP_PROGS)
