@@ -433,8 +433,12 @@ second       1       This way holds micro-ops 6 to 11 of its entry.
 ============ ======= ==============================================================
 
 The key is the block address and start_off. Tags sit in sixteen 32 x 46
-register files (one per way and bank), data in RAMs behind wrappers, and
-valid bits, ic_way and line_hi in flops.
+register files (one per way and bank), and valid bits, ic_way and line_hi in
+flops. The data of each way and bank sits in three 64 x 256 single-port RAMs
+(``af_ram_sp_64x256``), of which 32 rows are used. A row holds the way's six
+micro-ops and, in a first way, two tables indexed by the requested end that
+are built when the fill is written: whether a fused micro-op is cut there,
+and how many micro-ops have pc_off at or below it.
 
 Lookup
 ~~~~~~
@@ -520,7 +524,8 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   the way with rank 7. With coarse-grain replacement off (not built, or CTRL
   bit 2 set) the second step is skipped, which is plain LRU.
 * A two-way fill chooses its first way, then chooses its second by the same
-  rule with the first way excluded.
+  rule with the first way excluded. When the first way has rank 7, the last
+  step of the second choice takes the way with rank 6.
 * Evicting a way of a two-way entry also invalidates the entry's other way.
   Ways freed by the fill itself (the other way of an evicted two-way entry,
   or the ways of a present entry with the same key) count as invalid for the
@@ -529,9 +534,23 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   first). Two lookups of the same block hit the same set twice.
 
 The hits of the lookups of one cycle are applied before the fill written in
-that cycle. Updates pass through an in-order read-modify-write pipeline per
-bank, behind the lookup compare, with forwarding, so every victim is chosen
-from the state that all earlier operations left.
+that cycle. Each bank updates its state in order, behind the lookup compare,
+so every victim is chosen from the state that all earlier operations left.
+Hits are registered in their result cycle and written into their set's row
+in the next cycle. A fill takes four cycles in which its bank takes no
+lookup: it reads the tags of its set, compares them (to find a present entry
+of its key and the other ways of two-way entries), chooses its ways, and is
+written. The set's replacement row is copied in the compare cycle, with a
+hit written in that same cycle forwarded into the copy, and no later hit of
+the bank can land before the write. So the choice sees every earlier hit.
+
+In its write cycle a fill holds its bank against every lookup but the first
+lookup after a restart. A fill starts again when a lookup takes its bank in
+one of the four cycles, when an invalidation of its set takes effect at the
+end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
+the value that its choice used (the value of the cycle before the choice). A
+written fill therefore always follows CTRL bit 2 as it is in its write
+cycle.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1009,7 +1028,13 @@ uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 The micro-op cache offers a pair only when both entries' micro-ops fit in
 sixteen lanes and the second entry's index is the first's plus one (a miss
 between them goes to the decode path, so the queue must take it in between);
-otherwise it offers the first alone.
+otherwise it offers the first alone. Two hits of one result cycle are never
+paired with each other, so that no lane shift waits for a hit's micro-op
+count: with nothing waiting, the first is offered alone and the second waits
+behind the offer to pair with the next hit. Up to five hit entries wait
+behind the offer, and ``uc_fetch_ready`` stays high while the waiting
+entries, the lookups in their result cycle and two more fit in those five.
+An entry whose requested end is below its key start hits with no micro-op.
 
 Queue, FTQ and the fill buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
