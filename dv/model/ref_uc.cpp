@@ -1,0 +1,650 @@
+// Micro-op cache reference model
+
+#include "ref_uc.h"
+
+#include <cstdio>
+
+namespace afref {
+
+std::string uc_hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+// Escape-point controller
+
+void UcEscapeController::reset() {
+  training_ = true;
+  epoch_ = 0;
+  fills_ = 0;
+  count_ = 0;
+  best_count_ = 0;
+  best_pos_ = 0;
+}
+
+void UcEscapeController::hits(unsigned count) {
+  if (training_ && fills_ * 4 >= config_.epoch_fills * 3) count_ += count;
+}
+
+void UcEscapeController::fill() {
+  if (++fills_ < config_.epoch_fills) return;
+  fills_ = 0;
+  epochs_ended++;
+  if (training_) {
+    if (count_ > best_count_) {
+      best_count_ = count_;
+      best_pos_ = epoch_;
+    }
+    count_ = 0;
+    if (++epoch_ == 8) {
+      training_ = false;
+      epoch_ = 0;
+      holds_started++;
+    }
+    return;
+  }
+  if (++epoch_ == config_.hold_epochs) {
+    training_ = true;
+    epoch_ = 0;
+    best_count_ = 0;
+    best_pos_ = 0;
+    count_ = 0;
+    trainings_started++;
+  }
+}
+
+// Arrays and replacement state
+
+void UcArrays::reset() {
+  for (unsigned bank = 0; bank < kBanks; bank++)
+    for (unsigned index = 0; index < kSets; index++) {
+      Set &set = sets_[bank][index];
+      for (unsigned way = 0; way < kWays; way++) {
+        set.way[way] = Way();
+        set.pos[way] = way;
+        set.rank[way] = way;
+        set.hit[way] = false;
+      }
+    }
+  controller.reset();
+}
+
+UcLookup UcArrays::lookup(uint64_t pc, unsigned end_off, unsigned priv) const {
+  UcLookup result;
+  const Set &set = sets_[UcKey::bank(pc)][UcKey::set(pc)];
+  const uint64_t tag = UcKey::tag(pc);
+  const unsigned start = UcKey::start(pc);
+  for (unsigned index = 0; index < kWays; index++) {
+    const Way &way = set.way[index];
+    if (!way.valid || way.second || way.tag != tag || way.start_off != start) continue;
+    if (way.priv != priv) {
+      result.reason = UcLookup::PRIV;
+      continue;
+    }
+    if (way.end_off < end_off) {
+      result.reason = UcLookup::RANGE;
+      continue;
+    }
+
+    // Refuse a range that ends inside a fused pair
+    bool split = false;
+    for (const UcWord &word : way.uops)
+      if (word.fused() && word.pc_off() <= end_off && word.pc_off() + word.hw_len() - 1 > end_off) split = true;
+    if (split) {
+      result.reason = UcLookup::FUSED_PAIR;
+      continue;
+    }
+
+    result.hit = true;
+    result.reason = UcLookup::NONE;
+    result.way = index;
+    result.spill = way.spill;
+    for (const UcWord &word : way.uops)
+      if (word.pc_off() <= end_off) result.uops.push_back(word);
+    return result;
+  }
+  return result;
+}
+
+void UcArrays::move_to_top(Set &set, unsigned way) {
+  const unsigned old = set.pos[way];
+  for (unsigned other = 0; other < kWays; other++)
+    if (set.pos[other] < old) {
+      set.pos[other]++;
+      set.hit[other] = false;
+    }
+  set.pos[way] = 0;
+  set.hit[way] = false;
+}
+
+void UcArrays::touch(Set &set, unsigned way) {
+  const unsigned old = set.rank[way];
+  for (unsigned other = 0; other < kWays; other++)
+    if (set.rank[other] < old) set.rank[other]++;
+  set.rank[way] = 0;
+}
+
+void UcArrays::apply_hit(uint64_t pc, unsigned way) {
+  Set &set = sets_[UcKey::bank(pc)][UcKey::set(pc)];
+  if (set.way[way].two_way) {
+    const unsigned second = set.way[way].partner;
+    touch(set, second);
+    set.hit[second] = true;
+  }
+  touch(set, way);
+  set.hit[way] = true;
+}
+
+void UcArrays::invalidate_entry(Set &set, unsigned way) {
+  if (!set.way[way].valid) return;
+  if (set.way[way].two_way) set.way[set.way[way].partner].valid = false;
+  set.way[way].valid = false;
+}
+
+unsigned UcArrays::invalidate_line(unsigned ic_set, unsigned ic_way) {
+  unsigned count = 0;
+  for (unsigned bank = 0; bank < kBanks; bank++) {
+    Set &set = sets_[bank][ic_set & 31];
+    for (unsigned way = 0; way < kWays; way++) {
+      const Way &entry = set.way[way];
+      if (entry.valid && entry.line_hi == ((ic_set >> 5) & 1) && entry.ic_way == ic_way) {
+        set.way[way].valid = false;
+        count++;
+      }
+    }
+  }
+  return count;
+}
+
+void UcArrays::clear() {
+  for (unsigned bank = 0; bank < kBanks; bank++)
+    for (unsigned index = 0; index < kSets; index++)
+      for (unsigned way = 0; way < kWays; way++) sets_[bank][index].way[way].valid = false;
+}
+
+unsigned UcArrays::victim(const Set &set, unsigned excluded_mask, bool coarse_on) const {
+  for (unsigned way = 0; way < kWays; way++)
+    if (!(excluded_mask >> way & 1) && !set.way[way].valid) return way;
+
+  // Nearest the top at or below the escape point, not hit since it got there
+  if (coarse_on) {
+    const unsigned escape = controller.escape();
+    int best = -1;
+    for (unsigned way = 0; way < kWays; way++) {
+      if (excluded_mask >> way & 1) continue;
+      if (set.pos[way] < escape || set.hit[way]) continue;
+      if (best < 0 || set.pos[way] < set.pos[best]) best = int(way);
+    }
+    if (best >= 0) return unsigned(best);
+  }
+
+  // Least recently used of the ways left
+  int best = -1;
+  for (unsigned way = 0; way < kWays; way++) {
+    if (excluded_mask >> way & 1) continue;
+    if (best < 0 || set.rank[way] > set.rank[best]) best = int(way);
+  }
+  return unsigned(best);
+}
+
+UcWriteResult UcArrays::write(const UcFill &fill, unsigned priv, bool coarse_on) {
+  UcWriteResult result;
+  Set &set = sets_[UcKey::bank(fill.pc)][UcKey::set(fill.pc)];
+  const uint64_t tag = UcKey::tag(fill.pc);
+  const unsigned start = UcKey::start(fill.pc);
+
+  // Invalidate an entry of the same key first
+  for (unsigned way = 0; way < kWays; way++) {
+    const Way &entry = set.way[way];
+    if (entry.valid && !entry.second && entry.tag == tag && entry.start_off == start) {
+      invalidate_entry(set, way);
+      result.replaced_key = true;
+    }
+  }
+
+  // Choose both ways from the state before this fill's evictions
+  const bool two = fill.count() > kWayUops;
+  result.way[0] = victim(set, 0, coarse_on);
+  if (two) result.way[1] = victim(set, 1u << result.way[0], coarse_on);
+  for (unsigned k = 0; k < (two ? 2u : 1u); k++)
+    if (set.way[result.way[k]].valid) {
+      result.evicted_valid++;
+      invalidate_entry(set, result.way[k]);
+    }
+
+  // Write the entry
+  for (unsigned k = 0; k < (two ? 2u : 1u); k++) {
+    Way &entry = set.way[result.way[k]];
+    entry = Way();
+    entry.valid = true;
+    entry.tag = tag;
+    entry.start_off = start;
+    entry.end_off = fill.end_off;
+    entry.priv = priv;
+    entry.spill = fill.spill;
+    entry.ic_way = fill.ic_way;
+    entry.line_hi = UcKey::line_hi(fill.pc);
+    entry.count = fill.count();
+    entry.two_way = two;
+    entry.second = k == 1;
+    entry.partner = two ? result.way[1 - k] : result.way[k];
+  }
+  set.way[result.way[0]].uops = fill.uops;
+
+  // Fill stack and LRU
+  if (two) {
+    move_to_top(set, result.way[1]);
+    move_to_top(set, result.way[0]);
+    touch(set, result.way[1]);
+    touch(set, result.way[0]);
+  } else {
+    move_to_top(set, result.way[0]);
+    touch(set, result.way[0]);
+  }
+  controller.fill();
+  return result;
+}
+
+unsigned UcArrays::valid_entries() const {
+  unsigned count = 0;
+  for (unsigned bank = 0; bank < kBanks; bank++)
+    for (unsigned index = 0; index < kSets; index++)
+      for (unsigned way = 0; way < kWays; way++)
+        if (sets_[bank][index].way[way].valid && !sets_[bank][index].way[way].second) count++;
+  return count;
+}
+
+std::string UcArrays::dump_set(unsigned bank, unsigned index) const {
+  const Set &set = sets_[bank][index];
+  std::string text = "bank " + std::to_string(bank) + " set " + std::to_string(index) + ":";
+  for (unsigned way = 0; way < kWays; way++) {
+    const Way &entry = set.way[way];
+    char part[96];
+    std::snprintf(part, sizeof part, " w%u[%s pos %u rank %u%s]", way,
+                  !entry.valid ? "-" : entry.second ? "2nd" : ("s" + std::to_string(entry.start_off)).c_str(),
+                  set.pos[way], set.rank[way], set.hit[way] ? " hit" : "");
+    text += part;
+  }
+  return text;
+}
+
+// Fill builder
+
+UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting, UcFill &fill, std::string &reason) {
+  if (!active_ || group.ftq_idx != idx_) {
+    if (active_) abandoned++;
+    active_ = true;
+    idx_ = group.ftq_idx;
+    block_ = UcKey::block(group.pc);
+    way_ = group.way;
+    uops_.clear();
+    poisoned_ = false;
+  }
+  if (!collecting) poisoned_ = true;
+  uops_.insert(uops_.end(), group.uops.begin(), group.uops.end());
+  if (!group.entry_done) return NONE;
+  active_ = false;
+  if (poisoned_) {
+    reason = "collected while the micro-op cache was disabled";
+    return REJECTED;
+  }
+  return finish(block_, way_, uops_, group.end_off, fill, reason);
+}
+
+UcFillBuilder::Outcome UcFillBuilder::finish(uint64_t block, unsigned ic_way, const std::vector<UcWord> &uops,
+                                             unsigned end_off, UcFill &fill, std::string &reason) {
+  fill = UcFill();
+  for (const UcWord &word : uops)
+    if (word.pc_off() <= end_off) fill.uops.push_back(word);
+  if (fill.uops.empty()) {
+    reason = "no micro-op";
+    return REJECTED;
+  }
+  if (fill.uops.size() > UcArrays::kEntryUops) {
+    reason = "more than twelve micro-ops";
+    return REJECTED;
+  }
+  for (const UcWord &word : fill.uops)
+    if (word.exc()) {
+      reason = "exception tag";
+      return REJECTED;
+    }
+  const UcWord &last = fill.uops.back();
+  if (last.fused() && last.pc_off() + last.hw_len() - 1 > end_off) {
+    reason = "last fused pair ends past the end offset";
+    return REJECTED;
+  }
+  const bool crosses = last.pc_off() + last.hw_len() > 16;
+  if (crosses && UcKey::bank(block)) {
+    reason = "last instruction crosses into another line";
+    return REJECTED;
+  }
+  fill.spill = crosses;
+  fill.pc = block | (uint64_t(fill.uops.front().pc_off()) << 1);
+  fill.end_off = end_off;
+  fill.ic_way = ic_way;
+  return COMPLETE;
+}
+
+// Trace follower
+
+void UcFollower::reset() {
+  arrays.reset();
+  buffer_.clear();
+  builder_.abort();
+  offers_.clear();
+  prev_valid_ = false;
+  prev_offer_ = false;
+  message_.clear();
+}
+
+bool UcFollower::fail(const std::string &text) {
+  if (message_.empty()) message_ = "micro-op cache, cycle " + std::to_string(cycle) + ": " + text;
+  return false;
+}
+
+// Compare the entries offered to the queue with what their lookups read
+bool UcFollower::check_offers(const UcCycle &c) {
+  if (!c.uq_valid) {
+    prev_offer_ = false;
+    return true;
+  }
+  if (c.uq_valid == 2) return fail("uc_uq_valid bit 1 without bit 0");
+  const unsigned entries = c.uq_valid == 3 ? 2 : 1;
+
+  // Split the lanes between the entries
+  std::vector<UcWord> lanes[2];
+  bool gap = false;
+  for (unsigned lane = 0; lane < 16; lane++) {
+    const bool valid = c.uq_uop_valid >> lane & 1;
+    if (!valid) {
+      gap = true;
+      continue;
+    }
+    if (gap) return fail("uc_uq_uop_valid not contiguous from lane 0");
+    const unsigned entry = c.uq_uop_ent >> lane & 1;
+    if (entry >= entries) return fail("lane " + std::to_string(lane) + " names entry 1, which is not offered");
+    if (entry == 0 && !lanes[1].empty()) return fail("entry 0's micro-ops after entry 1's");
+    lanes[entry].push_back(c.uq_uop[lane]);
+  }
+
+  // Match against the hits not yet taken, in order
+  const bool fresh = !prev_offer_ || prev_.uq_take || prev_.rs_valid || prev_.ovr_valid ||
+                     prev_.uq_valid != c.uq_valid || prev_.uq_idx[0] != c.uq_idx[0] ||
+                     prev_.uq_uop_valid != c.uq_uop_valid;
+  size_t position = 0;
+  for (unsigned entry = 0; entry < entries; entry++) {
+    while (position < offers_.size() && offers_[position].optional &&
+           (offers_[position].offer.ftq_idx != c.uq_idx[entry] || offers_[position].offer.pc != c.uq_pc[entry]))
+      offers_.erase(offers_.begin() + long(position));
+    if (position >= offers_.size())
+      return fail("entry " + std::to_string(c.uq_idx[entry]) + " at " + uc_hex(c.uq_pc[entry]) +
+                  " offered without a hit waiting for the queue");
+    const UcOffer &expect = offers_[position].offer;
+    if (expect.ftq_idx != c.uq_idx[entry] || expect.pc != c.uq_pc[entry])
+      return fail("offered entry " + std::to_string(c.uq_idx[entry]) + " at " + uc_hex(c.uq_pc[entry]) +
+                  ", expected entry " + std::to_string(expect.ftq_idx) + " at " + uc_hex(expect.pc));
+    if (lanes[entry].size() != expect.uops.size())
+      return fail("entry " + std::to_string(expect.ftq_idx) + " at " + uc_hex(expect.pc) + " offered with " +
+                  std::to_string(lanes[entry].size()) + " micro-ops, expected " + std::to_string(expect.uops.size()));
+    for (size_t k = 0; k < expect.uops.size(); k++)
+      if (lanes[entry][k] != expect.uops[k])
+        return fail("entry " + std::to_string(expect.ftq_idx) + " micro-op " + std::to_string(k) +
+                    "\n      expected " + expect.uops[k].uop().str() + "\n      seen     " +
+                    lanes[entry][k].uop().str());
+    if (fresh) {
+      new_offers.push_back(expect);
+      counts.offers++;
+      counts.offered_uops += expect.uops.size();
+    }
+    position++;
+  }
+  if (fresh && entries == 2) counts.pair_offers++;
+  if (!fresh) counts.held_offers++;
+  if (c.uq_take) offers_.erase(offers_.begin(), offers_.begin() + long(position));
+  prev_offer_ = true;
+  return true;
+}
+
+bool UcFollower::step(const UcCycle &c) {
+  new_offers.clear();
+  cycle++;
+  if (!message_.empty()) return false;
+
+  // Reset: no transfer, state back to its reset values
+  if (!c.rst_n) {
+    if (c.uq_valid) return fail("uc_uq_valid high in reset");
+    if (c.fetch_ready) return fail("uc_fetch_ready high in reset");
+    if (c.lk_valid || c.fill_valid || c.fill_drop || c.fetch_hit) return fail("lookup or fill activity in reset");
+    if (prev_valid_) counts.resets++;
+    const uint64_t keep = cycle;
+    reset();
+    cycle = keep;
+    return true;
+  }
+
+  // Status shows the controller as all earlier cycles left it
+  const UcEscapeController &control = arrays.controller;
+  const unsigned escape = arrays.config_.coarse_built ? control.escape() : 0;
+  const bool train = arrays.config_.coarse_built ? control.training() : false;
+  const unsigned epoch = arrays.config_.coarse_built ? control.epoch() : 0;
+  if (c.st_escape != escape || c.st_train != train || c.st_epoch != epoch)
+    return fail("STATUS escape " + std::to_string(c.st_escape) + " train " + std::to_string(c.st_train) + " epoch " +
+                std::to_string(c.st_epoch) + ", expected " + std::to_string(escape) + " " + std::to_string(train) +
+                " " + std::to_string(epoch));
+
+  // Lookups taken in the previous cycle reach their compare now
+  for (unsigned port = 0; port < 2; port++) {
+    const bool compared = c.lk_valid >> port & 1;
+    const bool taken = prev_valid_ && (prev_.fetch_valid >> port & 1) && prev_.fetch_ready;
+    const bool killed = prev_valid_ && (prev_.rs_valid || prev_.ovr_valid);
+    if (taken && !killed && !compared)
+      return fail("lookup " + std::to_string(port) + " taken in the previous cycle reached no compare");
+    if (compared && !taken) return fail("uc_lk_valid bit " + std::to_string(port) + " without a lookup taken");
+    if (compared && (c.lk_pc[port] != prev_.fetch_pc[port] || c.lk_end[port] != prev_.fetch_end[port]))
+      return fail("uc_lk_pc or uc_lk_end_off of lookup " + std::to_string(port) + " differ from the lookup taken");
+    if ((c.fetch_hit >> port & 1) != (compared && (c.lk_hit >> port & 1)))
+      return fail("uc_fetch_hit bit " + std::to_string(port) + " differs from uc_lk_hit");
+  }
+  if (c.lk_valid == 2) return fail("uc_lk_valid bit 1 without bit 0");
+
+  // A first lookup is never held off
+  if ((c.fetch_valid & 1) && c.fetch_first) {
+    counts.first_lookups++;
+    if (!c.fetch_ready) return fail("uc_fetch_ready low for a first lookup after a restart");
+  }
+
+  // Offers of this cycle, before this cycle's hits join them
+  if (!check_offers(c)) return false;
+
+  // Lookups see the entries as all earlier cycles left them
+  UcLookup results[2];
+  unsigned hits = 0;
+  for (unsigned port = 0; port < 2; port++) {
+    if (!(c.lk_valid >> port & 1)) continue;
+    UcLookup &result = results[port];
+    result = arrays.lookup(c.lk_pc[port], c.lk_end[port], c.lk_priv);
+    counts.lookups++;
+    const std::string what = "lookup " + std::to_string(port) + " of " + uc_hex(c.lk_pc[port]) + " end " +
+                             std::to_string(c.lk_end[port]) + " priv " + std::to_string(c.lk_priv);
+    const bool seen = c.lk_hit >> port & 1;
+    if (seen != result.hit)
+      return fail(what + ": design " + (seen ? "hit" : "missed") + ", model " + (result.hit ? "hit" : "missed") +
+                  "\n      " + arrays.dump_set(UcKey::bank(c.lk_pc[port]), UcKey::set(c.lk_pc[port])));
+    switch (result.reason) {
+      case UcLookup::NO_KEY: counts.miss_key++; break;
+      case UcLookup::PRIV: counts.miss_priv++; break;
+      case UcLookup::RANGE: counts.miss_range++; break;
+      case UcLookup::FUSED_PAIR: counts.miss_fused++; break;
+      case UcLookup::NONE: break;
+    }
+    if (!result.hit) continue;
+    hits++;
+    if (c.lk_way[port] != result.way)
+      return fail(what + ": hit way " + std::to_string(c.lk_way[port]) + ", model way " + std::to_string(result.way));
+    if ((c.fetch_spill >> port & 1) != result.spill)
+      return fail(what + ": uc_fetch_spill " + std::to_string(c.fetch_spill >> port & 1) + ", model " +
+                  std::to_string(result.spill));
+    if (c.rs_valid) continue;
+    Expected expected;
+    expected.offer.ftq_idx = prev_.fetch_idx[port];
+    expected.offer.pc = c.lk_pc[port];
+    expected.offer.end_off = c.lk_end[port];
+    expected.offer.priv = c.lk_priv;
+    expected.offer.uops = result.uops;
+    expected.optional = prev_.rs_valid || prev_.ovr_valid || c.ovr_valid;
+    offers_.push_back(expected);
+  }
+  if (c.lk_valid == 3) {
+    counts.dual_lookups++;
+    if (UcKey::block(c.lk_pc[0]) == UcKey::block(c.lk_pc[1])) counts.same_block_lookups++;
+    else if (UcKey::bank(c.lk_pc[0]) == UcKey::bank(c.lk_pc[1]))
+      return fail("two lookups of one bank and different blocks in one cycle");
+  }
+  for (unsigned port = 0; port < 2; port++)
+    if (results[port].hit) arrays.apply_hit(c.lk_pc[port], results[port].way);
+  counts.hits += hits;
+  arrays.controller.hits(hits);
+
+  // Eviction notice of the previous cycle
+  bool drop_expected = false, drop_allowed = false;
+  if (prev_valid_ && prev_.inv_valid) {
+    counts.inval_notices++;
+    counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
+    for (auto it = buffer_.begin(); it != buffer_.end();) {
+      const uint64_t pc = it->fill.pc;
+      if (UcKey::set(pc) == (prev_.inv_set & 31) && UcKey::line_hi(pc) == (prev_.inv_set >> 5 & 1) &&
+          it->fill.ic_way == prev_.inv_way) {
+        it = buffer_.erase(it);
+        drop_expected = true;
+        counts.dropped_inval++;
+      } else {
+        ++it;
+      }
+    }
+  }
+
+  // Fill written at the end of this cycle
+  const size_t waiting = buffer_.size();
+  if (c.fill_valid) {
+    if (c.rs_valid) return fail("fill written in a cycle with rs_valid");
+    auto match = buffer_.end();
+    for (auto it = buffer_.begin(); it != buffer_.end(); ++it)
+      if (it->fill.pc == c.fill_pc) {
+        match = it;
+        break;
+      }
+    const std::string what = "fill of " + uc_hex(c.fill_pc) + " end " + std::to_string(c.fill_end) + " count " +
+                             std::to_string(c.fill_count);
+    if (match == buffer_.end()) return fail(what + " written, but the model holds no complete fill of that key");
+    const UcFill &fill = match->fill;
+    if (fill.end_off != c.fill_end || fill.count() != c.fill_count)
+      return fail(what + ": model end " + std::to_string(fill.end_off) + " count " + std::to_string(fill.count()));
+    const bool coarse_on = arrays.config_.coarse_built && !c.ctrl_coarse_dis;
+    const unsigned bank = UcKey::bank(fill.pc), index = UcKey::set(fill.pc);
+    const std::string before = arrays.dump_set(bank, index);
+    const unsigned escape_now = arrays.controller.escape();
+    const UcWriteResult written = arrays.write(fill, c.cur_priv, coarse_on);
+    const bool two = fill.count() > UcArrays::kWayUops;
+    if (c.fill_way[0] != written.way[0] || (two && c.fill_way[1] != written.way[1]))
+      return fail(what + ": ways " + std::to_string(c.fill_way[0]) + (two ? "," + std::to_string(c.fill_way[1]) : "") +
+                  ", model " + std::to_string(written.way[0]) + (two ? "," + std::to_string(written.way[1]) : "") +
+                  " (escape point " + std::to_string(escape_now) + (coarse_on ? "" : ", plain LRU") + ")\n      " +
+                  before);
+    counts.fills++;
+    counts.escape_seen[escape_now]++;
+    if (two) counts.two_way_fills++;
+    if (fill.spill) counts.spill_fills++;
+    if (written.replaced_key) counts.replaced_keys++;
+    counts.evictions += written.evicted_valid;
+    const uint64_t wait = cycle - match->done_cycle;
+    if (wait > counts.max_fill_wait) counts.max_fill_wait = wait;
+    buffer_.erase(match);
+  }
+
+  // Decode-path group into the fill buffer
+  if (c.dec_valid && c.dec_take) {
+    UcFillBuilder::Group group;
+    group.ftq_idx = c.dec_idx;
+    group.pc = c.dec_pc;
+    group.entry_done = c.dec_entry_done;
+    group.way = c.dec_way;
+    group.end_off = c.align_end;
+    for (unsigned lane = 0; lane < 8; lane++)
+      if (c.dec_uop_valid >> lane & 1) group.uops.push_back(c.dec_uop[lane]);
+    UcFill fill;
+    std::string reason;
+    const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis, fill, reason);
+    if (outcome == UcFillBuilder::REJECTED) counts.rejected++;
+    if (outcome == UcFillBuilder::COMPLETE) {
+      if (c.rs_valid || c.ovr_valid) {
+        // Whether a fill completing in the cycle of a restart counts as dropped is left open
+        drop_allowed = true;
+      } else if (buffer_.size() >= 4) {
+        drop_expected = true;
+        counts.dropped_full++;
+      } else if (buffer_.size() == 3 && waiting == 4 && c.fill_drop && !drop_expected) {
+        // The slot freed by this cycle's write may or may not take the fill
+        counts.ambiguous_full++;
+        counts.dropped_full++;
+        drop_allowed = true;
+      } else {
+        buffer_.push_back({fill, cycle});
+      }
+    }
+  }
+
+  // Restart and override drop every fill not yet written
+  if (c.rs_valid) {
+    counts.restarts++;
+    if (!buffer_.empty()) drop_expected = true;
+    counts.dropped_restart += buffer_.size();
+    buffer_.clear();
+    builder_.abort();
+    offers_.clear();
+    if (c.rs_flush && (c.rs_flush_kind == 1 || c.rs_flush_kind == 2)) {
+      arrays.clear();
+      counts.clears++;
+    }
+  }
+  if (c.ovr_valid) {
+    counts.overrides++;
+    if (!buffer_.empty()) drop_expected = true;
+    counts.dropped_override += buffer_.size();
+    buffer_.clear();
+    builder_.abort();
+    for (Expected &expected : offers_) expected.optional = true;
+  }
+  if (drop_expected && !c.fill_drop) return fail("a complete fill was dropped, but uc_fill_drop is low");
+  if (c.fill_drop && !drop_expected && !drop_allowed) return fail("uc_fill_drop high, but the model dropped no fill");
+
+  // Every waiting fill is written within the bound
+  for (const Pending &pending : buffer_)
+    if (cycle - pending.done_cycle > fill_wait_limit)
+      return fail("fill of " + uc_hex(pending.fill.pc) + " complete in cycle " + std::to_string(pending.done_cycle) +
+                  " still waits after " + std::to_string(fill_wait_limit) + " cycles");
+
+  prev_ = c;
+  prev_valid_ = true;
+  return true;
+}
+
+std::string UcFollower::summary() const {
+  char text[512];
+  std::snprintf(text, sizeof text,
+                "%llu lookups, %llu hits, misses by key %llu, priv %llu, range %llu, fused pair %llu; "
+                "%llu fills (%llu two-way), %llu rejected, dropped %llu full, %llu restart, %llu override, "
+                "%llu invalidation; %llu entries offered, %llu micro-ops",
+                (unsigned long long)counts.lookups, (unsigned long long)counts.hits,
+                (unsigned long long)counts.miss_key, (unsigned long long)counts.miss_priv,
+                (unsigned long long)counts.miss_range, (unsigned long long)counts.miss_fused,
+                (unsigned long long)counts.fills, (unsigned long long)counts.two_way_fills,
+                (unsigned long long)counts.rejected, (unsigned long long)counts.dropped_full,
+                (unsigned long long)counts.dropped_restart, (unsigned long long)counts.dropped_override,
+                (unsigned long long)counts.dropped_inval, (unsigned long long)counts.offers,
+                (unsigned long long)counts.offered_uops);
+  return text;
+}
+
+}  // namespace afref

@@ -1,0 +1,272 @@
+// Micro-op cache reference model
+
+#ifndef AFREF_REF_UC_H
+#define AFREF_REF_UC_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "ref_decode.h"
+
+namespace afref {
+
+// One 109-bit micro-op as packed on the ports
+struct UcWord {
+  uint32_t w[4] = {0, 0, 0, 0};
+  Uop uop() const { return Uop::unpack(w); }
+  unsigned pc_off() const { return (w[3] >> 6) & 15; }
+  unsigned hw_len() const { return (w[3] >> 3) & 7; }
+  bool fused() const { return w[3] & 1; }
+  unsigned exc() const { return (w[3] >> 10) & 3; }
+  bool operator==(const UcWord &other) const {
+    return w[0] == other.w[0] && w[1] == other.w[1] && w[2] == other.w[2] &&
+           (w[3] & 0x1fff) == (other.w[3] & 0x1fff);
+  }
+  bool operator!=(const UcWord &other) const { return !(*this == other); }
+};
+
+struct UcConfig {
+  bool coarse_built = true;
+  unsigned epoch_fills = 256;
+  unsigned hold_epochs = 8;
+};
+
+// Address fields of a block and key start
+struct UcKey {
+  static unsigned bank(uint64_t pc) { return (pc >> 5) & 1; }
+  static unsigned set(uint64_t pc) { return (pc >> 6) & 31; }
+  static uint64_t tag(uint64_t pc) { return (pc >> 11) & ((1ull << 28) - 1); }
+  static unsigned start(uint64_t pc) { return (pc >> 1) & 15; }
+  static unsigned line_hi(uint64_t pc) { return (pc >> 11) & 1; }
+  static uint64_t block(uint64_t pc) { return pc & ~uint64_t(31); }
+};
+
+// A fill as it leaves the fill buffer
+struct UcFill {
+  uint64_t pc = 0;
+  unsigned end_off = 0;
+  bool spill = false;
+  unsigned ic_way = 0;
+  std::vector<UcWord> uops;
+  unsigned count() const { return unsigned(uops.size()); }
+};
+
+// Escape-point controller
+class UcEscapeController {
+ public:
+  explicit UcEscapeController(const UcConfig &config) : config_(config) { reset(); }
+  void reset();
+  void hits(unsigned count);
+  void fill();
+  unsigned escape() const { return training_ ? epoch_ : best_pos_; }
+  bool training() const { return training_; }
+  unsigned epoch() const { return epoch_; }
+  unsigned fills() const { return fills_; }
+  unsigned count() const { return count_; }
+  unsigned best_count() const { return best_count_; }
+  unsigned best_pos() const { return best_pos_; }
+  uint64_t epochs_ended = 0, holds_started = 0, trainings_started = 0;
+
+ private:
+  UcConfig config_;
+  bool training_ = true;
+  unsigned epoch_ = 0, fills_ = 0, count_ = 0, best_count_ = 0, best_pos_ = 0;
+};
+
+struct UcLookup {
+  bool hit = false;
+  unsigned way = 0;
+  bool spill = false;
+  std::vector<UcWord> uops;
+  // Why the nearest candidate missed, for cover counts
+  enum Reason { NONE, NO_KEY, PRIV, RANGE, FUSED_PAIR } reason = NO_KEY;
+};
+
+struct UcWriteResult {
+  unsigned way[2] = {0, 0};
+  bool replaced_key = false;
+  unsigned evicted_valid = 0;
+};
+
+// Contents and replacement state of both banks
+class UcArrays {
+ public:
+  static const unsigned kBanks = 2, kSets = 32, kWays = 8, kWayUops = 6, kEntryUops = 12;
+
+  struct Way {
+    bool valid = false;
+    uint64_t tag = 0;
+    unsigned start_off = 0, end_off = 0, priv = 0, ic_way = 0, line_hi = 0, count = 0;
+    bool spill = false, two_way = false, second = false;
+    unsigned partner = 0;
+    std::vector<UcWord> uops;  // the whole entry, kept in its first way
+  };
+  struct Set {
+    Way way[kWays];
+    unsigned pos[kWays], rank[kWays];
+    bool hit[kWays];
+  };
+
+  explicit UcArrays(const UcConfig &config) : config_(config), controller(config) { reset(); }
+  void reset();
+  UcLookup lookup(uint64_t pc, unsigned end_off, unsigned priv) const;
+  void apply_hit(uint64_t pc, unsigned way);
+  unsigned invalidate_line(unsigned ic_set, unsigned ic_way);
+  void clear();
+  UcWriteResult write(const UcFill &fill, unsigned priv, bool coarse_on);
+  unsigned victim(const Set &set, unsigned excluded_mask, bool coarse_on) const;
+  const Set &set(unsigned bank, unsigned index) const { return sets_[bank][index]; }
+  unsigned valid_entries() const;
+  std::string dump_set(unsigned bank, unsigned index) const;
+
+  // Fill-stack and LRU moves, public for the self-check
+  static void move_to_top(Set &set, unsigned way);
+  static void touch(Set &set, unsigned way);
+
+  UcConfig config_;
+  UcEscapeController controller;
+
+ private:
+  Set sets_[kBanks][kSets];
+  void invalidate_entry(Set &set, unsigned way);
+};
+
+// Collects the decode path's accepted groups into fills
+class UcFillBuilder {
+ public:
+  enum Outcome { NONE, COMPLETE, REJECTED };
+  struct Group {
+    unsigned ftq_idx = 0;
+    uint64_t pc = 0;
+    std::vector<UcWord> uops;
+    bool entry_done = false;
+    unsigned way = 0;
+    unsigned end_off = 0;
+  };
+  Outcome accept(const Group &group, bool collecting, UcFill &fill, std::string &reason);
+  void abort() { active_ = false; }
+  bool active() const { return active_; }
+  uint64_t abandoned = 0;
+
+  // Rejection rules on a finished entry
+  static Outcome finish(uint64_t block, unsigned ic_way, const std::vector<UcWord> &uops, unsigned end_off,
+                        UcFill &fill, std::string &reason);
+
+ private:
+  bool active_ = false, poisoned_ = false;
+  unsigned idx_ = 0, way_ = 0;
+  uint64_t block_ = 0;
+  std::vector<UcWord> uops_;
+};
+
+// One cycle of the micro-op cache's ports and trace points
+struct UcCycle {
+  bool rst_n = false;
+  bool rs_valid = false, rs_flush = false;
+  unsigned rs_flush_kind = 0;
+  bool ovr_valid = false;
+  unsigned ovr_idx = 0;
+  unsigned cur_priv = 3;
+  bool ctrl_uc_dis = false, ctrl_coarse_dis = false;
+
+  unsigned fetch_valid = 0;
+  bool fetch_ready = false, fetch_first = false;
+  uint64_t fetch_pc[2] = {0, 0};
+  unsigned fetch_end[2] = {0, 0}, fetch_idx[2] = {0, 0};
+  unsigned fetch_hit = 0, fetch_spill = 0;
+
+  unsigned uq_valid = 0;
+  bool uq_take = false;
+  unsigned uq_idx[2] = {0, 0};
+  uint64_t uq_pc[2] = {0, 0};
+  unsigned uq_uop_valid = 0, uq_uop_ent = 0;
+  UcWord uq_uop[16];
+
+  bool dec_valid = false, dec_take = false, dec_done = false, dec_entry_done = false, dec_first = false;
+  unsigned dec_uop_valid = 0, dec_idx = 0, dec_way = 0, align_end = 0;
+  uint64_t dec_pc = 0;
+  UcWord dec_uop[8];
+
+  bool inv_valid = false;
+  unsigned inv_set = 0, inv_way = 0;
+
+  unsigned st_escape = 0, st_epoch = 0;
+  bool st_train = false;
+
+  unsigned lk_valid = 0, lk_priv = 0, lk_hit = 0;
+  uint64_t lk_pc[2] = {0, 0};
+  unsigned lk_end[2] = {0, 0}, lk_way[2] = {0, 0};
+
+  bool fill_valid = false, fill_drop = false;
+  uint64_t fill_pc = 0;
+  unsigned fill_end = 0, fill_count = 0, fill_way[2] = {0, 0};
+};
+
+// An entry offered to the queue, with what the lookup read
+struct UcOffer {
+  unsigned ftq_idx = 0;
+  uint64_t pc = 0;
+  unsigned end_off = 0, priv = 0;
+  std::vector<UcWord> uops;
+};
+
+// Follows the trace of the design cycle by cycle, keeps the model in step and
+// compares every result that the trace shows
+class UcFollower {
+ public:
+  explicit UcFollower(const UcConfig &config) : arrays(config) { reset(); }
+  void reset();
+  bool step(const UcCycle &cycle);
+  const std::string &message() const { return message_; }
+  std::string summary() const;
+
+  UcArrays arrays;
+  uint64_t cycle = 0;
+
+  // Entries offered in this cycle for the first time, each with its micro-ops
+  std::vector<UcOffer> new_offers;
+
+  // Bound on the cycles a complete fill may wait (Fills: four cycles of waiting
+  // plus one write per cycle for the fills ahead of it)
+  unsigned fill_wait_limit = 8;
+
+  struct Counts {
+    uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
+    uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0;
+    uint64_t fills = 0, two_way_fills = 0, replaced_keys = 0, evictions = 0, spill_fills = 0;
+    uint64_t rejected = 0, dropped_full = 0, dropped_restart = 0, dropped_override = 0, dropped_inval = 0;
+    uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
+    uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
+    uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0;
+  } counts;
+
+ private:
+  struct Pending {
+    UcFill fill;
+    uint64_t done_cycle;
+  };
+  struct Expected {
+    UcOffer offer;
+    bool optional = false;
+  };
+  std::deque<Pending> buffer_;
+  UcFillBuilder builder_;
+  std::deque<Expected> offers_;
+  bool prev_valid_ = false;
+  UcCycle prev_;
+  bool prev_offer_ = false;
+  std::string message_;
+
+  bool fail(const std::string &text);
+  bool check_offers(const UcCycle &c);
+};
+
+std::string uc_hex(uint64_t value);
+
+}  // namespace afref
+
+#endif

@@ -1,0 +1,347 @@
+// Micro-op cache model self-check
+
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "ref_uc.h"
+
+using namespace afref;
+
+static unsigned g_passed = 0, g_failed = 0;
+
+static void expect(bool condition, const std::string &what) {
+  if (condition) {
+    g_passed++;
+  } else {
+    g_failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+static UcWord word(unsigned pc_off, unsigned hw_len, bool fused = false, unsigned exc = 0, uint32_t inst = 0x13) {
+  Uop uop;
+  uop.inst = inst;
+  uop.pc_off = pc_off;
+  uop.hw_len = hw_len;
+  uop.fused = fused;
+  uop.last = true;
+  uop.exc = exc;
+  UcWord result;
+  uop.pack(result.w);
+  return result;
+}
+
+// One 2-halfword instruction at each listed offset
+static UcFill fill_of(uint64_t block, std::vector<unsigned> offsets, unsigned end_off, unsigned ic_way = 0) {
+  std::vector<UcWord> uops;
+  for (unsigned offset : offsets) uops.push_back(word(offset, 2, false, 0, 0x13 + (offset << 7)));
+  UcFill fill;
+  std::string reason;
+  UcFillBuilder::finish(block, ic_way, uops, end_off, fill, reason);
+  return fill;
+}
+
+static UcConfig config_of(bool coarse, unsigned epoch_fills, unsigned hold_epochs) {
+  UcConfig config;
+  config.coarse_built = coarse;
+  config.epoch_fills = epoch_fills;
+  config.hold_epochs = hold_epochs;
+  return config;
+}
+
+// Keys of one set: same bank and set, tags 1 to n
+static uint64_t block_of(unsigned tag, unsigned set = 3, unsigned bank = 0) {
+  return (uint64_t(tag) << 11) | (uint64_t(set) << 6) | (uint64_t(bank) << 5);
+}
+
+static void check_lookup_rules() {
+  std::printf("== lookup rules\n");
+  UcArrays arrays(config_of(true, 256, 8));
+  const uint64_t block = block_of(6);
+
+  // Instructions at 2, 4, a fused pair at 6 and 7, and one at 8, end offset 9
+  std::vector<UcWord> uops = {word(2, 2), word(4, 2), word(6, 2, true), word(8, 2)};
+  UcFill fill;
+  std::string reason;
+  expect(UcFillBuilder::finish(block, 1, uops, 9, fill, reason) == UcFillBuilder::COMPLETE, "fill accepted");
+  expect(fill.pc == (block | 4) && fill.end_off == 9 && fill.count() == 4 && !fill.spill, "fill key and fields");
+  arrays.write(fill, 1, true);
+
+  UcLookup hit = arrays.lookup(block | 4, 9, 1);
+  expect(hit.hit && hit.way == 0 && hit.uops.size() == 4, "full range hits with four micro-ops");
+  hit = arrays.lookup(block | 4, 5, 1);
+  expect(hit.hit && hit.uops.size() == 2, "end 5 hits with two micro-ops");
+  hit = arrays.lookup(block | 4, 6, 1);
+  expect(!hit.hit && hit.reason == UcLookup::FUSED_PAIR, "end 6 inside the fused pair misses");
+  hit = arrays.lookup(block | 4, 7, 1);
+  expect(hit.hit && hit.uops.size() == 3, "end 7 after the fused pair hits with three");
+  hit = arrays.lookup(block | 4, 10, 1);
+  expect(!hit.hit && hit.reason == UcLookup::RANGE, "end above end_off misses");
+  hit = arrays.lookup(block | 4, 9, 3);
+  expect(!hit.hit && hit.reason == UcLookup::PRIV, "other privilege misses");
+  hit = arrays.lookup(block | 6, 9, 1);
+  expect(!hit.hit && hit.reason == UcLookup::NO_KEY, "other start offset misses");
+  hit = arrays.lookup(block_of(8) | 4, 9, 1);
+  expect(!hit.hit, "other tag misses");
+
+  // The notice names the line (set bits 4:0, line_hi, way)
+  expect(arrays.invalidate_line(3 | 32, 1) == 0, "notice of the other line_hi leaves the entry");
+  expect(arrays.invalidate_line(3, 2) == 0, "notice of another way leaves the entry");
+  expect(arrays.invalidate_line(3, 1) == 1, "notice of the line invalidates the entry");
+  expect(!arrays.lookup(block | 4, 9, 1).hit, "invalidated entry misses");
+}
+
+static void check_fill_rules() {
+  std::printf("== fill rules\n");
+  const uint64_t even = block_of(9, 4, 0), odd = block_of(9, 4, 1);
+  UcFill fill;
+  std::string reason;
+
+  std::vector<UcWord> uops = {word(3, 2), word(5, 2), word(7, 1)};
+  expect(UcFillBuilder::finish(even, 0, uops, 5, fill, reason) == UcFillBuilder::COMPLETE && fill.count() == 2,
+         "micro-ops above the end are cut");
+  expect(UcFillBuilder::finish(even, 0, uops, 2, fill, reason) == UcFillBuilder::REJECTED, "nothing left is rejected");
+
+  std::vector<UcWord> many;
+  for (unsigned k = 0; k < 13; k++) many.push_back(word(k, 1));
+  expect(UcFillBuilder::finish(even, 0, many, 15, fill, reason) == UcFillBuilder::REJECTED, "thirteen are rejected");
+  expect(UcFillBuilder::finish(even, 0, many, 11, fill, reason) == UcFillBuilder::COMPLETE && fill.count() == 12,
+         "twelve after the cut are kept");
+
+  std::vector<UcWord> faulty = {word(0, 2), word(2, 2, false, 1)};
+  expect(UcFillBuilder::finish(even, 0, faulty, 15, fill, reason) == UcFillBuilder::REJECTED,
+         "exception tag is rejected");
+  expect(UcFillBuilder::finish(even, 0, faulty, 1, fill, reason) == UcFillBuilder::COMPLETE,
+         "exception tag beyond the cut is not part of the fill");
+
+  std::vector<UcWord> fused_last = {word(0, 2), word(2, 3, true)};
+  expect(UcFillBuilder::finish(even, 0, fused_last, 3, fill, reason) == UcFillBuilder::REJECTED,
+         "fused pair past the end is rejected");
+  expect(UcFillBuilder::finish(even, 0, fused_last, 4, fill, reason) == UcFillBuilder::COMPLETE,
+         "fused pair inside the end is kept");
+
+  std::vector<UcWord> straddle = {word(13, 2), word(15, 2)};
+  expect(UcFillBuilder::finish(even, 0, straddle, 15, fill, reason) == UcFillBuilder::COMPLETE && fill.spill,
+         "straddler of an even block spills");
+  expect(UcFillBuilder::finish(odd, 0, straddle, 15, fill, reason) == UcFillBuilder::REJECTED,
+         "straddler of an odd block is rejected");
+  std::vector<UcWord> end15 = {word(13, 2), word(15, 1)};
+  expect(UcFillBuilder::finish(odd, 0, end15, 15, fill, reason) == UcFillBuilder::COMPLETE && !fill.spill,
+         "16-bit instruction at 15 does not spill");
+
+  // Groups of one entry, and a group of the next entry
+  UcFillBuilder builder;
+  UcFillBuilder::Group group;
+  group.ftq_idx = 7;
+  group.pc = even | 6;
+  group.uops = {word(3, 2), word(5, 2)};
+  group.end_off = 15;
+  expect(builder.accept(group, true, fill, reason) == UcFillBuilder::NONE, "first group waits for entry_done");
+  group.pc = even + 32;
+  group.uops = {word(15, 2)};
+  group.entry_done = true;
+  expect(builder.accept(group, true, fill, reason) == UcFillBuilder::COMPLETE && fill.count() == 3 &&
+             fill.pc == (even | 6) && fill.spill,
+         "tail group completes the entry in its own block");
+  group.ftq_idx = 8;
+  group.uops = {word(1, 2)};
+  expect(builder.accept(group, false, fill, reason) == UcFillBuilder::REJECTED, "group while disabled is not filled");
+}
+
+static void check_replacement() {
+  std::printf("== replacement\n");
+  UcArrays arrays(config_of(true, 1024, 8));
+  for (unsigned tag = 1; tag <= 8; tag++) {
+    const UcWriteResult written = arrays.write(fill_of(block_of(tag), {0}, 0), 3, true);
+    expect(written.way[0] == tag - 1, "empty set fills the lowest invalid way " + std::to_string(tag - 1));
+  }
+  const UcArrays::Set &set = arrays.set(0, 3);
+  bool stack_ok = true;
+  for (unsigned way = 0; way < 8; way++) stack_ok &= set.pos[way] == 7 - way && set.rank[way] == 7 - way;
+  expect(stack_ok, "after eight fills way 7 is on top and MRU");
+
+  // A hit on way 3 sets its hit bit and makes it MRU
+  const UcLookup hit = arrays.lookup(block_of(4), 0, 3);
+  expect(hit.hit && hit.way == 3, "tag 4 hits way 3");
+  arrays.apply_hit(block_of(4), 3);
+  expect(set.hit[3] && set.rank[3] == 0 && set.rank[7] == 1 && set.rank[0] == 7, "hit touches way 3");
+
+  // Escape point 0 takes the top of the stack, way 7
+  expect(arrays.victim(set, 0, true) == 7, "escape 0 victim is way 7");
+  expect(arrays.victim(set, 0, false) == 0, "plain LRU victim is way 0");
+  expect(arrays.victim(set, 1, false) == 1, "LRU with way 0 excluded is way 1");
+
+  // Eight fills at two fills per epoch leave position 4 under training. Positions
+  // 4 to 7 hold ways 3, 2, 1, 0, and way 3 has hit, so way 2 is the victim
+  UcArrays four(config_of(true, 2, 8));
+  for (unsigned tag = 1; tag <= 8; tag++) four.write(fill_of(block_of(tag), {0}, 0), 3, true);
+  expect(four.controller.training() && four.controller.escape() == 4, "escape point 4 after four epochs");
+  four.apply_hit(block_of(4), 3);
+  expect(four.victim(four.set(0, 3), 0, true) == 2, "escape 4 skips way 3 (hit) and takes way 2");
+  expect(four.victim(four.set(0, 3), 1u << 2, true) == 1, "with way 2 excluded the next is way 1");
+  const UcArrays::Set copy = four.set(0, 3);
+
+  // Moving to the top clears the hit bits of the ways that move down
+  UcArrays::Set moved = copy;
+  UcArrays::move_to_top(moved, 0);
+  expect(moved.pos[0] == 0 && moved.pos[7] == 1 && !moved.hit[3] && moved.pos[3] == 5,
+         "moving way 0 to the top pushes the others down and clears way 3's hit bit");
+
+  // A hit on a way below the moved way keeps its bit
+  UcArrays::Set kept = copy;
+  UcArrays::move_to_top(kept, 5);
+  expect(kept.hit[3] && kept.pos[3] == 4, "ways below the moved way keep position and hit bit");
+}
+
+static void check_two_way() {
+  std::printf("== two-way entries\n");
+  UcArrays arrays(config_of(false, 256, 8));
+  std::vector<unsigned> offsets = {0, 1, 2, 3, 4, 5, 6, 7, 8};
+  const UcWriteResult written = arrays.write(fill_of(block_of(1), offsets, 15), 3, false);
+  const UcArrays::Set &set = arrays.set(0, 3);
+  expect(written.way[0] == 0 && written.way[1] == 1, "nine micro-ops take ways 0 and 1");
+  expect(set.pos[0] == 0 && set.pos[1] == 1 && set.rank[0] == 0 && set.rank[1] == 1,
+         "first way ends on top and MRU, second below it");
+  const UcLookup hit = arrays.lookup(block_of(1), 15, 3);
+  expect(hit.hit && hit.way == 0 && hit.uops.size() == 9, "two-way entry hits through its first way");
+
+  // Fill six one-way entries, then hit the two-way entry
+  for (unsigned tag = 2; tag <= 7; tag++) arrays.write(fill_of(block_of(tag), {0}, 0), 3, false);
+  arrays.apply_hit(block_of(1), 0);
+  expect(set.rank[0] == 0 && set.rank[1] == 1 && set.hit[0] && set.hit[1], "hit touches second way, then first");
+
+  // LRU is now way 2 (tag 2); the two-way fill takes 2 then 3
+  const UcWriteResult second = arrays.write(fill_of(block_of(9), offsets, 15), 3, false);
+  expect(second.way[0] == 2 && second.way[1] == 3, "LRU ways 2 then 3 for the next two-way fill");
+
+  // Evicting way 1 of the first entry also invalidates way 0
+  UcArrays lone(config_of(false, 256, 8));
+  lone.write(fill_of(block_of(1), offsets, 15), 3, false);
+  for (unsigned tag = 2; tag <= 7; tag++) lone.write(fill_of(block_of(tag), {0}, 0), 3, false);
+  lone.apply_hit(block_of(1), 0);
+  for (unsigned tag = 2; tag <= 7; tag++) lone.apply_hit(block_of(tag), tag);
+  // Ranks now: ways 7..2 MRU order, way 0 then way 1 oldest, so way 1 has rank 7
+  const UcWriteResult evict = lone.write(fill_of(block_of(20), {0}, 0), 3, false);
+  expect(evict.way[0] == 1, "way 1 has rank 7 and is the victim");
+  expect(!lone.lookup(block_of(1), 15, 3).hit, "evicting the second way invalidates the entry");
+  expect(!lone.set(0, 3).way[0].valid, "first way of the evicted entry is invalid");
+
+  // A fill of a present key invalidates it first and reuses the lowest invalid way
+  UcArrays again(config_of(false, 256, 8));
+  for (unsigned tag = 1; tag <= 8; tag++) again.write(fill_of(block_of(tag), {0}, 0), 3, false);
+  const UcWriteResult refill = again.write(fill_of(block_of(5), {0}, 3), 3, false);
+  expect(refill.replaced_key && refill.way[0] == 4, "refill of tag 5 reuses its own way 4");
+  expect(again.lookup(block_of(5), 3, 3).hit, "refilled entry has the new end");
+}
+
+static void check_controller() {
+  std::printf("== escape-point controller\n");
+  UcEscapeController control(config_of(true, 4, 2));
+  expect(control.training() && control.escape() == 0 && control.epoch() == 0, "reset trains position 0");
+
+  // Hits count only once three of the four fills are seen
+  const unsigned hits_per_position[8] = {5, 5, 6, 0, 2, 6, 0, 1};
+  for (unsigned position = 0; position < 8; position++) {
+    expect(control.escape() == position && control.epoch() == position, "training position " + std::to_string(position));
+    control.fill();
+    control.hits(100);
+    control.fill();
+    control.hits(100);
+    control.fill();
+    control.hits(hits_per_position[position]);
+    control.fill();
+  }
+  expect(!control.training() && control.escape() == 2 && control.best_count() == 6,
+         "position 2 wins with 6 (5 ties do not replace, a later 6 does not replace)");
+  for (unsigned epoch = 0; epoch < 2; epoch++) {
+    expect(!control.training() && control.epoch() == epoch && control.escape() == 2,
+           "hold epoch " + std::to_string(epoch));
+    control.hits(50);
+    for (unsigned k = 0; k < 4; k++) control.fill();
+  }
+  expect(control.training() && control.escape() == 0 && control.best_count() == 0, "training restarts at 0");
+
+  // No hits at all leaves position 0
+  UcEscapeController idle(config_of(true, 4, 2));
+  for (unsigned k = 0; k < 32; k++) idle.fill();
+  expect(!idle.training() && idle.escape() == 0, "no hits keeps position 0");
+}
+
+static void check_follower() {
+  std::printf("== trace follower\n");
+  UcFollower follower(config_of(true, 256, 8));
+  UcCycle idle;
+  idle.rst_n = true;
+  idle.st_train = true;
+  UcCycle reset = idle;
+  reset.rst_n = false;
+  expect(follower.step(reset), "reset cycle");
+
+  // Entry 3 of block 0x1000 arrives in one group, then is written two cycles later
+  UcCycle group = idle;
+  group.dec_valid = group.dec_take = group.dec_done = group.dec_entry_done = true;
+  group.dec_idx = 3;
+  group.dec_pc = 0x1000 | 4;
+  group.dec_uop_valid = 3;
+  group.dec_uop[0] = word(2, 2);
+  group.dec_uop[1] = word(4, 2);
+  group.align_end = 5;
+  group.dec_way = 6;
+  expect(follower.step(group), "group accepted");
+  expect(follower.step(idle), "fill waits");
+  UcCycle write = idle;
+  write.fill_valid = true;
+  write.fill_pc = 0x1000 | 4;
+  write.fill_end = 5;
+  write.fill_count = 2;
+  write.fill_way[0] = 0;
+  expect(follower.step(write), "fill written to way 0");
+
+  // Lookup taken, then its compare and result
+  UcCycle ask = idle;
+  ask.fetch_valid = 1;
+  ask.fetch_ready = true;
+  ask.fetch_pc[0] = 0x1000 | 4;
+  ask.fetch_end[0] = 5;
+  ask.fetch_idx[0] = 9;
+  expect(follower.step(ask), "lookup taken");
+  UcCycle result = idle;
+  result.lk_valid = 1;
+  result.lk_pc[0] = 0x1000 | 4;
+  result.lk_end[0] = 5;
+  result.lk_hit = 1;
+  result.lk_priv = 3;
+  result.fetch_hit = 1;
+  expect(follower.step(result), "lookup hits way 0");
+  UcCycle offer = idle;
+  offer.uq_valid = 1;
+  offer.uq_take = true;
+  offer.uq_idx[0] = 9;
+  offer.uq_pc[0] = 0x1000 | 4;
+  offer.uq_uop_valid = 3;
+  offer.uq_uop[0] = word(2, 2);
+  offer.uq_uop[1] = word(4, 2);
+  expect(follower.step(offer) && follower.new_offers.size() == 1, "offer matches the hit");
+
+  // A wrong way is caught
+  UcFollower strict(config_of(true, 256, 8));
+  strict.step(reset);
+  strict.step(group);
+  strict.step(idle);
+  UcCycle wrong = write;
+  wrong.fill_way[0] = 5;
+  expect(!strict.step(wrong), "wrong fill way fails the run");
+  std::printf("   caught: %s\n", strict.message().c_str());
+}
+
+int main() {
+  check_lookup_rules();
+  check_fill_rules();
+  check_replacement();
+  check_two_way();
+  check_controller();
+  check_follower();
+  std::printf("%u passed, %u failed\n", g_passed, g_failed);
+  return g_failed ? 1 : 0;
+}
