@@ -67,7 +67,7 @@ define sim_runs
 	done
 endef
 
-.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch
+.PHONY: test-uq test-top test-ftq test-icache test-decode test-predecode test-bpu-fetch test-uc
 
 DEC_DIR := $(BUILD)/decode_tb
 
@@ -131,6 +131,49 @@ test-uq:
 	$(call sim_runs,uop_queue,dv/tb/uop_queue/files.f,tb,)
 
 test-top: top-test
+
+# Micro-op cache unit test: the model's self-check, then two builds with short
+# epochs so that training and hold both run, one per COARSE_REPLACE_EN value.
+# UC_KNOWN_<build> lists cases that fail as known issues (see the README).
+UC_DIR    := $(BUILD)/uop_cache
+UC_BUILDS := coarse lru
+UC_SEEDS  ?= 1 2 3
+UC_PARAMS_coarse := -GCOARSE_REPLACE_EN=1 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
+UC_PARAMS_lru    := -GCOARSE_REPLACE_EN=0 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
+UC_DEFS_coarse   := -DTB_COARSE_REPLACE_EN=1 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
+UC_DEFS_lru      := -DTB_COARSE_REPLACE_EN=0 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
+UC_KNOWN_coarse  :=
+UC_KNOWN_lru     :=
+UC_MONITOR       := dv/tb/uop_cache/af_uop_cache_mon.sv
+UC_CHECKERS      := $(wildcard rtl/checkers/af_uop_cache_chk.sv rtl/checkers/af_uc_replace_chk.sv)
+UC_MODEL_SRC     := dv/model/ref_uc.cpp dv/model/ref_uc_monitor.cpp dv/model/ref_decode.cpp
+
+test-uc:
+	@mkdir -p $(UC_DIR)
+	@echo "== micro-op cache model self-check"
+	g++ -std=c++17 -O2 -Idv/model dv/model/ref_uc.cpp dv/model/ref_decode.cpp dv/model/ref_uc_selftest.cpp \
+	  -o $(UC_DIR)/ref_uc_selftest
+	@$(UC_DIR)/ref_uc_selftest > $(UC_DIR)/selftest.log 2>&1 || { cat $(UC_DIR)/selftest.log; exit 1; }
+	@tail -1 $(UC_DIR)/selftest.log
+	@status=0; for build in $(UC_BUILDS); do \
+	  echo "== micro-op cache unit build $$build"; \
+	  case $$build in coarse) params="$(UC_PARAMS_coarse)"; defs="$(UC_DEFS_coarse)"; known="$(UC_KNOWN_coarse)";; \
+	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
+	  $(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_uop_cache --assert --x-assign unique --x-initial unique \
+	    -Wno-fatal -f $(RTL_F) $(UC_CHECKERS) $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
+	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
+	    --Mdir $(UC_DIR)/$$build -o tb_uop_cache > $(UC_DIR)/$$build.build.log 2>&1 \
+	    || { tail -30 $(UC_DIR)/$$build.build.log; echo "micro-op cache unit build $$build failed"; status=1; continue; }; \
+	  for seed in $(UC_SEEDS); do \
+	    echo "== micro-op cache $$build seed $$seed"; \
+	    log=$(UC_DIR)/$$build.seed$$seed.log; \
+	    $(UC_DIR)/$$build/tb_uop_cache +seed=$$seed $$(for id in $$known; do echo "+known=$$id"; done) > $$log 2>&1; \
+	    grep -E "^(FAIL|KNOWN)" $$log; \
+	    grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -1; \
+	    grep -qE "^[0-9]+ passed, 0 failed" $$log || { echo "micro-op cache $$build seed $$seed failed"; status=1; }; \
+	  done; \
+	done; exit $$status
+
 
 # Build check of a mutated copy
 mutant-build:

@@ -265,6 +265,18 @@ class UcFollower {
   bool check_offers(const UcCycle &c);
 };
 
+// The bound monitor's DPI calls gather one UcCycle per clock edge and hand it
+// to the sink that a testbench attached
+struct UcMonitorLink {
+  bool configured = false;
+  UcConfig config;
+  uint64_t cycles = 0;
+  void (*sink)(const UcCycle &cycle, void *context) = nullptr;
+  void *context = nullptr;
+  UcCycle cycle;
+};
+UcMonitorLink &uc_monitor_link();
+
 std::string uc_hex(uint64_t value);
 
 }  // namespace afref

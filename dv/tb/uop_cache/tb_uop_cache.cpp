@@ -1,0 +1,815 @@
+// Micro-op cache unit testbench
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vaf_uop_cache.h"
+#include "ref_uc.h"
+#include "verilated.h"
+
+using namespace afref;
+
+#ifndef TB_COARSE_REPLACE_EN
+#define TB_COARSE_REPLACE_EN 1
+#endif
+#ifndef TB_EPOCH_FILLS
+#define TB_EPOCH_FILLS 256
+#endif
+#ifndef TB_HOLD_EPOCHS
+#define TB_HOLD_EPOCHS 8
+#endif
+
+static const uint64_t CASE_CYCLE_LIMIT = 200000;
+
+struct Rng {
+  std::mt19937_64 engine;
+  explicit Rng(uint64_t seed) : engine(seed) {}
+  unsigned below(unsigned n) { return n ? unsigned(engine() % n) : 0; }
+  unsigned range(unsigned low, unsigned high) { return low + below(high - low + 1); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(engine) < p; }
+  uint32_t word() { return uint32_t(engine()); }
+};
+
+// Bit fields of the wide ports
+static void put(uint32_t *words, unsigned low, unsigned width, uint64_t value) {
+  for (unsigned bit = 0; bit < width; bit++) {
+    const unsigned position = low + bit;
+    const uint32_t mask = 1u << (position % 32);
+    if (value >> bit & 1) words[position / 32] |= mask;
+    else words[position / 32] &= ~mask;
+  }
+}
+
+static void put_uop(uint32_t *words, unsigned lane, const UcWord &word) {
+  for (unsigned k = 0; k < 4; k++) put(words, lane * kUopBits + 32 * k, k == 3 ? 13 : 32, word.w[k]);
+}
+
+struct LookupReq {
+  uint64_t pc;
+  unsigned end_off;
+  unsigned ftq_idx;
+  bool first;
+};
+
+struct GroupReq {
+  unsigned ftq_idx = 0;
+  uint64_t pc = 0;
+  std::vector<UcWord> uops;
+  bool done = false, entry_done = false, first = false;
+  unsigned way = 0, end_off = 0;
+};
+
+// A decode-path entry as the testbench built it
+struct EntryInfo {
+  uint64_t block = 0;
+  unsigned start = 0, end_off = 0, way = 0;
+  std::vector<UcWord> uops;
+  std::vector<GroupReq> groups;
+};
+
+struct Knobs {
+  double take_uc = 0.8;
+  double take_dec = 0.9;
+  double dual = 0.5;
+  double exc = 0.03;
+  double fused = 0.15;
+  double crack = 0.15;
+  double group_gap = 0.2;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed) : rng(seed), follower(config()) {
+    context.reset(new VerilatedContext);
+    context->randReset(2);
+    context->randSeed(int(seed & 0x7fffffff));
+    dut.reset(new Vaf_uop_cache(context.get(), "dut"));
+    UcMonitorLink &link = uc_monitor_link();
+    link.sink = &Bench::sink;
+    link.context = this;
+    dut->clk = 0;
+    dut->rst_n = 0;
+    dut->eval();
+  }
+
+  static UcConfig config() {
+    UcConfig config;
+    config.coarse_built = TB_COARSE_REPLACE_EN != 0;
+    config.epoch_fills = TB_EPOCH_FILLS;
+    config.hold_epochs = TB_HOLD_EPOCHS;
+    return config;
+  }
+
+  Rng rng;
+  UcFollower follower;
+  Knobs knobs;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vaf_uop_cache> dut;
+  uint64_t cycle = 0;
+  std::string error;
+
+  std::deque<LookupReq> lookups;
+  std::deque<GroupReq> groups;
+  std::vector<EntryInfo> known;
+  unsigned next_idx = 0;
+  unsigned priv = 3;
+  bool first_pending = false, dec_first_pending = false;
+  bool uc_dis = false, coarse_dis = false;
+  bool hold_take = false;
+
+  // One-cycle events for the next cycle
+  struct Event {
+    bool restart = false, flush = false;
+    unsigned kind = 0, new_priv = 3;
+    bool override = false;
+    unsigned ovr_idx = 0;
+    bool inval = false;
+    unsigned inv_set = 0, inv_way = 0;
+  } event;
+
+  static void sink(const UcCycle &cycle, void *context) {
+    Bench *bench = static_cast<Bench *>(context);
+    if (!bench->follower.step(cycle) && bench->error.empty()) bench->error = bench->follower.message();
+  }
+
+  // Keep a lookup pair legal: other parity, or the same block
+  static bool pair_ok(uint64_t a, uint64_t b) {
+    return UcKey::bank(a) != UcKey::bank(b) || UcKey::block(a) == UcKey::block(b);
+  }
+
+  void quiet_inputs() {
+    dut->rs_valid = 0;
+    dut->rs_flush = 0;
+    dut->rs_flush_kind = 0;
+    dut->bpu_ovr_valid = 0;
+    dut->bpu_ovr_idx = 0;
+    dut->fetch_uc_valid = 0;
+    dut->fetch_uc_first = 0;
+    dut->uq_uc_take = 0;
+    dut->dec_uq_valid = 0;
+    dut->dec_uq_uop_valid = 0;
+    dut->uq_dec_take = 0;
+    dut->ic_uc_inv_valid = 0;
+  }
+
+  // One clock cycle: drive, settle, take decisions, clock edge
+  void step(bool in_reset = false) {
+    dut->clk = 0;
+    dut->rst_n = !in_reset;
+    quiet_inputs();
+    dut->cur_priv = priv;
+    dut->ctrl_uc_dis = uc_dis;
+    dut->ctrl_coarse_dis = coarse_dis;
+    LookupReq presented[2];
+    unsigned lookup_count = 0;
+    if (!in_reset) {
+      if (event.restart) {
+        dut->rs_valid = 1;
+        dut->rs_flush = event.flush;
+        dut->rs_flush_kind = event.kind;
+      }
+      if (event.override) {
+        dut->bpu_ovr_valid = 1;
+        dut->bpu_ovr_idx = event.ovr_idx;
+      }
+      if (event.inval) {
+        dut->ic_uc_inv_valid = 1;
+        dut->ic_uc_inv_set = event.inv_set;
+        dut->ic_uc_inv_way = event.inv_way;
+      } else {
+        dut->ic_uc_inv_set = rng.below(64);
+        dut->ic_uc_inv_way = rng.below(8);
+      }
+
+      // Lookups, one or two
+      if (!lookups.empty()) {
+        presented[0] = lookups[0];
+        lookup_count = 1;
+        if (lookups.size() > 1 && !lookups[1].first && pair_ok(lookups[0].pc, lookups[1].pc) &&
+            rng.chance(knobs.dual)) {
+          presented[1] = lookups[1];
+          lookup_count = 2;
+        }
+      }
+      dut->fetch_uc_valid = lookup_count == 2 ? 3 : lookup_count;
+      dut->fetch_uc_first = lookup_count && presented[0].first;
+      for (unsigned port = 0; port < 2; port++) {
+        const LookupReq &req = port < lookup_count ? presented[port] : LookupReq{rng.word() & ~1ull, rng.below(16),
+                                                                                   rng.below(64), false};
+        put(dut->fetch_uc_pc.data(), 39 * port, 39, req.pc & ((1ull << 39) - 1));
+        dut->fetch_uc_end_off = (dut->fetch_uc_end_off & ~(15u << (4 * port))) | (req.end_off << (4 * port));
+        dut->fetch_uc_ftq_idx = (dut->fetch_uc_ftq_idx & ~(63u << (6 * port))) | (req.ftq_idx << (6 * port));
+      }
+
+      // Decode-path group
+      const bool group_now = !groups.empty() && !rng.chance(knobs.group_gap);
+      for (unsigned lane = 0; lane < 8; lane++) {
+        UcWord junk;
+        for (unsigned k = 0; k < 4; k++) junk.w[k] = rng.word();
+        put_uop(dut->dec_uq_uop.data(), lane, junk);
+      }
+      unsigned align = rng.below(4096);
+      if (group_now) {
+        const GroupReq &group = groups.front();
+        dut->dec_uq_valid = 1;
+        dut->dec_uq_uop_valid = uint8_t((1u << group.uops.size()) - 1);
+        for (unsigned lane = 0; lane < group.uops.size(); lane++) put_uop(dut->dec_uq_uop.data(), lane, group.uops[lane]);
+        dut->dec_uq_ftq_idx = group.ftq_idx;
+        dut->dec_uq_pc = group.pc;
+        dut->dec_uq_done = group.done;
+        dut->dec_uq_entry_done = group.entry_done;
+        dut->dec_uq_way = group.way;
+        dut->dec_uq_first = group.first;
+        align = (align & ~15u) | group.end_off;
+      }
+      dut->ftq_align_end_off = align;
+    }
+    dut->eval();
+
+    // Queue and fetch decisions on the settled outputs
+    if (!in_reset) {
+      dut->uq_uc_take = (dut->uc_uq_valid & 1) && !hold_take && rng.chance(knobs.take_uc);
+      dut->uq_dec_take = dut->dec_uq_valid && rng.chance(knobs.take_dec);
+      dut->eval();
+      if (lookup_count && dut->uc_fetch_ready)
+        for (unsigned k = 0; k < lookup_count; k++) lookups.pop_front();
+      if (dut->dec_uq_valid && dut->uq_dec_take) groups.pop_front();
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    cycle++;
+
+    // A restart or override empties what fetch and decode still hold
+    if (!in_reset && (event.restart || event.override)) {
+      lookups.clear();
+      groups.clear();
+      first_pending = event.restart;
+      dec_first_pending = event.restart;
+      if (event.restart && event.flush) priv = event.new_priv;
+    }
+    event = Event();
+  }
+
+  void reset(unsigned cycles) {
+    for (unsigned k = 0; k < cycles; k++) step(true);
+    lookups.clear();
+    groups.clear();
+    priv = 3;
+    first_pending = true;
+    dec_first_pending = true;
+  }
+
+  void idle(unsigned cycles) {
+    for (unsigned k = 0; k < cycles && error.empty(); k++) step();
+  }
+
+  // Run until both request queues are empty and the offers are drained
+  void drain(unsigned extra = 12) {
+    uint64_t start = cycle;
+    while (error.empty() && (!lookups.empty() || !groups.empty() || (dut->uc_uq_valid & 1))) {
+      step();
+      if (cycle - start > CASE_CYCLE_LIMIT) {
+        error = "testbench watchdog: requests not taken after " + std::to_string(CASE_CYCLE_LIMIT) + " cycles";
+        return;
+      }
+    }
+    idle(extra);
+  }
+
+  // Micro-op payload with the fields that the cache reads set as given
+  UcWord make_uop(unsigned pc_off, unsigned hw_len, bool fused, bool crack, bool last, unsigned exc) {
+    Uop uop;
+    uop.inst = rng.word();
+    uop.imm = rng.word();
+    uop.fu = rng.below(16);
+    uop.rd_t = rng.below(3);
+    uop.rd = rng.below(32);
+    uop.rs1_t = rng.below(3);
+    uop.rs1 = rng.below(32);
+    uop.rs2_t = rng.below(3);
+    uop.rs2 = rng.below(32);
+    uop.rs3_t = rng.below(3);
+    uop.rs3 = rng.below(32);
+    uop.fused = fused;
+    uop.crack = crack;
+    uop.last = last;
+    uop.hw_len = hw_len;
+    uop.pc_off = pc_off;
+    uop.exc = exc;
+    uop.exc_hi = exc && rng.chance(0.2);
+    UcWord word;
+    uop.pack(word.w);
+    return word;
+  }
+
+  // Build an entry of block from offset start with FTQ end end_off. Instructions
+  // run to access_end, the access's own end (15 for a first entry).
+  EntryInfo make_entry(uint64_t block, unsigned start, unsigned end_off, unsigned access_end, unsigned way,
+                       bool allow_straddle = true) {
+    EntryInfo entry;
+    entry.block = block;
+    entry.start = start;
+    entry.end_off = end_off;
+    entry.way = way;
+    std::vector<std::vector<UcWord>> insts;
+    bool straddle = false;
+    unsigned offset = start;
+    while (offset <= access_end) {
+      std::vector<UcWord> inst;
+      const unsigned exc = rng.chance(knobs.exc) ? rng.range(1, 3) : 0;
+      if (!exc && rng.chance(knobs.fused) && offset + 2 <= 16) {
+        const unsigned length = rng.range(2, std::min(4u, 16 - offset));
+        inst.push_back(make_uop(offset, length, true, false, true, 0));
+        offset += length;
+      } else {
+        unsigned length = rng.chance(0.5) ? 1 : 2;
+        if (offset == 15 && !allow_straddle) length = 1;
+        if (!exc && rng.chance(knobs.crack)) {
+          inst.push_back(make_uop(offset, length, false, false, false, 0));
+          inst.push_back(make_uop(offset, length, false, true, true, 0));
+        } else {
+          inst.push_back(make_uop(offset, length, false, false, true, exc));
+        }
+        straddle = offset + length > 16;
+        offset += length;
+      }
+      insts.push_back(inst);
+      if (straddle) break;
+    }
+    for (const auto &inst : insts) entry.uops.insert(entry.uops.end(), inst.begin(), inst.end());
+
+    // Groups of at most eight micro-ops, never splitting an instruction
+    const size_t own = straddle ? insts.size() - 1 : insts.size();
+    GroupReq group;
+    group.ftq_idx = next_idx;
+    group.pc = block | (uint64_t(start) << 1);
+    group.way = way;
+    group.end_off = end_off;
+    group.first = dec_first_pending;
+    const unsigned limit = rng.range(1, 8);
+    for (size_t k = 0; k < own; k++) {
+      if (group.uops.size() + insts[k].size() > limit && !group.uops.empty()) {
+        entry.groups.push_back(group);
+        group.uops.clear();
+      }
+      group.uops.insert(group.uops.end(), insts[k].begin(), insts[k].end());
+    }
+    group.done = true;
+    group.entry_done = !straddle;
+    entry.groups.push_back(group);
+    if (straddle) {
+      GroupReq tail = group;
+      tail.pc = block + 32;
+      tail.uops = insts.back();
+      tail.done = true;
+      tail.entry_done = true;
+      entry.groups.push_back(tail);
+    }
+    next_idx = (next_idx + 1) & 63;
+    dec_first_pending = false;
+    return entry;
+  }
+
+  void send(const EntryInfo &entry) {
+    groups.insert(groups.end(), entry.groups.begin(), entry.groups.end());
+    known.push_back(entry);
+  }
+
+  void lookup(uint64_t pc, unsigned end_off) {
+    lookups.push_back({pc, end_off, next_idx, first_pending});
+    next_idx = (next_idx + 1) & 63;
+    first_pending = false;
+  }
+
+  // Look up a known entry with a requested end around its own
+  void lookup_known(const EntryInfo &entry) {
+    unsigned end_off = entry.end_off;
+    const unsigned pick = rng.below(6);
+    if (pick == 0 && end_off < 15) end_off++;
+    if (pick == 1 && end_off > entry.start) end_off = rng.range(entry.start, end_off);
+    lookup(entry.block | (uint64_t(entry.start) << 1), end_off);
+  }
+
+  void restart(bool flush, unsigned kind, unsigned new_priv) {
+    event.restart = true;
+    event.flush = flush;
+    event.kind = kind;
+    event.new_priv = new_priv;
+    step();
+  }
+
+  void invalidate(uint64_t block, unsigned way) {
+    event.inval = true;
+    event.inv_set = unsigned(block >> 6) & 63;
+    event.inv_way = way;
+  }
+
+  uint64_t random_block(unsigned sets = 32, unsigned tags = 64) {
+    const uint64_t tag = rng.below(tags) + 1;
+    return (tag << 11) | (uint64_t(rng.below(sets)) << 6) | (uint64_t(rng.below(2)) << 5);
+  }
+};
+
+// Cases
+
+struct Case {
+  const char *id;
+  const char *name;
+  std::function<void(Bench &)> body;
+  std::function<std::string(const UcFollower::Counts &)> cover;
+};
+
+static std::string need(bool condition, const char *what) { return condition ? "" : std::string(what) + "; "; }
+
+static void traffic(Bench &bench, unsigned entries, unsigned sets, unsigned tags) {
+  for (unsigned k = 0; k < entries && bench.error.empty(); k++) {
+    const uint64_t block = bench.random_block(sets, tags);
+    const unsigned start = bench.rng.below(12);
+    const unsigned end_off = bench.rng.range(start, 15);
+    bench.send(bench.make_entry(block, start, end_off, end_off, bench.rng.below(8)));
+    if (!bench.known.empty() && bench.rng.chance(0.7))
+      for (unsigned n = bench.rng.range(1, 4); n; n--)
+        bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    if (bench.rng.chance(0.2)) bench.lookup(bench.random_block(sets, tags) | (bench.rng.below(16) << 1), bench.rng.below(16));
+    bench.drain(bench.rng.below(3));
+  }
+  bench.drain();
+}
+
+static void case_hits_misses(Bench &bench) {
+  bench.knobs.exc = 0.02;
+  bench.knobs.fused = 0.35;
+  for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
+    const uint64_t block = bench.random_block(32, 8);
+    const unsigned start = bench.rng.below(8);
+    const unsigned end_off = bench.rng.range(start + 2, 15);
+    const EntryInfo entry = bench.make_entry(block, start, end_off, end_off, bench.rng.below(8));
+    bench.send(entry);
+    bench.drain(10);
+
+    // Every end offset from the start to one past the end
+    for (unsigned end = start; end <= std::min(15u, end_off + 1); end++) bench.lookup(block | (start << 1), end);
+    bench.lookup(block | (((start + 1) & 15) << 1), end_off);
+    bench.drain();
+
+    // Same key under another privilege level
+    if (round % 8 == 7) {
+      bench.restart(true, 0, bench.priv == 3 ? 1 : 3);
+      for (unsigned k = 0; k < 4 && k < bench.known.size(); k++) bench.lookup_known(bench.known[bench.known.size() - 1 - k]);
+      bench.drain();
+    }
+  }
+}
+
+static void case_two_way(Bench &bench) {
+  bench.knobs.crack = 0.5;
+  bench.knobs.exc = 0;
+  for (unsigned round = 0; round < 60 && bench.error.empty(); round++) {
+    const uint64_t block = bench.random_block(4, 16);
+    const EntryInfo entry = bench.make_entry(block, bench.rng.below(3), 15, 15, bench.rng.below(8));
+    bench.send(entry);
+    bench.drain(8);
+    bench.lookup_known(entry);
+    bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.drain();
+  }
+}
+
+static void case_dual_lookup(Bench &bench) {
+  bench.knobs.dual = 1.0;
+  for (unsigned round = 0; round < 30 && bench.error.empty(); round++) {
+    const uint64_t even = bench.random_block(8, 8) & ~uint64_t(32), odd = even | 32;
+    const EntryInfo a = bench.make_entry(even, 0, 15, 15, 1);
+    const EntryInfo b = bench.make_entry(odd, 0, 7, 7, 2);
+    const EntryInfo c = bench.make_entry(even, 8, 15, 15, 1);
+    bench.send(a);
+    bench.send(b);
+    bench.send(c);
+    bench.drain(10);
+    bench.lookup_known(a);
+    bench.lookup_known(b);
+    bench.lookup(even, 7);
+    bench.lookup(even | (8 << 1), 15);
+    bench.lookup_known(c);
+    bench.lookup_known(a);
+    bench.drain();
+  }
+}
+
+// Lookups of one bank every cycle while a fill of that bank waits (review case S5)
+static void case_bank_conflict(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.dual = 1.0;
+  bench.knobs.group_gap = 0;
+  bench.knobs.take_uc = 1.0;
+  for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
+    const uint64_t loop = bench.random_block(32, 4) & ~uint64_t(32);
+    const EntryInfo body = bench.make_entry(loop, 0, 5, 5, 3, false);
+    bench.send(body);
+    bench.drain(10);
+
+    // A new block of the same bank completes while the loop keeps the bank busy
+    const uint64_t fresh = (loop + (uint64_t(round + 9) << 11)) & ~uint64_t(32);
+    bench.send(bench.make_entry(fresh, 0, 9, 9, 4, false));
+    for (unsigned k = 0; k < 60; k++) bench.lookup(loop, 5);
+    bench.drain();
+    if (round % 4 == 3) {
+      bench.restart(false, 0, bench.priv);
+      bench.lookup(loop, 5);
+      bench.drain();
+    }
+  }
+}
+
+// An eviction notice while a fill of that line waits (review case R11)
+static void case_inval_race(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.dual = 1.0;
+  bench.knobs.take_uc = 1.0;
+  for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
+    const uint64_t loop = bench.random_block(32, 4);
+    const EntryInfo body = bench.make_entry(loop, 0, 3, 3, 5, false);
+    bench.send(body);
+    bench.drain(10);
+    const uint64_t block = (loop + (uint64_t(round + 3) << 11)) ^ (uint64_t(round & 1) << 11);
+    const unsigned way = bench.rng.below(8);
+    bench.send(bench.make_entry((block & ~uint64_t(32)) | (loop & 32), 0, 9, 9, way, false));
+    for (unsigned k = 0; k < 40; k++) bench.lookup(loop, 3);
+    while (bench.error.empty() && !bench.groups.empty()) bench.step();
+    bench.idle(bench.rng.below(4));
+    bench.invalidate(block, way);
+    bench.drain();
+
+    // Notices for lines that hold entries
+    const EntryInfo &victim = bench.known[bench.rng.below(unsigned(bench.known.size()))];
+    bench.invalidate(victim.block, victim.way);
+    bench.step();
+    bench.lookup_known(victim);
+    bench.drain();
+  }
+}
+
+// FENCE.I or a translation change while fills wait
+static void case_clear_race(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.dual = 1.0;
+  for (unsigned round = 0; round < 30 && bench.error.empty(); round++) {
+    traffic(bench, 3, 32, 8);
+    const uint64_t loop = bench.random_block(32, 4);
+    bench.send(bench.make_entry(loop, 0, 3, 3, 2, false));
+    bench.drain(10);
+    bench.send(bench.make_entry(loop ^ (uint64_t(round + 5) << 11), 0, 9, 9, 1, false));
+    for (unsigned k = 0; k < 10; k++) bench.lookup(loop, 3);
+    while (bench.error.empty() && !bench.groups.empty()) bench.step();
+    bench.idle(bench.rng.below(6));
+    bench.restart(true, round % 2 ? 1 : 2, bench.priv);
+    bench.lookup(loop, 3);
+    bench.drain();
+  }
+}
+
+// More complete fills than the buffer holds while lookups keep both banks busy
+static void case_full_buffer(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.dual = 1.0;
+  bench.knobs.group_gap = 0;
+  bench.knobs.take_dec = 1.0;
+  bench.knobs.take_uc = 1.0;
+  for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
+    const uint64_t even = bench.random_block(32, 4) & ~uint64_t(32);
+    bench.send(bench.make_entry(even, 0, 3, 3, 0, false));
+    bench.send(bench.make_entry(even | 32, 0, 3, 3, 0, false));
+    bench.drain(10);
+    for (unsigned k = 0; k < 7; k++) {
+      EntryInfo entry = bench.make_entry(bench.random_block(32, 64), 0, 1, 1, bench.rng.below(8), false);
+      entry.groups.resize(1);
+      entry.groups[0].entry_done = true;
+      bench.send(entry);
+    }
+    for (unsigned k = 0; k < 40; k++) {
+      bench.lookup(even, 3);
+      bench.lookup(even | 32, 3);
+    }
+    bench.drain();
+  }
+}
+
+// Fills and hits concentrated on a few sets, so that every escape point is used
+static void case_replacement(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.crack = 0.1;
+  for (unsigned round = 0; round < 300 && bench.error.empty(); round++) {
+    const uint64_t block = bench.random_block(2, 24);
+    const unsigned end_off = bench.rng.range(2, 15);
+    bench.send(bench.make_entry(block, 0, end_off, end_off, bench.rng.below(8)));
+    for (unsigned n = bench.rng.range(0, 6); n; n--) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.drain(bench.rng.below(8));
+    if (round % 50 == 49) {
+      bench.coarse_dis = !bench.coarse_dis;
+      bench.idle(2);
+    }
+  }
+  bench.coarse_dis = false;
+}
+
+static void case_backpressure(Bench &bench) {
+  bench.knobs.take_uc = 0.15;
+  bench.knobs.dual = 0.9;
+  for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
+    traffic(bench, 4, 8, 8);
+    for (unsigned k = 0; k < 12; k++) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.hold_take = true;
+    bench.idle(bench.rng.range(5, 30));
+    bench.hold_take = false;
+    bench.drain();
+  }
+}
+
+// Reset in mid-traffic, then a lookup and a group in the first cycle after it
+static void case_reset_traffic(Bench &bench) {
+  for (unsigned round = 0; round < 12 && bench.error.empty(); round++) {
+    traffic(bench, 4, 8, 8);
+    for (unsigned k = 0; k < 6; k++) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.send(bench.make_entry(bench.random_block(8, 8), 0, 15, 15, 1));
+    bench.idle(bench.rng.range(1, 6));
+    bench.reset(bench.rng.range(1, 4));
+    bench.known.clear();
+    const EntryInfo entry = bench.make_entry(bench.random_block(8, 8), 0, 9, 9, 1, false);
+    bench.send(entry);
+    bench.lookup(entry.block, 9);
+    bench.drain();
+    bench.lookup_known(entry);
+    bench.drain();
+  }
+}
+
+static void case_random(Bench &bench) {
+  for (unsigned round = 0; round < 400 && bench.error.empty(); round++) {
+    bench.knobs.take_uc = bench.rng.chance(0.3) ? 0.3 : 0.9;
+    bench.knobs.dual = bench.rng.chance(0.5) ? 0.9 : 0.3;
+    const uint64_t block = bench.random_block(6, 12);
+    const unsigned start = bench.rng.below(12);
+    const unsigned end_off = bench.rng.range(start, 15);
+    const bool first_entry = bench.rng.chance(0.1);
+    bench.send(bench.make_entry(block, start, end_off, first_entry ? 15 : end_off, bench.rng.below(8)));
+    for (unsigned n = bench.rng.range(0, 5); n; n--) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    const unsigned pick = bench.rng.below(40);
+    for (unsigned k = bench.rng.range(0, 6); k; k--) bench.step();
+    if (pick == 0) bench.restart(false, 0, bench.priv);
+    if (pick == 1) bench.restart(true, bench.rng.below(3), bench.rng.chance(0.5) ? 3 : bench.rng.below(2));
+    if (pick == 2) {
+      bench.event.override = true;
+      bench.event.ovr_idx = (bench.next_idx - 3) & 63;
+      bench.step();
+    }
+    if (pick == 3 || pick == 4) {
+      const EntryInfo &victim = bench.known[bench.rng.below(unsigned(bench.known.size()))];
+      bench.invalidate(victim.block, victim.way);
+    }
+    if (pick == 5) {
+      bench.drain();
+      bench.uc_dis = !bench.uc_dis;
+    }
+    bench.drain(bench.rng.below(3));
+  }
+  bench.uc_dis = false;
+  bench.drain();
+}
+
+int main(int argc, char **argv) {
+  uint64_t seed = 1;
+  std::vector<std::string> known;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+    if (!std::strncmp(argv[i], "+known=", 7)) known.push_back(argv[i] + 7);
+  }
+  auto listed = [&known](const std::string &id) {
+    for (const std::string &item : known)
+      if (item == id) return true;
+    return false;
+  };
+  Verilated::commandArgs(argc, argv);
+
+  const std::vector<Case> cases = {
+      {"hits", "hits and misses", case_hits_misses,
+       [](const UcFollower::Counts &n) {
+         return need(n.hits, "no hit") + need(n.miss_key, "no key miss") + need(n.miss_range, "no range miss") +
+                need(n.miss_fused, "no fused-pair miss") + need(n.miss_priv, "no privilege miss") +
+                need(n.rejected, "no rejected fill");
+       }},
+      {"two_way", "two-way entries", case_two_way,
+       [](const UcFollower::Counts &n) {
+         return need(n.two_way_fills, "no two-way fill") + need(n.hits, "no hit");
+       }},
+      {"dual", "two lookups per cycle", case_dual_lookup,
+       [](const UcFollower::Counts &n) {
+         return need(n.dual_lookups > n.same_block_lookups, "no pair of lookups in two banks") +
+                need(n.same_block_lookups, "no pair of lookups of one block");
+       }},
+      {"conflict", "fill under bank conflict", case_bank_conflict,
+       [](const UcFollower::Counts &n) {
+         return need(n.fills >= 20, "fills not written under conflict") + need(n.first_lookups, "no first lookup");
+       }},
+      {"inval", "invalidation racing a waiting fill", case_inval_race,
+       [](const UcFollower::Counts &n) {
+         return need(n.dropped_inval, "no waiting fill dropped by a notice") +
+                need(n.inval_ways, "no entry invalidated by a notice");
+       }},
+      {"clear", "clear racing a fill", case_clear_race,
+       [](const UcFollower::Counts &n) {
+         return need(n.clears, "no clear") + need(n.dropped_restart, "no fill dropped by a clear");
+       }},
+      {"full", "full fill buffer", case_full_buffer,
+       [](const UcFollower::Counts &n) { return need(n.dropped_full, "no fill dropped on a full buffer"); }},
+      {"replace", "replacement and escape points", case_replacement,
+       [](const UcFollower::Counts &n) {
+         std::string missing = need(n.evictions, "no eviction");
+#if TB_COARSE_REPLACE_EN
+         for (unsigned position = 0; position < 8; position++)
+           if (!n.escape_seen[position]) missing += "escape point " + std::to_string(position) + " never used; ";
+#endif
+         return missing;
+       }},
+      {"backpressure", "output backpressure", case_backpressure,
+       [](const UcFollower::Counts &n) {
+         return need(n.held_offers, "no offer held") + need(n.pair_offers, "no pair offered");
+       }},
+      {"reset", "reset under traffic", case_reset_traffic,
+       [](const UcFollower::Counts &n) { return need(n.resets, "no reset"); }},
+      {"random", "random traffic", case_random,
+       [](const UcFollower::Counts &n) {
+         return need(n.restarts, "no restart") + need(n.overrides, "no override") + need(n.hits, "no hit");
+       }},
+  };
+
+  unsigned passed = 0, failed = 0, known_seen = 0;
+  Bench bench(seed);
+  std::printf("micro-op cache unit test, seed %llu, COARSE_REPLACE_EN %d, EPOCH_FILLS %d, HOLD_EPOCHS %d\n",
+              (unsigned long long)seed, TB_COARSE_REPLACE_EN, TB_EPOCH_FILLS, TB_HOLD_EPOCHS);
+  if (!uc_monitor_link().configured) {
+    std::printf("FAIL monitor not bound to af_uop_cache\n0 passed, 1 failed\n");
+    return 1;
+  }
+  for (const Case &item : cases) {
+    std::printf("case %s\n", item.name);
+    std::fflush(stdout);
+    bench.error.clear();
+    bench.follower.counts = UcFollower::Counts();
+    bench.knobs = Knobs();
+    bench.known.clear();
+    bench.uc_dis = bench.coarse_dis = bench.hold_take = false;
+    bench.event = Bench::Event();
+    bench.follower.reset();
+    bench.reset(bench.rng.range(2, 5));
+    item.body(bench);
+    const std::string missing = bench.error.empty() ? item.cover(bench.follower.counts) : "";
+    if (!bench.error.empty() || !missing.empty()) {
+      if (!bench.error.empty())
+        std::printf("FAIL %s: %s\n", item.name, bench.error.c_str());
+      else
+        std::printf("FAIL %s: case not exercised: %s\n", item.name, missing.c_str());
+      if (listed(item.id)) {
+        std::printf("KNOWN ISSUE %s (listed, not counted as a failure)\n", item.id);
+        known_seen++;
+      } else {
+        failed++;
+      }
+    } else {
+      std::printf("PASS %s: %s\n", item.name, bench.follower.summary().c_str());
+      passed++;
+    }
+    std::fflush(stdout);
+  }
+
+  // The controller must have held a winner and trained again at least once
+#if TB_COARSE_REPLACE_EN
+  const uint64_t controller_holds = bench.follower.arrays.controller.holds_started;
+  const uint64_t controller_trainings = bench.follower.arrays.controller.trainings_started;
+  if (controller_holds && controller_trainings) {
+    std::printf("PASS controller: %llu holds, %llu trainings started\n", (unsigned long long)controller_holds,
+                (unsigned long long)controller_trainings);
+    passed++;
+  } else {
+    std::printf("FAIL controller: %llu holds, %llu trainings started, each needs at least one\n",
+                (unsigned long long)controller_holds, (unsigned long long)controller_trainings);
+    if (listed("controller")) {
+      std::printf("KNOWN ISSUE controller (listed, not counted as a failure)\n");
+      known_seen++;
+    } else {
+      failed++;
+    }
+  }
+#endif
+  if (known_seen) std::printf("%u known issues seen\n", known_seen);
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
