@@ -159,7 +159,8 @@ class ItlbModel {
   void reset();
   void drive(Vaf_ifu *top, uint64_t cycle);
   void observe(Vaf_ifu *top, uint64_t cycle);
-  unsigned walk(uint64_t vpn, unsigned priv, uint64_t &ppn) const;
+  unsigned walk(uint64_t vpn, unsigned priv, uint64_t &ppn) const { return walk_with(satp, vpn, priv, ppn); }
+  unsigned walk_with(uint64_t root, uint64_t vpn, unsigned priv, uint64_t &ppn) const;
 
  private:
   struct Response {
@@ -282,6 +283,11 @@ class TbCheck {
  public:
   virtual ~TbCheck() {}
   virtual void begin(const RunConfig &config, Memory &memory) = 0;
+  // A check that translates fetch addresses also takes the ITLB model
+  virtual void begin(const RunConfig &config, Memory &memory, const ItlbModel &itlb) {
+    (void)itlb;
+    begin(config, memory);
+  }
   virtual void reset() = 0;
   virtual bool failed(std::string &message) = 0;
   virtual std::string summary() = 0;

@@ -128,7 +128,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   bool mid_reset_done = !config.mid_reset;
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
-  for (TbCheck *check : tb_checks()) check->begin(config, memory);
+  for (TbCheck *check : tb_checks()) check->begin(config, memory, itlb);
 
   while (true) {
     const bool in_reset = cycle < reset_until;

@@ -155,15 +155,15 @@ void ItlbModel::reset() {
   satp = 0;
 }
 
-unsigned ItlbModel::walk(uint64_t vpn, unsigned priv, uint64_t &ppn) const {
+unsigned ItlbModel::walk_with(uint64_t root, uint64_t vpn, unsigned priv, uint64_t &ppn) const {
   ppn = 0;
-  if (priv == 3 || (satp >> 60) != 8) {
+  if (priv == 3 || (root >> 60) != 8) {
     uint64_t pa = vpn << 12;
     if (!memory_.in_ram(pa)) return 3;
     ppn = vpn;
     return 0;
   }
-  uint64_t table = satp & ((1ull << 44) - 1);
+  uint64_t table = root & ((1ull << 44) - 1);
   for (int level = 2; level >= 0; level--) {
     uint64_t addr = (table << 12) + ((vpn >> (9 * level)) & 511) * 8;
     if (!memory_.in_ram(addr)) return 3;
