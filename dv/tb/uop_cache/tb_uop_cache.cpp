@@ -123,6 +123,7 @@ class Bench {
   bool first_pending = false, dec_first_pending = false;
   bool uc_dis = false, coarse_dis = false;
   bool hold_take = false;
+  bool group_held_ = false;
 
   // One-cycle events for the next cycle
   struct Event {
@@ -209,7 +210,8 @@ class Bench {
       }
 
       // Decode-path group
-      const bool group_now = !groups.empty() && !rng.chance(knobs.group_gap);
+      // A group once presented stays until the queue takes it
+      const bool group_now = !groups.empty() && (group_held_ || !rng.chance(knobs.group_gap));
       for (unsigned lane = 0; lane < 8; lane++) {
         UcWord junk;
         for (unsigned k = 0; k < 4; k++) junk.w[k] = rng.word();
@@ -240,6 +242,7 @@ class Bench {
       dut->eval();
       if (lookup_count && dut->uc_fetch_ready)
         for (unsigned k = 0; k < lookup_count; k++) lookups.pop_front();
+      group_held_ = dut->dec_uq_valid && !dut->uq_dec_take;
       if (dut->dec_uq_valid && dut->uq_dec_take) groups.pop_front();
     }
 
@@ -252,6 +255,7 @@ class Bench {
     if (!in_reset && (event.restart || event.override)) {
       lookups.clear();
       groups.clear();
+      group_held_ = false;
       first_pending = event.restart;
       dec_first_pending = event.restart;
       if (event.restart && event.flush) priv = event.new_priv;
@@ -263,6 +267,7 @@ class Bench {
     for (unsigned k = 0; k < cycles; k++) step(true);
     lookups.clear();
     groups.clear();
+    group_held_ = false;
     priv = 3;
     first_pending = true;
     dec_first_pending = true;
