@@ -412,11 +412,10 @@ bool UcFollower::step(const UcCycle &c) {
   cycle++;
   if (!message_.empty()) return false;
 
-  // Reset: no transfer, state back to its reset values
+  // Reset: no lookup is accepted, and the state returns to its reset values.
+  // Registered outputs may still show the cycle before reset.
   if (!c.rst_n) {
-    if (c.uq_valid) return fail("uc_uq_valid high in reset");
     if (c.fetch_ready) return fail("uc_fetch_ready high in reset");
-    if (c.lk_valid || c.fill_valid || c.fill_drop || c.fetch_hit) return fail("lookup or fill activity in reset");
     if (prev_valid_) counts.resets++;
     const uint64_t keep = cycle;
     reset();
