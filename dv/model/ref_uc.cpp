@@ -2,6 +2,7 @@
 
 #include "ref_uc.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace afref {
@@ -24,7 +25,7 @@ void UcEscapeController::reset() {
 }
 
 void UcEscapeController::hits(unsigned count) {
-  if (training_ && fills_ * 4 >= config_.epoch_fills * 3) count_ += count;
+  if (training_ && fills_ * 4 >= config_.epoch_fills * 3) count_ = std::min(count_ + count, kCountMax);
 }
 
 void UcEscapeController::fill() {
@@ -99,7 +100,7 @@ UcLookup UcArrays::lookup(uint64_t pc, unsigned end_off, unsigned priv) const {
     result.hit = true;
     result.reason = UcLookup::NONE;
     result.way = index;
-    result.spill = way.spill;
+    result.spill = way.spill && end_off == 15;
     for (const UcWord &word : way.uops)
       if (word.pc_off() <= end_off) result.uops.push_back(word);
     return result;
@@ -203,15 +204,16 @@ UcWriteResult UcArrays::write(const UcFill &fill, unsigned priv, bool coarse_on)
     }
   }
 
-  // Choose both ways from the state before this fill's evictions
+  // Choose the first way and evict it, so that a way it frees counts as
+  // invalid for the second choice
   const bool two = fill.count() > kWayUops;
-  result.way[0] = victim(set, 0, coarse_on);
-  if (two) result.way[1] = victim(set, 1u << result.way[0], coarse_on);
-  for (unsigned k = 0; k < (two ? 2u : 1u); k++)
+  for (unsigned k = 0; k < (two ? 2u : 1u); k++) {
+    result.way[k] = victim(set, k ? 1u << result.way[0] : 0u, coarse_on);
     if (set.way[result.way[k]].valid) {
       result.evicted_valid++;
       invalidate_entry(set, result.way[k]);
     }
+  }
 
   // Write the entry
   for (unsigned k = 0; k < (two ? 2u : 1u); k++) {
@@ -271,6 +273,8 @@ std::string UcArrays::dump_set(unsigned bank, unsigned index) const {
 
 // Fill builder
 
+const char *const UcFillBuilder::kLostGroup = "a group was not collected";
+
 UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting, UcFill &fill, std::string &reason) {
   if (!active_ || group.ftq_idx != idx_) {
     if (active_) abandoned++;
@@ -286,7 +290,7 @@ UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting
   if (!group.entry_done) return NONE;
   active_ = false;
   if (poisoned_) {
-    reason = "collected while the micro-op cache was disabled";
+    reason = kLostGroup;
     return REJECTED;
   }
   return finish(block_, way_, uops_, group.end_off, fill, reason);
@@ -400,6 +404,8 @@ bool UcFollower::check_offers(const UcCycle &c) {
     }
     position++;
   }
+  if (entries == 2 && c.uq_idx[1] != ((c.uq_idx[0] + 1) & 63))
+    return fail("pair offered with entries " + std::to_string(c.uq_idx[0]) + " and " + std::to_string(c.uq_idx[1]));
   if (fresh && entries == 2) counts.pair_offers++;
   if (!fresh) counts.held_offers++;
   if (c.uq_take) offers_.erase(offers_.begin(), offers_.begin() + long(position));
@@ -433,7 +439,15 @@ bool UcFollower::step(const UcCycle &c) {
                 std::to_string(c.st_epoch) + ", expected " + std::to_string(escape) + " " + std::to_string(train) +
                 " " + std::to_string(epoch));
 
-  // Lookups taken in the previous cycle reach their compare now
+  // Lookups taken in the previous cycle reach their compare now. Lookup 1 of
+  // the block after lookup 0's, with key start 0, is compared with key start 1
+  // when lookup 0 hits with spill.
+  if (c.lk_valid == 2) return fail("uc_lk_valid bit 1 without bit 0");
+  bool spill0 = false;
+  if (c.lk_valid & 1) {
+    const UcLookup first = arrays.lookup(c.lk_pc[0], c.lk_end[0], c.lk_priv);
+    spill0 = first.hit && first.spill;
+  }
   for (unsigned port = 0; port < 2; port++) {
     const bool compared = c.lk_valid >> port & 1;
     const bool taken = prev_valid_ && (prev_.fetch_valid >> port & 1) && prev_.fetch_ready;
@@ -441,12 +455,20 @@ bool UcFollower::step(const UcCycle &c) {
     if (taken && !killed && !compared)
       return fail("lookup " + std::to_string(port) + " taken in the previous cycle reached no compare");
     if (compared && !taken) return fail("uc_lk_valid bit " + std::to_string(port) + " without a lookup taken");
-    if (compared && (c.lk_pc[port] != prev_.fetch_pc[port] || c.lk_end[port] != prev_.fetch_end[port]))
-      return fail("uc_lk_pc or uc_lk_end_off of lookup " + std::to_string(port) + " differ from the lookup taken");
-    if ((c.fetch_hit >> port & 1) != (compared && (c.lk_hit >> port & 1)))
-      return fail("uc_fetch_hit bit " + std::to_string(port) + " differs from uc_lk_hit");
+    if (!compared) continue;
+    uint64_t key = prev_.fetch_pc[port];
+    if (port == 1 && UcKey::start(key) == 0 && UcKey::block(key) == UcKey::block(prev_.fetch_pc[0]) + 32 && spill0) {
+      key |= 2;
+      counts.spill_keys++;
+    }
+    if (c.lk_pc[port] != key || c.lk_end[port] != prev_.fetch_end[port])
+      return fail("lookup " + std::to_string(port) + " compared " + uc_hex(c.lk_pc[port]) + " end " +
+                  std::to_string(c.lk_end[port]) + ", expected " + uc_hex(key) + " end " +
+                  std::to_string(prev_.fetch_end[port]));
   }
-  if (c.lk_valid == 2) return fail("uc_lk_valid bit 1 without bit 0");
+  for (unsigned port = 0; port < 2; port++)
+    if ((c.fetch_hit >> port & 1) != ((c.lk_valid >> port & 1) && (c.lk_hit >> port & 1)))
+      return fail("uc_fetch_hit bit " + std::to_string(port) + " differs from uc_lk_hit");
 
   // A first lookup is never held off
   if ((c.fetch_valid & 1) && c.fetch_first) {
@@ -506,21 +528,25 @@ bool UcFollower::step(const UcCycle &c) {
   counts.hits += hits;
   arrays.controller.hits(hits);
 
-  // Eviction notice of the previous cycle
+  // Eviction notice of the previous cycle invalidates its line's entries
   bool drop_expected = false, drop_allowed = false;
-  if (prev_valid_ && prev_.inv_valid) {
+  if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
+
+  // A notice drops its line's fills in the cycle in which it is presented
+  if (c.inv_valid) {
     counts.inval_notices++;
-    counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
     for (auto it = buffer_.begin(); it != buffer_.end();) {
-      const uint64_t pc = it->fill.pc;
-      if (UcKey::set(pc) == (prev_.inv_set & 31) && UcKey::line_hi(pc) == (prev_.inv_set >> 5 & 1) &&
-          it->fill.ic_way == prev_.inv_way) {
+      if (on_line(it->fill, c.inv_set, c.inv_way)) {
         it = buffer_.erase(it);
         drop_expected = true;
         counts.dropped_inval++;
       } else {
         ++it;
       }
+    }
+    if (builder_.on_line(c.inv_set, c.inv_way)) {
+      builder_.poison();
+      drop_allowed = true;
     }
   }
 
@@ -538,8 +564,14 @@ bool UcFollower::step(const UcCycle &c) {
                              std::to_string(c.fill_count);
     if (match == buffer_.end()) return fail(what + " written, but the model holds no complete fill of that key");
     const UcFill &fill = match->fill;
-    if (fill.end_off != c.fill_end || fill.count() != c.fill_count)
-      return fail(what + ": model end " + std::to_string(fill.end_off) + " count " + std::to_string(fill.count()));
+    if (fill.end_off != c.fill_end || fill.count() != c.fill_count || fill.ic_way != c.fill_ic_way)
+      return fail(what + " ic_way " + std::to_string(c.fill_ic_way) + ": model end " + std::to_string(fill.end_off) +
+                  " count " + std::to_string(fill.count()) + " ic_way " + std::to_string(fill.ic_way));
+    if (c.fill_priv != c.cur_priv)
+      return fail(what + ": privilege " + std::to_string(c.fill_priv) + ", cur_priv " + std::to_string(c.cur_priv));
+    for (unsigned port = 0; port < 2; port++)
+      if ((c.fetch_valid >> port & 1) && c.fetch_ready && UcKey::bank(c.fetch_pc[port]) == UcKey::bank(fill.pc))
+        return fail(what + " in a cycle in which lookup " + std::to_string(port) + " of its bank is taken");
     const bool coarse_on = arrays.config_.coarse_built && !c.ctrl_coarse_dis;
     const unsigned bank = UcKey::bank(fill.pc), index = UcKey::set(fill.pc);
     const std::string before = arrays.dump_set(bank, index);
@@ -574,10 +606,20 @@ bool UcFollower::step(const UcCycle &c) {
       if (c.dec_uop_valid >> lane & 1) group.uops.push_back(c.dec_uop[lane]);
     UcFill fill;
     std::string reason;
-    const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis, fill, reason);
-    if (outcome == UcFillBuilder::REJECTED) counts.rejected++;
+    const bool notice_hits = c.inv_valid && builder_.starts_new(c.dec_idx) &&
+                             ((UcKey::block(c.dec_pc) >> 6) & 63) == c.inv_set && c.dec_way == c.inv_way;
+    if (notice_hits) drop_allowed = true;
+    const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis && !notice_hits, fill, reason);
+    if (outcome == UcFillBuilder::REJECTED) {
+      counts.rejected++;
+      // An entry that lost a group to CTRL bit 0 or to a notice is dropped
+      if (reason == UcFillBuilder::kLostGroup) drop_allowed = true;
+    }
     if (outcome == UcFillBuilder::COMPLETE) {
-      if (c.rs_valid || c.ovr_valid) {
+      if (c.inv_valid && on_line(fill, c.inv_set, c.inv_way)) {
+        drop_allowed = true;
+        counts.dropped_inval++;
+      } else if (c.rs_valid || c.ovr_valid) {
         // Whether a fill completing in the cycle of a restart counts as dropped is left open
         drop_allowed = true;
       } else if (buffer_.size() >= 4) {

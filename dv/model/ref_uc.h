@@ -57,6 +57,7 @@ struct UcFill {
 // Escape-point controller
 class UcEscapeController {
  public:
+  static constexpr unsigned kCountMax = 0xffff;
   explicit UcEscapeController(const UcConfig &config) : config_(config) { reset(); }
   void reset();
   void hits(unsigned count);
@@ -138,6 +139,7 @@ class UcArrays {
 class UcFillBuilder {
  public:
   enum Outcome { NONE, COMPLETE, REJECTED };
+  static const char *const kLostGroup;
   struct Group {
     unsigned ftq_idx = 0;
     uint64_t pc = 0;
@@ -149,6 +151,12 @@ class UcFillBuilder {
   Outcome accept(const Group &group, bool collecting, UcFill &fill, std::string &reason);
   void abort() { active_ = false; }
   bool active() const { return active_; }
+  // The entry being collected is of the named line; its later groups are ignored
+  bool on_line(unsigned ic_set, unsigned ic_way) const {
+    return active_ && ((block_ >> 6) & 63) == ic_set && way_ == ic_way;
+  }
+  void poison() { poisoned_ = true; }
+  bool starts_new(unsigned ftq_idx) const { return !active_ || ftq_idx != idx_; }
   uint64_t abandoned = 0;
 
   // Rejection rules on a finished entry
@@ -202,7 +210,7 @@ struct UcCycle {
 
   bool fill_valid = false, fill_drop = false;
   uint64_t fill_pc = 0;
-  unsigned fill_end = 0, fill_count = 0, fill_way[2] = {0, 0};
+  unsigned fill_end = 0, fill_count = 0, fill_priv = 0, fill_ic_way = 0, fill_way[2] = {0, 0};
 };
 
 // An entry offered to the queue, with what the lookup read
@@ -235,7 +243,7 @@ class UcFollower {
 
   struct Counts {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
-    uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0;
+    uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0, spill_keys = 0;
     uint64_t fills = 0, two_way_fills = 0, replaced_keys = 0, evictions = 0, spill_fills = 0;
     uint64_t rejected = 0, dropped_full = 0, dropped_restart = 0, dropped_override = 0, dropped_inval = 0;
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
@@ -255,6 +263,9 @@ class UcFollower {
   };
   std::deque<Pending> buffer_;
   UcFillBuilder builder_;
+  static bool on_line(const UcFill &fill, unsigned ic_set, unsigned ic_way) {
+    return ((fill.pc >> 6) & 63) == ic_set && fill.ic_way == ic_way;
+  }
   std::deque<Expected> offers_;
   bool prev_valid_ = false;
   UcCycle prev_;

@@ -118,7 +118,8 @@ void af_uc_mon_decode(svBit valid, svBit take, const svBitVecVal *uop_valid, con
 void af_uc_mon_trace(const svBitVecVal *lk_valid, const svBitVecVal *lk_pc, const svBitVecVal *lk_end_off,
                      const svBitVecVal *lk_priv, const svBitVecVal *lk_hit, const svBitVecVal *lk_way,
                      svBit fill_valid, const svBitVecVal *fill_pc, const svBitVecVal *fill_end_off,
-                     const svBitVecVal *fill_count, const svBitVecVal *fill_way, svBit fill_drop) {
+                     const svBitVecVal *fill_count, const svBitVecVal *fill_priv, const svBitVecVal *fill_ic_way,
+                     const svBitVecVal *fill_way, svBit fill_drop) {
   UcCycle &c = uc_monitor_link().cycle;
   c.lk_valid = unsigned(field(lk_valid, 0, 2));
   for (unsigned port = 0; port < 2; port++) {
@@ -133,6 +134,8 @@ void af_uc_mon_trace(const svBitVecVal *lk_valid, const svBitVecVal *lk_pc, cons
   c.fill_pc = field(fill_pc, 0, 39);
   c.fill_end = unsigned(field(fill_end_off, 0, 4));
   c.fill_count = unsigned(field(fill_count, 0, 4));
+  c.fill_priv = unsigned(field(fill_priv, 0, 2));
+  c.fill_ic_way = unsigned(field(fill_ic_way, 0, 3));
   c.fill_drop = fill_drop;
 }
 

@@ -85,6 +85,16 @@ static void check_lookup_rules() {
   hit = arrays.lookup(block_of(8) | 4, 9, 1);
   expect(!hit.hit, "other tag misses");
 
+  // Spill is reported only for a requested end of 15
+  UcArrays spilling(config_of(true, 256, 8));
+  std::vector<UcWord> straddle = {word(11, 2), word(13, 2), word(15, 2)};
+  expect(UcFillBuilder::finish(block, 0, straddle, 15, fill, reason) == UcFillBuilder::COMPLETE && fill.spill,
+         "straddling fill spills");
+  spilling.write(fill, 1, true);
+  expect(spilling.lookup(block | 22, 15, 1).spill, "end 15 reports spill");
+  hit = spilling.lookup(block | 22, 13, 1);
+  expect(hit.hit && !hit.spill && hit.uops.size() == 2, "end 13 hits without spill");
+
   // The notice names the line (set bits 4:0, line_hi, way)
   expect(arrays.invalidate_line(3 | 32, 1) == 0, "notice of the other line_hi leaves the entry");
   expect(arrays.invalidate_line(3, 2) == 0, "notice of another way leaves the entry");
@@ -262,6 +272,13 @@ static void check_controller() {
   }
   expect(control.training() && control.escape() == 0 && control.best_count() == 0, "training restarts at 0");
 
+  // Counts saturate at 16 bits
+  UcEscapeController busy(config_of(true, 4, 2));
+  for (unsigned k = 0; k < 3; k++) busy.fill();
+  busy.hits(70000);
+  busy.hits(70000);
+  expect(busy.count() == 0xffff, "count saturates at 65535");
+
   // No hits at all leaves position 0
   UcEscapeController idle(config_of(true, 4, 2));
   for (unsigned k = 0; k < 32; k++) idle.fill();
@@ -296,6 +313,8 @@ static void check_follower() {
   write.fill_end = 5;
   write.fill_count = 2;
   write.fill_way[0] = 0;
+  write.fill_ic_way = 6;
+  write.fill_priv = 3;
   expect(follower.step(write), "fill written to way 0");
 
   // Lookup taken, then its compare and result

@@ -59,6 +59,8 @@ module af_uop_cache_mon #(
     input wire [`AF_PC_W-1:0]           uc_fill_pc,
     input wire [3:0]                    uc_fill_end_off,
     input wire [3:0]                    uc_fill_count,
+    input wire [1:0]                    uc_fill_priv,
+    input wire [2:0]                    uc_fill_ic_way,
     input wire [5:0]                    uc_fill_way,
     input wire                          uc_fill_drop
 );
@@ -128,6 +130,8 @@ module af_uop_cache_mon #(
     input bit [38:0] fill_pc,
     input bit [3:0]  fill_end_off,
     input bit [3:0]  fill_count,
+    input bit [1:0]  fill_priv,
+    input bit [2:0]  fill_ic_way,
     input bit [5:0]  fill_way,
     input bit        fill_drop
   );
@@ -146,7 +150,8 @@ module af_uop_cache_mon #(
     af_uc_mon_decode(dec_uq_valid, uq_dec_take, dec_uq_uop_valid, dec_uq_uop, dec_uq_ftq_idx, dec_uq_pc,
                      dec_uq_done, dec_uq_entry_done, dec_uq_way, dec_uq_first, ftq_align_end_off[3:0]);
     af_uc_mon_trace(uc_lk_valid, uc_lk_pc, uc_lk_end_off, uc_lk_priv, uc_lk_hit, uc_lk_way, uc_fill_valid,
-                    uc_fill_pc, uc_fill_end_off, uc_fill_count, uc_fill_way, uc_fill_drop);
+                    uc_fill_pc, uc_fill_end_off, uc_fill_count, uc_fill_priv, uc_fill_ic_way, uc_fill_way,
+                    uc_fill_drop);
     af_uc_mon_end();
   end
 

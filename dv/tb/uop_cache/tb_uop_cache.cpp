@@ -319,7 +319,7 @@ class Bench {
   // Build an entry of block from offset start with FTQ end end_off. Instructions
   // run to access_end, the access's own end (15 for a first entry).
   EntryInfo make_entry(uint64_t block, unsigned start, unsigned end_off, unsigned access_end, unsigned way,
-                       bool allow_straddle = true) {
+                       bool allow_straddle = true, bool force_straddle = false) {
     EntryInfo entry;
     entry.block = block;
     entry.start = start;
@@ -330,14 +330,20 @@ class Bench {
     unsigned offset = start;
     while (offset <= access_end) {
       std::vector<UcWord> inst;
-      const unsigned exc = rng.chance(knobs.exc) ? rng.range(1, 3) : 0;
-      if (!exc && rng.chance(knobs.fused) && offset + 2 <= 16) {
+      const unsigned exc = rng.chance(knobs.exc) && !force_straddle ? rng.range(1, 3) : 0;
+      if (force_straddle && offset >= 12) {
+        const unsigned length = offset == 15 ? 2 : 1;
+        inst.push_back(make_uop(offset, length, false, false, true, 0));
+        straddle = offset == 15;
+        offset += length;
+      } else if (!exc && rng.chance(knobs.fused) && offset + 2 <= (force_straddle ? 12u : 16u)) {
         const unsigned length = rng.range(2, std::min(4u, 16 - offset));
         inst.push_back(make_uop(offset, length, true, false, true, 0));
         offset += length;
       } else {
         unsigned length = rng.chance(0.5) ? 1 : 2;
         if (offset == 15 && !allow_straddle) length = 1;
+        if (force_straddle && offset + length > 12) length = 1;
         if (!exc && rng.chance(knobs.crack)) {
           inst.push_back(make_uop(offset, length, false, false, false, 0));
           inst.push_back(make_uop(offset, length, false, true, true, 0));
@@ -506,6 +512,19 @@ static void case_dual_lookup(Bench &bench) {
     bench.lookup(even | (8 << 1), 15);
     bench.lookup_known(c);
     bench.lookup_known(a);
+    bench.drain();
+
+    // A spilling hit makes lookup 1 of the next block use key start 1
+    const uint64_t base = bench.random_block(8, 8) & ~uint64_t(32);
+    const EntryInfo spill = bench.make_entry(base, bench.rng.below(8), 15, 15, 3, true, true);
+    const EntryInfo after = bench.make_entry(base | 32, 1, 9, 9, 3, false);
+    bench.send(spill);
+    bench.send(after);
+    bench.drain(10);
+    bench.lookup(spill.block | (uint64_t(spill.start) << 1), 15);
+    bench.lookup(base | 32, 9);
+    bench.lookup(spill.block | (uint64_t(spill.start) << 1), 14);
+    bench.lookup(base | 32, 9);
     bench.drain();
   }
 }
@@ -718,7 +737,8 @@ int main(int argc, char **argv) {
       {"dual", "two lookups per cycle", case_dual_lookup,
        [](const UcFollower::Counts &n) {
          return need(n.dual_lookups > n.same_block_lookups, "no pair of lookups in two banks") +
-                need(n.same_block_lookups, "no pair of lookups of one block");
+                need(n.same_block_lookups, "no pair of lookups of one block") +
+                need(n.spill_keys, "no lookup 1 moved to key start 1 by a spilling hit");
        }},
       {"conflict", "fill under bank conflict", case_bank_conflict,
        [](const UcFollower::Counts &n) {
