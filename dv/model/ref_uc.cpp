@@ -331,6 +331,53 @@ UcFillBuilder::Outcome UcFillBuilder::finish(uint64_t block, unsigned ic_way, co
   return COMPLETE;
 }
 
+// Decoder comparison
+
+std::string uc_decode_mismatch(const UcOffer &offer, uint16_t (*halfword)(unsigned index, void *context),
+                               void *context, unsigned *last_halfword) {
+  auto fetch = [&](unsigned offset, unsigned &length) {
+    uint32_t raw = halfword(offset, context);
+    length = 1;
+    if ((raw & 3) == 3) {
+      raw |= uint32_t(halfword(offset + 1, context)) << 16;
+      length = 2;
+    }
+    return raw;
+  };
+  unsigned offset = UcKey::start(offer.pc);
+  size_t index = 0;
+  if (last_halfword) *last_halfword = offset;
+  while (index < offer.uops.size()) {
+    if (offset > 15) return "micro-ops left after the block end";
+    unsigned length = 0;
+    const uint32_t raw = fetch(offset, length);
+    Uop expected[2];
+    const int count = decode_inst(raw, offset, expected);
+    const unsigned next = offset + length;
+    if (count == 1 && fusible_head(raw) && next <= 15) {
+      unsigned next_length = 0;
+      const uint32_t next_raw = fetch(next, next_length);
+      Uop fused;
+      if (next + next_length <= 16 && try_fuse(raw, next_raw, offset, &fused) &&
+          (next <= offer.end_off || offer.uops[index].fused())) {
+        expected[0] = fused;
+        length += next_length;
+      }
+    }
+    for (int k = 0; k < count; k++, index++) {
+      if (index >= offer.uops.size())
+        return "entry ends inside the instruction at offset " + std::to_string(offset);
+      const Uop seen = offer.uops[index].uop();
+      if (seen != expected[k])
+        return "micro-op " + std::to_string(index) + "\n      expected " + expected[k].str() + "\n      seen     " +
+               seen.str();
+    }
+    offset += length;
+    if (last_halfword) *last_halfword = offset;
+  }
+  return "";
+}
+
 // Trace follower
 
 void UcFollower::reset() {

@@ -276,6 +276,13 @@ class UcFollower {
   bool check_offers(const UcCycle &c);
 };
 
+// Compare an offered entry with the reference decoder's output for the bytes
+// of its block. halfword(k) reads halfword k of the block (k up to 16 for a
+// straddler). A pair inside the requested end must be fused, and a pair that
+// leaves it may be fused or not. Returns an empty string on a match.
+std::string uc_decode_mismatch(const UcOffer &offer, uint16_t (*halfword)(unsigned index, void *context),
+                               void *context, unsigned *last_halfword);
+
 // The bound monitor's DPI calls gather one UcCycle per clock edge and hand it
 // to the sink that a testbench attached
 struct UcMonitorLink {

@@ -354,6 +354,63 @@ static void check_follower() {
   std::printf("   caught: %s\n", strict.message().c_str());
 }
 
+static uint16_t g_block[18];
+static uint16_t read_block(unsigned index, void *) { return index < 18 ? g_block[index] : 0; }
+
+static UcWord packed(const Uop &uop) {
+  UcWord word;
+  uop.pack(word.w);
+  return word;
+}
+
+static void check_decode_compare() {
+  std::printf("== comparison with the reference decoder\n");
+  // c.addi x1, 1; lui x5, 0x12345; addi x5, x5, 0x678; sd x5, 8(x2); c.nop to the end
+  const uint32_t lui = 0x123452b7, addi = 0x67828293, sd = 0x00513423;
+  for (unsigned k = 0; k < 18; k++) g_block[k] = 0x0001;
+  g_block[0] = 0x0085;
+  g_block[1] = lui & 0xffff;
+  g_block[2] = lui >> 16;
+  g_block[3] = addi & 0xffff;
+  g_block[4] = addi >> 16;
+  g_block[5] = sd & 0xffff;
+  g_block[6] = sd >> 16;
+
+  Uop single[2], store[2], fused, head[2];
+  decode_inst(0x0085, 0, single);
+  decode_inst(sd, 5, store);
+  decode_inst(lui, 1, head);
+  expect(try_fuse(lui, addi, 1, &fused), "lui/addi fuse");
+  UcOffer offer;
+  offer.pc = 0x80001000;
+  offer.end_off = 15;
+  offer.uops = {packed(single[0]), packed(fused), packed(store[0]), packed(store[1])};
+  for (unsigned offset = 7; offset <= 15; offset++) {
+    Uop nop[2];
+    decode_inst(0x0001, offset, nop);
+    offer.uops.push_back(packed(nop[0]));
+  }
+  expect(uc_decode_mismatch(offer, read_block, nullptr, nullptr).empty(), "whole block matches");
+
+  UcOffer wrong = offer;
+  Uop changed = wrong.uops[2].uop();
+  changed.imm ^= 4;
+  wrong.uops[2] = packed(changed);
+  expect(!uc_decode_mismatch(wrong, read_block, nullptr, nullptr).empty(), "changed immediate is caught");
+
+  UcOffer split = offer;
+  split.uops = {packed(single[0]), packed(head[0])};
+  split.end_off = 2;
+  expect(uc_decode_mismatch(split, read_block, nullptr, nullptr).empty(), "pair leaving the end may stay unfused");
+  split.end_off = 3;
+  expect(!uc_decode_mismatch(split, read_block, nullptr, nullptr).empty(), "pair inside the end must be fused");
+
+  UcOffer late = offer;
+  late.pc = 0x80001000 | (5 << 1);
+  late.uops = {packed(store[0])};
+  expect(!uc_decode_mismatch(late, read_block, nullptr, nullptr).empty(), "entry ending inside a cracked store is caught");
+}
+
 int main() {
   check_lookup_rules();
   check_fill_rules();
@@ -361,6 +418,7 @@ int main() {
   check_two_way();
   check_controller();
   check_follower();
+  check_decode_compare();
   std::printf("%u passed, %u failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }

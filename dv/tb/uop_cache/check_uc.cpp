@@ -17,7 +17,6 @@ using afref::UcCycle;
 using afref::UcFollower;
 using afref::UcMonitorLink;
 using afref::UcOffer;
-using afref::UcWord;
 
 namespace {
 
@@ -115,6 +114,15 @@ class UopCacheCheck : public TbCheck {
     return true;
   }
 
+  struct BlockReader {
+    const Memory *memory;
+    uint64_t block_pa;
+  };
+  static uint16_t read_halfword(unsigned index, void *context) {
+    const BlockReader *reader = static_cast<const BlockReader *>(context);
+    return uint16_t(reader->memory->read(reader->block_pa + 2 * index, 2));
+  }
+
   // Compare an offered entry with the decode of the bytes at its address
   void check_offer(const UcOffer &offer) {
     const uint64_t block = offer.pc & ~uint64_t(31);
@@ -124,54 +132,9 @@ class UopCacheCheck : public TbCheck {
                ", whose page does not translate";
       return;
     }
-    unsigned offset = unsigned(offer.pc >> 1) & 15;
-    size_t index = 0;
-    std::string mismatch;
-    unsigned end_byte = 2 * offset;
-    while (index < offer.uops.size() && mismatch.empty()) {
-      const uint32_t low = uint32_t(memory_->read(block_pa + 2 * offset, 2));
-      uint32_t raw = low;
-      unsigned length = 1;
-      if ((low & 3) == 3) {
-        raw |= uint32_t(memory_->read(block_pa + 2 * offset + 2, 2)) << 16;
-        length = 2;
-      }
-      afref::Uop expected[2];
-      int count = afref::decode_inst(raw, offset, expected);
-
-      // A pair inside the requested end is always fused, one that leaves it may be
-      const unsigned next = offset + length;
-      if (count == 1 && afref::fusible_head(raw) && next <= 15) {
-        const uint32_t next_low = uint32_t(memory_->read(block_pa + 2 * next, 2));
-        uint32_t next_raw = next_low;
-        unsigned next_length = 1;
-        if ((next_low & 3) == 3) {
-          next_raw |= uint32_t(memory_->read(block_pa + 2 * next + 2, 2)) << 16;
-          next_length = 2;
-        }
-        afref::Uop fused;
-        const bool fits = next + next_length <= 16;
-        if (fits && afref::try_fuse(raw, next_raw, offset, &fused) &&
-            (next <= offer.end_off || offer.uops[index].fused())) {
-          expected[0] = fused;
-          length += next_length;
-        }
-      }
-      for (int k = 0; k < count && mismatch.empty(); k++, index++) {
-        if (index >= offer.uops.size()) {
-          mismatch = "entry ends inside the instruction at offset " + std::to_string(offset);
-          break;
-        }
-        const afref::Uop seen = offer.uops[index].uop();
-        if (seen != expected[k])
-          mismatch = "micro-op " + std::to_string(index) + "\n      expected " + expected[k].str() +
-                     "\n      seen     " + seen.str();
-      }
-      offset += length;
-      end_byte = 2 * offset;
-      if (offset > 16) break;
-    }
-    if (mismatch.empty() && index < offer.uops.size()) mismatch = "micro-ops left after the block end";
+    BlockReader reader{memory_, block_pa};
+    unsigned end = 0;
+    const std::string mismatch = afref::uc_decode_mismatch(offer, &UopCacheCheck::read_halfword, &reader, &end);
     if (mismatch.empty()) {
       compared_ += offer.uops.size();
       return;
@@ -179,7 +142,7 @@ class UopCacheCheck : public TbCheck {
 
     // Code written by the program since the last FENCE.I may still be cached
     const uint64_t first_byte = block_pa + 2 * ((offer.pc >> 1) & 15);
-    for (uint64_t address = first_byte; address < block_pa + end_byte + 2; address++)
+    for (uint64_t address = first_byte; address < block_pa + 2 * end + 4; address++)
       if (memory_->read8(address) != fenced_.read8(address)) {
         stale_ += offer.uops.size();
         return;
