@@ -508,6 +508,9 @@ bool UcFollower::step(const UcCycle &c) {
       key |= 2;
       counts.spill_keys++;
     }
+    if (!killed && c.lk_priv != prev_.cur_priv)
+      return fail("uc_lk_priv " + std::to_string(c.lk_priv) + " differs from cur_priv " +
+                  std::to_string(prev_.cur_priv) + " of the lookup cycle");
     if (c.lk_pc[port] != key || c.lk_end[port] != prev_.fetch_end[port])
       return fail("lookup " + std::to_string(port) + " compared " + uc_hex(c.lk_pc[port]) + " end " +
                   std::to_string(c.lk_end[port]) + ", expected " + uc_hex(key) + " end " +
