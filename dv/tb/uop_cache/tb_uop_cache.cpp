@@ -667,12 +667,15 @@ static void case_reset_traffic(Bench &bench) {
     bench.idle(bench.rng.range(1, 6));
     bench.reset(bench.rng.range(1, 4));
     bench.known.clear();
+    bench.knobs.group_gap = 0;
+    bench.knobs.take_dec = 1.0;
     const EntryInfo entry = bench.make_entry(bench.random_block(8, 8), 0, 9, 9, 1, false);
     bench.send(entry);
     bench.lookup(entry.block, 9);
     bench.drain();
     bench.lookup_known(entry);
     bench.drain();
+    bench.knobs = Knobs();
   }
 }
 
