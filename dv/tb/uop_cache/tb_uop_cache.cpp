@@ -760,7 +760,7 @@ int main(int argc, char **argv) {
        [](const UcFollower::Counts &n) { return need(n.dropped_full, "no fill dropped on a full buffer"); }},
       {"replace", "replacement and escape points", case_replacement,
        [](const UcFollower::Counts &n) {
-         std::string missing = need(n.evictions, "no eviction");
+         std::string missing = need(n.evictions, "no eviction") + need(n.replaced_keys, "no refill of a present key");
 #if TB_COARSE_REPLACE_EN
          for (unsigned position = 0; position < 8; position++)
            if (!n.escape_seen[position]) missing += "escape point " + std::to_string(position) + " never used; ";
