@@ -704,7 +704,10 @@ bool UcFollower::step(const UcCycle &c) {
     if (!buffer_.empty()) drop_expected = true;
     counts.dropped_override += buffer_.size();
     buffer_.clear();
-    builder_.abort();
+    if (builder_.active()) {
+      builder_.poison();
+      drop_allowed = true;
+    }
     for (Expected &expected : offers_) expected.optional = true;
   }
   if (drop_expected && !c.fill_drop) return fail("a complete fill was dropped, but uc_fill_drop is low");

@@ -638,6 +638,7 @@ static void case_replacement(Bench &bench) {
     for (unsigned n = bench.rng.range(0, 6); n; n--) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
     bench.drain(bench.rng.below(8));
     if (round % 50 == 49) {
+      bench.drain(12);
       bench.coarse_dis = !bench.coarse_dis;
       bench.idle(2);
     }
