@@ -55,6 +55,7 @@ module tb_af_icache;
   logic [  5:0] fetch_ic_ftq_idx = 0;
   logic         fetch_ic_tail = 0;
   logic         fetch_ic_first = 0;
+  logic         fetch_ic_kill = 0;
   logic         ftq_pf_valid = 0;
   logic [  5:0] ftq_pf_idx = 0;
   logic [ 38:0] ftq_pf_pc = 0;
@@ -118,6 +119,7 @@ module tb_af_icache;
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
       .fetch_ic_tail     (fetch_ic_tail),
       .fetch_ic_first    (fetch_ic_first),
+      .fetch_ic_kill     (fetch_ic_kill),
       .ftq_pf_valid      (ftq_pf_valid),
       .ftq_pf_idx        (ftq_pf_idx),
       .ftq_pf_pc         (ftq_pf_pc),
@@ -214,6 +216,10 @@ module tb_af_icache;
   logic      [5:0] next_pf_idx = 0;
   bit              rs_check_ready = 0;
   int              restarts = 0;
+  int              kills = 0;
+  bit              window_watch = 0;
+  longint          window_closed_at = -1;
+  longint          first_done_at = -1;
   int              delivered = 0;
   int              accepted = 0;
   int              faults_seen = 0;
@@ -381,9 +387,14 @@ module tb_af_icache;
       rs_check_ready <= rs_valid;
 
       if (ic_pd_valid && pd_ic_ready) begin
+        if (ic_pd_first) first_done_at = cycle;
         check_delivery();
         last_progress <= cycle;
       end
+
+      // Watch the refill-priority window of the cache after a restart
+      if (window_watch && window_closed_at < 0 && !u_dut.first_window_reg)
+        window_closed_at = cycle;
 
       if (fetch_ic_valid && ic_fetch_ready) begin
         exp_q.push_back(expect_of(
@@ -432,6 +443,15 @@ module tb_af_icache;
           if (age == 0 || age > 6'd31) kept.push_back(exp_q[k]);
         end
         exp_q = kept;
+      end
+
+      // A kill drops the first entry's accesses, the one presented with it too
+      if (fetch_ic_kill) begin
+        expect_t kept[$];
+        kept.delete();
+        foreach (exp_q[k]) if (!exp_q[k].acc.first) kept.push_back(exp_q[k]);
+        exp_q = kept;
+        kills++;
       end
 
       if (rs_valid) begin
@@ -613,6 +633,18 @@ module tb_af_icache;
       present(src_q.pop_front());
       if (src_q.size() != 0) src_q[0].first = 1;
     end
+  endtask
+
+  // Kill the demand accesses in cycle 2 of the restart just presented, with
+  // the tail of the first access presented in that cycle when there is one
+  task automatic kill_after_restart();
+    step();
+    fetch_ic_kill = 1;
+    step();
+    fetch_ic_kill = 0;
+    fetch_ic_valid = 0;
+    fetch_taken = 0;
+    src_q.delete();
   endtask
 
   function automatic void set_knobs(input int fetch, input int pd, input int pf, input int lat_min,
@@ -993,6 +1025,286 @@ module tb_af_icache;
     drain();
   endtask
 
+  task automatic case_kill();
+    logic [38:0] pc;
+    logic [38:0] other_pc;
+    longint line;
+    int ars;
+    set_knobs(100, 100, 100, 4, 12, 100, 100, 0);
+    do_reset(4, 0, 0);
+
+    // First entry alone, with its tail presented in the kill cycle, resident or
+    // missing, and the next access right after the kill or 80 cycles later
+    for (int variant = 0; variant < 8 && !wd_fired; variant++) begin
+      bit with_tail;
+      bit resident;
+      bit late_next;
+      with_tail = variant[0];
+      resident = variant[1];
+      late_next = variant[2];
+      pc = make_pc(PAGE_DIRECTED + 17, 2 * variant, 1, 9);
+      line = pa_line_of(PAGE_DIRECTED + 17, 2 * variant);
+      if (resident) begin
+        push_demand(pc, 0, 0);
+        wait_delivered();
+      end
+      wait_cycles(4);
+      u_l2.clear_stats();
+
+      // Restart, first access in cycle 1, kill in cycle 2
+      restart(0, 0, 0);
+      if (with_tail) push_straddle(pc, 1);
+      else src_q.push_back(new_access(pc, 15, 1));
+      present(src_q.pop_front());
+      kill_after_restart();
+      expect_true(exp_q.size() == 0, "kill left an access of the first entry expected");
+
+      // Nothing of the killed accesses may be delivered while nothing is expected
+      if (late_next) wait_cycles(80);
+
+      // The next access reads the same line and must not fetch it again
+      push_demand(make_pc(PAGE_DIRECTED + 17, 2 * variant, 0, 3), 0, 0);
+      wait_delivered();
+      ars = u_l2.ar_count_of(line);
+      expect_true(ars <= 1, $sformatf(
+                  "kill variant %0d: %0d ARs for the killed line, expected at most one", variant,
+                  ars));
+      expect_true(resident ? ars == 0 : 1'b1, $sformatf(
+                  "kill variant %0d: resident line fetched again", variant));
+      wait_cycles(6);
+    end
+
+    // A later entry's access meets the kill: presented in the kill cycle, or
+    // accepted in cycle 1 ahead of the first entry. It is delivered, and only
+    // the first entry's access is dropped.
+    for (int variant = 0; variant < 4 && !wd_fired; variant++) begin
+      access_t first_acc;
+      access_t other_acc;
+      pc = make_pc(PAGE_DIRECTED + 17, 20 + variant, 0, 4);
+      other_pc = make_pc(PAGE_DIRECTED + 17, 24 + variant, variant % 2, 0);
+      if (variant >= 2) begin
+        push_demand(other_pc, 0, 0);
+        wait_delivered();
+      end
+      restart(0, 0, 0);
+      first_acc = new_access(pc, 15, 1);
+      other_acc = new_access(other_pc, 15, 0);
+      if (variant % 2 == 0) begin
+        present(first_acc);
+        step();
+        if (fetch_ic_valid) fail("first access not accepted in cycle 1");
+        present(other_acc);
+      end else begin
+        present(other_acc);
+        step();
+        if (fetch_ic_valid) fail("later access not accepted in cycle 1");
+        present(first_acc);
+      end
+      fetch_ic_kill = 1;
+      step();
+      fetch_ic_kill = 0;
+      if (fetch_ic_valid) fail("access presented with the kill not accepted");
+      expect_true(exp_q.size() == 1 && !exp_q[0].acc.first, $sformatf(
+                  "kill with a later access (variant %0d): %0d accesses expected, expected the later one",
+                  variant,
+                  exp_q.size()
+                  ));
+      wait_delivered();
+      wait_cycles(6);
+    end
+    expect_true(kills == 12, $sformatf("%0d kills presented, expected 12", kills));
+    drain();
+  endtask
+
+  // Present an entry that ends at offset 15 and its tail access
+  function automatic void push_straddle(input logic [38:0] pc, input bit first);
+    access_t a;
+    access_t t;
+    a = new_access(pc, 15, first);
+    t = a;
+    t.pc = {pc[38:5] + 34'd1, 5'd0};
+    t.start_off = 0;
+    t.end_off = 0;
+    t.tail = 1;
+    src_q.push_back(a);
+    src_q.push_back(t);
+  endfunction
+
+  task automatic case_tail_translation();
+    logic [38:0] pc;
+    longint cross_vpn;
+    int lookups;
+    int expected;
+    set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+    do_reset(4, 0, 0);
+
+    // Map the page after the directed page, for a tail that crosses a page
+    cross_vpn = vpn_of(PAGE_DIRECTED + 18) + 1;
+    page_ppn[cross_vpn] = 64'h9000 + longint'(PAGE_DIRECTED);
+
+    // Variants: tail in the same line, in the next line of the page, in the next page
+    for (int variant = 0; variant < 3 && !wd_fired; variant++) begin
+      for (int restarted = 0; restarted < 2; restarted++) begin
+        for (int itlb_miss = 0; itlb_miss < 2; itlb_miss++) begin
+          case (variant)
+            0: pc = make_pc(PAGE_DIRECTED + 18, 10, 0, 15);
+            1: pc = make_pc(PAGE_DIRECTED + 18, 11, 1, 15);
+            default: pc = make_pc(PAGE_DIRECTED + 18, 63, 1, 15);
+          endcase
+          expected = variant == 2 ? 2 : 1;
+
+          // Warm both blocks, then fetch the entry and its tail
+          push_straddle(pc, 0);
+          wait_delivered();
+          wait_cycles(6);
+          if (restarted != 0) begin
+            restart(0, 0, 0);
+            push_straddle(pc, 1);
+            present(src_q.pop_front());
+          end else begin
+            push_straddle(pc, 0);
+          end
+          if (itlb_miss != 0) u_itlb.miss_until[longint'(pc[38:12])] = u_itlb.cycle + 3;
+          lookups = u_itlb.requests;
+          wait_delivered();
+          lookups = u_itlb.requests - lookups;
+          if (itlb_miss == 0)
+            expect_true(lookups == expected, $sformatf(
+                        "tail variant %0d (restart %0d): %0d ITLB lookups for an entry and its tail, expected %0d",
+                        variant,
+                        restarted,
+                        lookups,
+                        expected
+                        ));
+          if (restarted != 0 && itlb_miss == 0)
+            $display("  tail variant %0d after a restart: tail delivered %0d cycles after the first access was accepted",
+                     variant, first_latency + 1 + last_latency - first_latency);
+          wait_cycles(4);
+        end
+      end
+    end
+    page_ppn.delete(cross_vpn);
+    drain();
+  endtask
+
+  // The refill-priority window outlasts an ITLB miss on the first access. It
+  // may close only once the first entry, tail included, has been read, two
+  // cycles before its last block reaches predecode. With refills waiting, the
+  // first entry is also delivered as early as without.
+  task automatic case_first_window();
+    logic [38:0] pc;
+    int latency[2];
+    set_knobs(100, 100, 100, 3, 3, 100, 100, 0);
+    do_reset(4, 0, 0);
+    for (int variant = 0; variant < 12 && !wd_fired; variant++) begin
+      int delay;
+      bit with_tail;
+      delay = variant / 2;
+      with_tail = variant[0];
+      pc = make_pc(PAGE_DIRECTED + 21, 3 + delay, delay % 2, with_tail ? 15 : 2);
+      if (with_tail) push_straddle(pc, 0);
+      else push_demand(pc, 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED + 22, 3 + delay, 0, 0), 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED + 22, 3 + delay, 1, 0), 0, 0);
+      wait_delivered();
+      for (int pending = 0; pending < 2; pending++) begin
+        if (pending != 0) begin
+          // Four lines whose halves wait to be written across the restart
+          u_l2.freeze = 1;
+          for (int s = 0; s < 4; s++)
+            push_prefetch(make_pc(PAGE_DIRECTED + 23, 8 * delay + s, 0, 0));
+          for (int s = 0; s < 4; s++) wait_ar(pa_line_of(PAGE_DIRECTED + 23, 8 * delay + s), 1);
+          u_l2.freeze = 0;
+          for (int s = 0; s < 4; s++)
+            wait_burst_done(pa_line_of(PAGE_DIRECTED + 23, 8 * delay + s), 1);
+          wait_cycles(delay);
+        end
+
+        // First access misses in the ITLB, later entries of another page follow
+        restart(0, 0, 0);
+        if (with_tail) push_straddle(pc, 1);
+        else src_q.push_back(new_access(pc, int'(pc[4:1]) + 2, 1));
+        src_q.push_back(new_access(make_pc(PAGE_DIRECTED + 22, 3 + delay, 0, 0), 15, 0));
+        src_q.push_back(new_access(make_pc(PAGE_DIRECTED + 22, 3 + delay, 1, 0), 7, 0));
+        present(src_q.pop_front());
+        u_itlb.miss_until[longint'(pc[38:12])] = u_itlb.cycle + 2;
+        window_watch = 1;
+        window_closed_at = -1;
+        first_done_at = -1;
+        wait_delivered();
+        window_watch = 0;
+        latency[pending] = first_latency;
+        expect_true(first_done_at >= 0 && window_closed_at >= first_done_at - 2, $sformatf(
+                    "variant %0d: refill priority window closed in cycle %0d, first entry delivered in cycle %0d",
+                    variant,
+                    window_closed_at,
+                    first_done_at
+                    ));
+        wait_cycles(30);
+      end
+      $display("  first entry after an ITLB miss (tail %0d): %0d cycles, %0d with refills waiting",
+               with_tail, latency[0], latency[1]);
+      expect_true(latency[1] == latency[0], $sformatf(
+                  "first entry after an ITLB miss took %0d cycles with refills waiting, %0d without",
+                  latency[1],
+                  latency[0]
+                  ));
+    end
+    drain();
+  endtask
+
+  // A lookup or probe that races a finishing refill of its line joins it or
+  // reads again, so no line takes a second way and no second burst goes out.
+  // Half 1 of a line is written last, so the first lookup reads half 0.
+  task automatic case_refill_race();
+    logic [38:0] pc;
+    longint line;
+    int set;
+    set_knobs(100, 100, 100, 10, 10, 100, 100, 0);
+    for (int part = 0; part < 3 && !wd_fired; part++) begin
+      do_reset(4, 0, 0);
+      for (int delay = 0; delay < 28 && !wd_fired; delay++) begin
+        set = (delay * 9 + part * 21) % 64;
+        pc = make_pc(PAGE_DIRECTED + 24 + part, set, 0, 0);
+        line = pa_line_of(PAGE_DIRECTED + 24 + part, set);
+        u_l2.clear_stats();
+        if (part == 0) begin
+          // Demand lookups against a prefetch refill
+          push_prefetch(pc);
+          wait_ar(line, 1);
+          wait_cycles(delay);
+          push_demand(pc, 0, 0);
+          push_demand(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 3), 0, 0);
+        end else begin
+          // A demand refill whose access a restart dropped
+          push_demand(pc, 0, 0);
+          wait_ar(line, 1);
+          restart(0, 0, 0);
+          wait_cycles(delay);
+          if (part == 1) begin
+            // Prefetch probes against it
+            push_prefetch(pc);
+            push_prefetch(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 0));
+          end else begin
+            // Demand lookups against it
+            push_demand(pc, 0, 0);
+            push_demand(make_pc(PAGE_DIRECTED + 24 + part, set, 1, 3), 0, 0);
+          end
+        end
+        drain();
+        expect_true(u_l2.ar_count_of(line) == 1, $sformatf(
+                    "race part %0d delay %0d: %0d ARs for line %h, expected one",
+                    part,
+                    delay,
+                    u_l2.ar_count_of(
+                        line
+                    ),
+                    line
+                    ));
+      end
+    end
+  endtask
+
   // Random traffic on the seed
   task automatic case_random(input int count, input logic [1:0] priv);
     int sets[16];
@@ -1037,6 +1349,7 @@ module tb_af_icache;
         restart(kind, 1, make_pc(
                 urange(0, POOL_PAGES - 1), sets[urange(0, set_count-1)], urange(0, 1), urange(0, 15)
                 ));
+        if (chance(25)) kill_after_restart();
       end
       if (chance(2)) begin
         int stall;
@@ -1068,6 +1381,7 @@ module tb_af_icache;
     accepted = 0;
     delivered = 0;
     restarts = 0;
+    kills = 0;
     faults_seen = 0;
     notice_total = 0;
     wd_fired = 0;
@@ -1090,6 +1404,10 @@ module tb_af_icache;
       14: case_override();
       15: case_back_to_back_restarts();
       16: case_prefetch_disabled();
+      17: case_kill();
+      18: case_tail_translation();
+      19: case_first_window();
+      20: case_refill_race();
       default: fail("unknown case");
     endcase
     if (total_errors() == err_start && !wd_fired) begin
@@ -1115,7 +1433,7 @@ module tb_af_icache;
     $display("tb_af_icache: seed %0d, ITLB latency %0d, %0d random accesses", seed, ITLB_LATENCY,
              count);
     begin
-      string names[17];
+      string names[21];
       names = '{
           "hit_latency",
           "eight_mshrs",
@@ -1133,9 +1451,13 @@ module tb_af_icache;
           "random_s",
           "override",
           "back_to_back_restarts",
-          "prefetch_disabled"
+          "prefetch_disabled",
+          "kill",
+          "tail_translation",
+          "first_window",
+          "refill_race"
       };
-      for (int id = 0; id < 17; id++) begin
+      for (int id = 0; id < 21; id++) begin
         if (only == "" || only == names[id]) run_case(names[id], id, count);
       end
     end
