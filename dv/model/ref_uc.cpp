@@ -387,6 +387,7 @@ void UcFollower::reset() {
   offers_.clear();
   prev_valid_ = false;
   prev_offer_ = false;
+  drop_allowed_next_ = false;
   message_.clear();
 }
 
@@ -476,15 +477,20 @@ bool UcFollower::step(const UcCycle &c) {
     return true;
   }
 
-  // Status shows the controller as all earlier cycles left it
+  // Status shows the controller as all earlier cycles left it, or as it was a
+  // cycle before that, because the specification gives STATUS no latency
   const UcEscapeController &control = arrays.controller;
-  const unsigned escape = arrays.config_.coarse_built ? control.escape() : 0;
-  const bool train = arrays.config_.coarse_built ? control.training() : false;
-  const unsigned epoch = arrays.config_.coarse_built ? control.epoch() : 0;
-  if (c.st_escape != escape || c.st_train != train || c.st_epoch != epoch)
-    return fail("STATUS escape " + std::to_string(c.st_escape) + " train " + std::to_string(c.st_train) + " epoch " +
-                std::to_string(c.st_epoch) + ", expected " + std::to_string(escape) + " " + std::to_string(train) +
-                " " + std::to_string(epoch));
+  const bool built = arrays.config_.coarse_built;
+  const unsigned status = built ? (control.escape() | (control.training() ? 8u : 0u) | (control.epoch() << 8)) : 0;
+  const unsigned seen_status = c.st_escape | (c.st_train ? 8u : 0u) | (c.st_epoch << 8);
+  if (seen_status != status && !(prev_valid_ && seen_status == prev_status_)) {
+    char text[160];
+    std::snprintf(text, sizeof text, "STATUS escape %u train %u epoch %u, expected %u %u %u", c.st_escape,
+                  unsigned(c.st_train), c.st_epoch, status & 7, status >> 3 & 1, status >> 8);
+    return fail(text);
+  }
+  if (seen_status != status) counts.status_lags++;
+  prev_status_ = status;
 
   // Lookups taken in the previous cycle reach their compare now. Lookup 1 of
   // the block after lookup 0's, with key start 0, is compared with key start 1
@@ -580,6 +586,8 @@ bool UcFollower::step(const UcCycle &c) {
 
   // Eviction notice of the previous cycle invalidates its line's entries
   bool drop_expected = false, drop_allowed = false;
+  const bool late_drop_allowed = drop_allowed_next_;
+  drop_allowed_next_ = false;
   if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
 
   // A notice drops its line's fills in the cycle in which it is presented
@@ -673,7 +681,10 @@ bool UcFollower::step(const UcCycle &c) {
         // Whether a fill completing in the cycle of a restart counts as dropped is left open
         drop_allowed = true;
       } else if (buffer_.size() >= 4) {
-        drop_expected = true;
+        // The fill never enters the buffer, so whether uc_fill_drop reports it, and
+        // in which cycle, is left open: this cycle or the next is accepted
+        drop_allowed = true;
+        drop_allowed_next_ = true;
         counts.dropped_full++;
       } else if (buffer_.size() == 3 && waiting == 4 && c.fill_drop && !drop_expected) {
         // The slot freed by this cycle's write may or may not take the fill
@@ -711,7 +722,8 @@ bool UcFollower::step(const UcCycle &c) {
     for (Expected &expected : offers_) expected.optional = true;
   }
   if (drop_expected && !c.fill_drop) return fail("a complete fill was dropped, but uc_fill_drop is low");
-  if (c.fill_drop && !drop_expected && !drop_allowed) return fail("uc_fill_drop high, but the model dropped no fill");
+  if (c.fill_drop && !drop_expected && !drop_allowed && !late_drop_allowed)
+    return fail("uc_fill_drop high, but the model dropped no fill");
 
   // Every waiting fill is written within the bound
   for (const Pending &pending : buffer_)

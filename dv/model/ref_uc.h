@@ -229,6 +229,7 @@ class UcFollower {
   void reset();
   bool step(const UcCycle &cycle);
   const std::string &message() const { return message_; }
+  size_t waiting() const { return buffer_.size(); }
   std::string summary() const;
 
   UcArrays arrays;
@@ -249,7 +250,7 @@ class UcFollower {
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0;
+    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0, status_lags = 0;
   } counts;
 
  private:
@@ -270,6 +271,8 @@ class UcFollower {
   bool prev_valid_ = false;
   UcCycle prev_;
   bool prev_offer_ = false;
+  unsigned prev_status_ = 0;
+  bool drop_allowed_next_ = false;
   std::string message_;
 
   bool fail(const std::string &text);

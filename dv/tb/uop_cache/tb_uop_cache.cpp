@@ -5,6 +5,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -51,11 +52,13 @@ static void put_uop(uint32_t *words, unsigned lane, const UcWord &word) {
   for (unsigned k = 0; k < 4; k++) put(words, lane * kUopBits + 32 * k, k == 3 ? 13 : 32, word.w[k]);
 }
 
-struct LookupReq {
-  uint64_t pc;
-  unsigned end_off;
-  unsigned ftq_idx;
-  bool first;
+// An FTQ entry on its way to the queue: looked up, then on the decode path if
+// it misses
+struct FetchEntry {
+  unsigned ftq_idx = 0;
+  uint64_t block = 0;
+  unsigned start = 0, end_off = 0, access_end = 0;
+  bool first = false, allow_straddle = true, force_straddle = false, one_group = false;
 };
 
 struct GroupReq {
@@ -64,14 +67,6 @@ struct GroupReq {
   std::vector<UcWord> uops;
   bool done = false, entry_done = false, first = false;
   unsigned way = 0, end_off = 0;
-};
-
-// A decode-path entry as the testbench built it
-struct EntryInfo {
-  uint64_t block = 0;
-  unsigned start = 0, end_off = 0, way = 0;
-  std::vector<UcWord> uops;
-  std::vector<GroupReq> groups;
 };
 
 struct Knobs {
@@ -90,6 +85,7 @@ class Bench {
     context.reset(new VerilatedContext);
     context->randReset(2);
     context->randSeed(int(seed & 0x7fffffff));
+    context->fatalOnError(false);
     dut.reset(new Vaf_uop_cache(context.get(), "dut"));
     UcMonitorLink &link = uc_monitor_link();
     link.sink = &Bench::sink;
@@ -115,15 +111,19 @@ class Bench {
   uint64_t cycle = 0;
   std::string error;
 
-  std::deque<LookupReq> lookups;
+  std::deque<FetchEntry> fetches;
+  FetchEntry in_flight[2];
+  unsigned in_flight_count = 0;
   std::deque<GroupReq> groups;
-  std::vector<EntryInfo> known;
-  unsigned next_idx = 0;
+  std::vector<FetchEntry> known;
+  unsigned next_idx = 0, expected = 0;
   unsigned priv = 3;
-  bool first_pending = false, dec_first_pending = false;
+  bool first_pending = true;
   bool uc_dis = false, coarse_dis = false;
   bool hold_take = false;
   bool group_held_ = false;
+  bool trace_ = std::getenv("UC_TRACE") != nullptr;
+  uint64_t line_moves = 0;
 
   // One-cycle events for the next cycle
   struct Event {
@@ -137,7 +137,24 @@ class Bench {
 
   static void sink(const UcCycle &cycle, void *context) {
     Bench *bench = static_cast<Bench *>(context);
+    if (bench->trace_)
+      std::printf("  [%llu] rst_n %d rs %d lk %u/%u hit %u offer %u idx %u,%u take %d dec %d/%d idx %u done %d "
+                  "fill %d drop %d expect %u st %u/%u/%u buf %zu inv %d\n",
+                  (unsigned long long)bench->cycle, cycle.rst_n, cycle.rs_valid, cycle.fetch_valid, cycle.fetch_ready,
+                  cycle.lk_hit & cycle.lk_valid, cycle.uq_valid, cycle.uq_idx[0], cycle.uq_idx[1], cycle.uq_take,
+                  cycle.dec_valid, cycle.dec_take, cycle.dec_idx, cycle.dec_entry_done, cycle.fill_valid,
+                  cycle.fill_drop, bench->expected, cycle.st_escape, cycle.st_train, cycle.st_epoch,
+                  bench->follower.waiting(), cycle.inv_valid);
     if (!bench->follower.step(cycle) && bench->error.empty()) bench->error = bench->follower.message();
+  }
+
+  // Instruction cache way of a block's line, moved by an eviction notice
+  std::map<uint64_t, unsigned> line_way;
+  unsigned way_of(uint64_t block) {
+    const uint64_t line = block >> 6;
+    auto it = line_way.find(line);
+    if (it == line_way.end()) it = line_way.emplace(line, rng.below(8)).first;
+    return it->second;
   }
 
   // Keep a lookup pair legal: other parity, or the same block
@@ -160,6 +177,8 @@ class Bench {
     dut->ic_uc_inv_valid = 0;
   }
 
+  static uint64_t key_of(const FetchEntry &entry) { return entry.block | (uint64_t(entry.start) << 1); }
+
   // One clock cycle: drive, settle, take decisions, clock edge
   void step(bool in_reset = false) {
     dut->clk = 0;
@@ -168,7 +187,6 @@ class Bench {
     dut->cur_priv = priv;
     dut->ctrl_uc_dis = uc_dis;
     dut->ctrl_coarse_dis = coarse_dis;
-    LookupReq presented[2];
     unsigned lookup_count = 0;
     if (!in_reset) {
       if (event.restart) {
@@ -189,28 +207,26 @@ class Bench {
         dut->ic_uc_inv_way = rng.below(8);
       }
 
-      // Lookups, one or two
-      if (!lookups.empty()) {
-        presented[0] = lookups[0];
+      // Lookups, one or two, in FTQ order
+      if (!fetches.empty() && !uc_dis) {
         lookup_count = 1;
-        if (lookups.size() > 1 && !lookups[1].first && pair_ok(lookups[0].pc, lookups[1].pc) &&
-            rng.chance(knobs.dual)) {
-          presented[1] = lookups[1];
+        if (fetches.size() > 1 && !fetches[1].first && pair_ok(key_of(fetches[0]), key_of(fetches[1])) &&
+            rng.chance(knobs.dual))
           lookup_count = 2;
-        }
       }
       dut->fetch_uc_valid = lookup_count == 2 ? 3 : lookup_count;
-      dut->fetch_uc_first = lookup_count && presented[0].first;
+      dut->fetch_uc_first = lookup_count && fetches[0].first;
       for (unsigned port = 0; port < 2; port++) {
-        const LookupReq &req = port < lookup_count ? presented[port] : LookupReq{rng.word() & ~1ull, rng.below(16),
-                                                                                   rng.below(64), false};
-        put(dut->fetch_uc_pc.data(), 39 * port, 39, req.pc & ((1ull << 39) - 1));
-        dut->fetch_uc_end_off = (dut->fetch_uc_end_off & ~(15u << (4 * port))) | (req.end_off << (4 * port));
-        dut->fetch_uc_ftq_idx = (dut->fetch_uc_ftq_idx & ~(63u << (6 * port))) | (req.ftq_idx << (6 * port));
+        const bool real = port < lookup_count;
+        const uint64_t pc = real ? key_of(fetches[port]) : (uint64_t(rng.word()) << 7 | rng.word()) & ~1ull;
+        put(dut->fetch_uc_pc.data(), 39 * port, 39, pc & ((1ull << 39) - 1));
+        const unsigned end_off = real ? fetches[port].end_off : rng.below(16);
+        const unsigned idx = real ? fetches[port].ftq_idx : rng.below(64);
+        dut->fetch_uc_end_off = (dut->fetch_uc_end_off & ~(15u << (4 * port))) | (end_off << (4 * port));
+        dut->fetch_uc_ftq_idx = (dut->fetch_uc_ftq_idx & ~(63u << (6 * port))) | (idx << (6 * port));
       }
 
-      // Decode-path group
-      // A group once presented stays until the queue takes it
+      // Decode-path group; a group once presented stays until the queue takes it
       const bool group_now = !groups.empty() && (group_held_ || !rng.chance(knobs.group_gap));
       for (unsigned lane = 0; lane < 8; lane++) {
         UcWord junk;
@@ -235,15 +251,38 @@ class Bench {
     }
     dut->eval();
 
-    // Queue and fetch decisions on the settled outputs
     if (!in_reset) {
-      dut->uq_uc_take = (dut->uc_uq_valid & 1) && !hold_take && rng.chance(knobs.take_uc);
-      dut->uq_dec_take = dut->dec_uq_valid && rng.chance(knobs.take_dec);
+      // Result of last cycle's lookups: a miss goes to the decode path, whose
+      // first entry after a spilling hit in the next block starts at offset 1
+      bool spill0 = false;
+      for (unsigned port = 0; port < in_flight_count; port++) {
+        FetchEntry entry = in_flight[port];
+        const bool hit = dut->uc_fetch_hit >> port & 1;
+        if (port == 0) spill0 = hit && (dut->uc_fetch_spill & 1);
+        if (port == 1 && entry.start == 0 && entry.block == in_flight[0].block + 32 && spill0) entry.start = 1;
+        if (!hit) to_decode(entry);
+      }
+      in_flight_count = 0;
+
+      // The queue takes only the entry that it expects next
+      const bool offer_next = (dut->uc_uq_valid & 1) && (dut->uc_uq_ftq_idx & 63) == expected;
+      dut->uq_uc_take = offer_next && !hold_take && rng.chance(knobs.take_uc);
+      dut->uq_dec_take = !dut->uq_uc_take && dut->dec_uq_valid && dut->dec_uq_ftq_idx == expected &&
+                         rng.chance(knobs.take_dec);
       dut->eval();
-      if (lookup_count && dut->uc_fetch_ready)
-        for (unsigned k = 0; k < lookup_count; k++) lookups.pop_front();
+      if (lookup_count && dut->uc_fetch_ready) {
+        for (unsigned k = 0; k < lookup_count; k++) {
+          in_flight[k] = fetches.front();
+          fetches.pop_front();
+        }
+        in_flight_count = lookup_count;
+      }
+      if (dut->uq_uc_take) expected = (expected + ((dut->uc_uq_valid & 2) ? 2 : 1)) & 63;
       group_held_ = dut->dec_uq_valid && !dut->uq_dec_take;
-      if (dut->dec_uq_valid && dut->uq_dec_take) groups.pop_front();
+      if (dut->dec_uq_valid && dut->uq_dec_take) {
+        if (groups.front().entry_done) expected = (expected + 1) & 63;
+        groups.pop_front();
+      }
     }
 
     dut->clk = 1;
@@ -251,39 +290,50 @@ class Bench {
     context->timeInc(1);
     cycle++;
 
-    // A restart or override empties what fetch and decode still hold
-    if (!in_reset && (event.restart || event.override)) {
-      lookups.clear();
+    // A bound checker that fires fails the case; the run goes on with the next
+    if (context->gotError()) {
+      if (error.empty()) error = "bound checker fired in cycle " + std::to_string(cycle - 1) + " (message above)";
+      context->gotError(false);
+    }
+
+    // A restart empties what fetch, decode and the queue hold; prediction goes on
+    // with a new entry
+    if (!in_reset && event.restart) {
+      fetches.clear();
       groups.clear();
+      in_flight_count = 0;
       group_held_ = false;
-      first_pending = event.restart;
-      dec_first_pending = event.restart;
-      if (event.restart && event.flush) priv = event.new_priv;
+      first_pending = true;
+      expected = next_idx;
+      if (event.flush) priv = event.new_priv;
     }
     event = Event();
   }
 
   void reset(unsigned cycles) {
     for (unsigned k = 0; k < cycles; k++) step(true);
-    lookups.clear();
+    fetches.clear();
     groups.clear();
+    in_flight_count = 0;
     group_held_ = false;
     priv = 3;
     first_pending = true;
-    dec_first_pending = true;
+    expected = next_idx;
   }
 
   void idle(unsigned cycles) {
     for (unsigned k = 0; k < cycles && error.empty(); k++) step();
   }
 
-  // Run until both request queues are empty and the offers are drained
+  bool busy() const { return !fetches.empty() || in_flight_count || !groups.empty() || (dut->uc_uq_valid & 1); }
+
+  // Run until every entry has reached the queue
   void drain(unsigned extra = 12) {
-    uint64_t start = cycle;
-    while (error.empty() && (!lookups.empty() || !groups.empty() || (dut->uc_uq_valid & 1))) {
+    const uint64_t start = cycle;
+    while (error.empty() && busy()) {
       step();
       if (cycle - start > CASE_CYCLE_LIMIT) {
-        error = "testbench watchdog: requests not taken after " + std::to_string(CASE_CYCLE_LIMIT) + " cycles";
+        error = "testbench watchdog: entries not taken after " + std::to_string(CASE_CYCLE_LIMIT) + " cycles";
         return;
       }
     }
@@ -316,34 +366,29 @@ class Bench {
     return word;
   }
 
-  // Build an entry of block from offset start with FTQ end end_off. Instructions
-  // run to access_end, the access's own end (15 for a first entry).
-  EntryInfo make_entry(uint64_t block, unsigned start, unsigned end_off, unsigned access_end, unsigned way,
-                       bool allow_straddle = true, bool force_straddle = false) {
-    EntryInfo entry;
-    entry.block = block;
-    entry.start = start;
-    entry.end_off = end_off;
-    entry.way = way;
+  // Groups of a missed entry: instructions from its start to its access end,
+  // in groups of at most eight micro-ops that never split an instruction, and
+  // a tail group for a straddler
+  void to_decode(const FetchEntry &entry) {
     std::vector<std::vector<UcWord>> insts;
     bool straddle = false;
-    unsigned offset = start;
-    while (offset <= access_end) {
+    unsigned offset = entry.start;
+    while (offset <= entry.access_end) {
       std::vector<UcWord> inst;
-      const unsigned exc = rng.chance(knobs.exc) && !force_straddle ? rng.range(1, 3) : 0;
-      if (force_straddle && offset >= 12) {
+      const unsigned exc = rng.chance(knobs.exc) && !entry.force_straddle ? rng.range(1, 3) : 0;
+      if (entry.force_straddle && offset >= 12) {
         const unsigned length = offset == 15 ? 2 : 1;
         inst.push_back(make_uop(offset, length, false, false, true, 0));
         straddle = offset == 15;
         offset += length;
-      } else if (!exc && rng.chance(knobs.fused) && offset + 2 <= (force_straddle ? 12u : 16u)) {
+      } else if (!exc && rng.chance(knobs.fused) && offset + 2 <= (entry.force_straddle ? 12u : 16u)) {
         const unsigned length = rng.range(2, std::min(4u, 16 - offset));
         inst.push_back(make_uop(offset, length, true, false, true, 0));
         offset += length;
       } else {
         unsigned length = rng.chance(0.5) ? 1 : 2;
-        if (offset == 15 && !allow_straddle) length = 1;
-        if (force_straddle && offset + length > 12) length = 1;
+        if (offset == 15 && !entry.allow_straddle) length = 1;
+        if (entry.force_straddle && offset + length > 12) length = 1;
         if (!exc && rng.chance(knobs.crack)) {
           inst.push_back(make_uop(offset, length, false, false, false, 0));
           inst.push_back(make_uop(offset, length, false, true, true, 0));
@@ -356,58 +401,71 @@ class Bench {
       insts.push_back(inst);
       if (straddle) break;
     }
-    for (const auto &inst : insts) entry.uops.insert(entry.uops.end(), inst.begin(), inst.end());
 
-    // Groups of at most eight micro-ops, never splitting an instruction
+    const unsigned way = way_of(entry.block);
     const size_t own = straddle ? insts.size() - 1 : insts.size();
     GroupReq group;
-    group.ftq_idx = next_idx;
-    group.pc = block | (uint64_t(start) << 1);
+    group.ftq_idx = entry.ftq_idx;
+    group.pc = entry.block | (uint64_t(entry.start) << 1);
     group.way = way;
-    group.end_off = end_off;
-    group.first = dec_first_pending;
-    const unsigned limit = rng.range(1, 8);
+    group.end_off = entry.end_off;
+    group.first = entry.first;
+    const unsigned limit = entry.one_group ? 8 : rng.range(1, 8);
     for (size_t k = 0; k < own; k++) {
       if (group.uops.size() + insts[k].size() > limit && !group.uops.empty()) {
-        entry.groups.push_back(group);
+        if (entry.one_group) break;
+        groups.push_back(group);
         group.uops.clear();
       }
       group.uops.insert(group.uops.end(), insts[k].begin(), insts[k].end());
     }
     group.done = true;
-    group.entry_done = !straddle;
-    entry.groups.push_back(group);
-    if (straddle) {
+    group.entry_done = !straddle || entry.one_group;
+    groups.push_back(group);
+    if (straddle && !entry.one_group) {
       GroupReq tail = group;
-      tail.pc = block + 32;
+      tail.pc = entry.block + 32;
       tail.uops = insts.back();
-      tail.done = true;
       tail.entry_done = true;
-      entry.groups.push_back(tail);
+      groups.push_back(tail);
     }
-    next_idx = (next_idx + 1) & 63;
-    dec_first_pending = false;
-    return entry;
   }
 
-  void send(const EntryInfo &entry) {
-    groups.insert(groups.end(), entry.groups.begin(), entry.groups.end());
-    known.push_back(entry);
-  }
-
-  void lookup(uint64_t pc, unsigned end_off) {
-    lookups.push_back({pc, end_off, next_idx, first_pending});
+  // Predict an entry: it is looked up, and decoded if it misses
+  FetchEntry &fetch(uint64_t block, unsigned start, unsigned end_off, bool remember = true) {
+    FetchEntry entry;
+    entry.ftq_idx = next_idx;
+    entry.block = block;
+    entry.start = start;
+    entry.end_off = end_off;
+    entry.access_end = end_off;
+    entry.first = first_pending;
     next_idx = (next_idx + 1) & 63;
     first_pending = false;
+    fetches.push_back(entry);
+    if (remember) known.push_back(entry);
+    if (uc_dis) {
+      // Every entry takes the decode path while CTRL bit 0 is set
+      fetches.pop_back();
+      to_decode(entry);
+      scratch_ = entry;
+      return scratch_;
+    }
+    return fetches.back();
   }
+  FetchEntry scratch_;
 
-  // Look up a known entry with a requested end around its own
-  void lookup_known(const EntryInfo &entry) {
+  void refetch(const FetchEntry &entry, unsigned end_off) { fetch(entry.block, entry.start, end_off, false); }
+
+  // Fetch a known entry again with a requested end around its own
+  void refetch_known() {
+    if (known.empty()) return;
+    const FetchEntry &entry = known[rng.below(unsigned(known.size()))];
     unsigned end_off = entry.end_off;
     const unsigned pick = rng.below(6);
     if (pick == 0 && end_off < 15) end_off++;
-    if (pick == 1 && end_off > entry.start) end_off = rng.range(entry.start, end_off);
-    lookup(entry.block | (uint64_t(entry.start) << 1), end_off);
+    if (pick == 1) end_off = rng.range(entry.start, end_off);
+    refetch(entry, end_off);
   }
 
   void restart(bool flush, unsigned kind, unsigned new_priv) {
@@ -418,10 +476,13 @@ class Bench {
     step();
   }
 
-  void invalidate(uint64_t block, unsigned way) {
+  // Eviction notice for a block's line; the line comes back in another way
+  void invalidate(uint64_t block) {
     event.inval = true;
     event.inv_set = unsigned(block >> 6) & 63;
-    event.inv_way = way;
+    event.inv_way = way_of(block);
+    line_way[block >> 6] = rng.below(8);
+    line_moves++;
   }
 
   uint64_t random_block(unsigned sets = 32, unsigned tags = 64) {
@@ -445,12 +506,9 @@ static void traffic(Bench &bench, unsigned entries, unsigned sets, unsigned tags
   for (unsigned k = 0; k < entries && bench.error.empty(); k++) {
     const uint64_t block = bench.random_block(sets, tags);
     const unsigned start = bench.rng.below(12);
-    const unsigned end_off = bench.rng.range(start, 15);
-    bench.send(bench.make_entry(block, start, end_off, end_off, bench.rng.below(8)));
-    if (!bench.known.empty() && bench.rng.chance(0.7))
-      for (unsigned n = bench.rng.range(1, 4); n; n--)
-        bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
-    if (bench.rng.chance(0.2)) bench.lookup(bench.random_block(sets, tags) | (bench.rng.below(16) << 1), bench.rng.below(16));
+    bench.fetch(block, start, bench.rng.range(start, 15));
+    if (bench.rng.chance(0.7))
+      for (unsigned n = bench.rng.range(1, 4); n; n--) bench.refetch_known();
     bench.drain(bench.rng.below(3));
   }
   bench.drain();
@@ -463,19 +521,22 @@ static void case_hits_misses(Bench &bench) {
     const uint64_t block = bench.random_block(32, 8);
     const unsigned start = bench.rng.below(8);
     const unsigned end_off = bench.rng.range(start + 2, 15);
-    const EntryInfo entry = bench.make_entry(block, start, end_off, end_off, bench.rng.below(8));
-    bench.send(entry);
+    const FetchEntry entry = bench.fetch(block, start, end_off);
     bench.drain(10);
 
-    // Every end offset from the start to one past the end
-    for (unsigned end = start; end <= std::min(15u, end_off + 1); end++) bench.lookup(block | (start << 1), end);
-    bench.lookup(block | (((start + 1) & 15) << 1), end_off);
+    // Every end offset from the start to one past the end, then the entry itself
+    for (unsigned end = start; end <= std::min(15u, end_off + 1); end++) {
+      bench.refetch(entry, end);
+      bench.drain(2);
+    }
+    bench.refetch(entry, end_off);
+    bench.fetch(block, (start + 1) & 15, end_off, false);
     bench.drain();
 
-    // Same key under another privilege level
+    // Same keys under another privilege level
     if (round % 8 == 7) {
       bench.restart(true, 0, bench.priv == 3 ? 1 : 3);
-      for (unsigned k = 0; k < 4 && k < bench.known.size(); k++) bench.lookup_known(bench.known[bench.known.size() - 1 - k]);
+      for (unsigned k = 0; k < 4; k++) bench.refetch_known();
       bench.drain();
     }
   }
@@ -485,12 +546,10 @@ static void case_two_way(Bench &bench) {
   bench.knobs.crack = 0.5;
   bench.knobs.exc = 0;
   for (unsigned round = 0; round < 60 && bench.error.empty(); round++) {
-    const uint64_t block = bench.random_block(4, 16);
-    const EntryInfo entry = bench.make_entry(block, bench.rng.below(3), 15, 15, bench.rng.below(8));
-    bench.send(entry);
+    const FetchEntry entry = bench.fetch(bench.random_block(4, 16), bench.rng.below(3), 15);
     bench.drain(8);
-    bench.lookup_known(entry);
-    bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.refetch(entry, 15);
+    bench.refetch_known();
     bench.drain();
   }
 }
@@ -499,56 +558,53 @@ static void case_dual_lookup(Bench &bench) {
   bench.knobs.dual = 1.0;
   for (unsigned round = 0; round < 30 && bench.error.empty(); round++) {
     const uint64_t even = bench.random_block(8, 8) & ~uint64_t(32), odd = even | 32;
-    const EntryInfo a = bench.make_entry(even, 0, 15, 15, 1);
-    const EntryInfo b = bench.make_entry(odd, 0, 7, 7, 2);
-    const EntryInfo c = bench.make_entry(even, 8, 15, 15, 1);
-    bench.send(a);
-    bench.send(b);
-    bench.send(c);
+    const FetchEntry a = bench.fetch(even, 0, 15);
+    const FetchEntry b = bench.fetch(odd, 0, 7);
+    const FetchEntry c = bench.fetch(even, 8, 15);
     bench.drain(10);
-    bench.lookup_known(a);
-    bench.lookup_known(b);
-    bench.lookup(even, 7);
-    bench.lookup(even | (8 << 1), 15);
-    bench.lookup_known(c);
-    bench.lookup_known(a);
+    bench.refetch(a, 15);
+    bench.refetch(b, 7);
+    bench.refetch(a, 7);
+    bench.refetch(c, 15);
+    bench.refetch(c, 15);
+    bench.refetch(a, 15);
     bench.drain();
 
     // A spilling hit makes lookup 1 of the next block use key start 1
     const uint64_t base = bench.random_block(8, 8) & ~uint64_t(32);
-    const EntryInfo spill = bench.make_entry(base, bench.rng.below(8), 15, 15, 3, true, true);
-    const EntryInfo after = bench.make_entry(base | 32, 1, 9, 9, 3, false);
-    bench.send(spill);
-    bench.send(after);
+    FetchEntry &spill = bench.fetch(base, bench.rng.below(8), 15);
+    spill.force_straddle = true;
+    const FetchEntry spill_copy = spill;
+    bench.fetch(base | 32, 0, 9);
     bench.drain(10);
-    bench.lookup(spill.block | (uint64_t(spill.start) << 1), 15);
-    bench.lookup(base | 32, 9);
-    bench.lookup(spill.block | (uint64_t(spill.start) << 1), 14);
-    bench.lookup(base | 32, 9);
+    bench.refetch(spill_copy, 15);
+    bench.fetch(base | 32, 0, 9, false);
+    bench.refetch(spill_copy, 14);
+    bench.fetch(base | 32, 0, 9, false);
     bench.drain();
   }
 }
 
-// Lookups of one bank every cycle while a fill of that bank waits (review case S5)
+// A one-block loop looks up its bank every cycle while a fill of that bank
+// waits (review case S5)
 static void case_bank_conflict(Bench &bench) {
   bench.knobs.exc = 0;
   bench.knobs.dual = 1.0;
   bench.knobs.group_gap = 0;
   bench.knobs.take_uc = 1.0;
+  bench.knobs.take_dec = 1.0;
   for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
     const uint64_t loop = bench.random_block(32, 4) & ~uint64_t(32);
-    const EntryInfo body = bench.make_entry(loop, 0, 5, 5, 3, false);
-    bench.send(body);
+    FetchEntry &body = bench.fetch(loop, 0, 5);
+    body.allow_straddle = false;
     bench.drain(10);
-
-    // A new block of the same bank completes while the loop keeps the bank busy
     const uint64_t fresh = (loop + (uint64_t(round + 9) << 11)) & ~uint64_t(32);
-    bench.send(bench.make_entry(fresh, 0, 9, 9, 4, false));
-    for (unsigned k = 0; k < 60; k++) bench.lookup(loop, 5);
+    bench.fetch(fresh, 0, 9).allow_straddle = false;
+    for (unsigned k = 0; k < 60; k++) bench.fetch(loop, 0, 5, false);
     bench.drain();
     if (round % 4 == 3) {
       bench.restart(false, 0, bench.priv);
-      bench.lookup(loop, 5);
+      bench.fetch(loop, 0, 5, false);
       bench.drain();
     }
   }
@@ -559,25 +615,25 @@ static void case_inval_race(Bench &bench) {
   bench.knobs.exc = 0;
   bench.knobs.dual = 1.0;
   bench.knobs.take_uc = 1.0;
+  bench.knobs.take_dec = 1.0;
+  bench.knobs.group_gap = 0;
   for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
     const uint64_t loop = bench.random_block(32, 4);
-    const EntryInfo body = bench.make_entry(loop, 0, 3, 3, 5, false);
-    bench.send(body);
+    bench.fetch(loop, 0, 3).allow_straddle = false;
     bench.drain(10);
-    const uint64_t block = (loop + (uint64_t(round + 3) << 11)) ^ (uint64_t(round & 1) << 11);
-    const unsigned way = bench.rng.below(8);
-    bench.send(bench.make_entry((block & ~uint64_t(32)) | (loop & 32), 0, 9, 9, way, false));
-    for (unsigned k = 0; k < 40; k++) bench.lookup(loop, 3);
-    while (bench.error.empty() && !bench.groups.empty()) bench.step();
-    bench.idle(bench.rng.below(4));
-    bench.invalidate(block, way);
+    const uint64_t block = ((loop + (uint64_t(round + 3) << 11)) & ~uint64_t(32)) | (loop & 32);
+    bench.fetch(block, 0, 9).allow_straddle = false;
+    for (unsigned k = 0; k < 40; k++) bench.fetch(loop, 0, 3, false);
+    const unsigned delay = bench.rng.below(12);
+    for (unsigned k = 0; k < delay && bench.error.empty(); k++) bench.step();
+    bench.invalidate(block);
     bench.drain();
 
     // Notices for lines that hold entries
-    const EntryInfo &victim = bench.known[bench.rng.below(unsigned(bench.known.size()))];
-    bench.invalidate(victim.block, victim.way);
+    const FetchEntry victim = bench.known[bench.rng.below(unsigned(bench.known.size()))];
+    bench.invalidate(victim.block);
     bench.step();
-    bench.lookup_known(victim);
+    bench.refetch(victim, victim.end_off);
     bench.drain();
   }
 }
@@ -586,42 +642,44 @@ static void case_inval_race(Bench &bench) {
 static void case_clear_race(Bench &bench) {
   bench.knobs.exc = 0;
   bench.knobs.dual = 1.0;
+  bench.knobs.group_gap = 0;
+  bench.knobs.take_dec = 1.0;
   for (unsigned round = 0; round < 30 && bench.error.empty(); round++) {
     traffic(bench, 3, 32, 8);
     const uint64_t loop = bench.random_block(32, 4);
-    bench.send(bench.make_entry(loop, 0, 3, 3, 2, false));
+    bench.fetch(loop, 0, 3).allow_straddle = false;
     bench.drain(10);
-    bench.send(bench.make_entry(loop ^ (uint64_t(round + 5) << 11), 0, 9, 9, 1, false));
-    for (unsigned k = 0; k < 10; k++) bench.lookup(loop, 3);
-    while (bench.error.empty() && !bench.groups.empty()) bench.step();
-    bench.idle(bench.rng.below(6));
+    bench.fetch(loop ^ (uint64_t(round + 5) << 11), 0, 9).allow_straddle = false;
+    for (unsigned k = 0; k < 10; k++) bench.fetch(loop, 0, 3, false);
+    const unsigned delay = bench.rng.below(10);
+    for (unsigned k = 0; k < delay && bench.error.empty(); k++) bench.step();
     bench.restart(true, round % 2 ? 1 : 2, bench.priv);
-    bench.lookup(loop, 3);
+    bench.fetch(loop, 0, 3, false);
     bench.drain();
   }
 }
 
-// More complete fills than the buffer holds while lookups keep both banks busy
+// Fills complete back to back while lookups that miss keep both banks busy
 static void case_full_buffer(Bench &bench) {
   bench.knobs.exc = 0;
+  bench.knobs.fused = 0;
   bench.knobs.dual = 1.0;
   bench.knobs.group_gap = 0;
   bench.knobs.take_dec = 1.0;
   bench.knobs.take_uc = 1.0;
   for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
-    const uint64_t even = bench.random_block(32, 4) & ~uint64_t(32);
-    bench.send(bench.make_entry(even, 0, 3, 3, 0, false));
-    bench.send(bench.make_entry(even | 32, 0, 3, 3, 0, false));
-    bench.drain(10);
     for (unsigned k = 0; k < 7; k++) {
-      EntryInfo entry = bench.make_entry(bench.random_block(32, 64), 0, 1, 1, bench.rng.below(8), false);
-      entry.groups.resize(1);
-      entry.groups[0].entry_done = true;
-      bench.send(entry);
+      FetchEntry &entry = bench.fetch(bench.random_block(32, 512), 0, 1);
+      entry.allow_straddle = false;
+      entry.one_group = true;
     }
     for (unsigned k = 0; k < 40; k++) {
-      bench.lookup(even, 3);
-      bench.lookup(even | 32, 3);
+      FetchEntry &even = bench.fetch(bench.random_block(32, 512) & ~uint64_t(32), 0, 1, false);
+      even.allow_straddle = false;
+      even.one_group = true;
+      FetchEntry &odd = bench.fetch(bench.random_block(32, 512) | 32, 0, 1, false);
+      odd.allow_straddle = false;
+      odd.one_group = true;
     }
     bench.drain();
   }
@@ -632,10 +690,8 @@ static void case_replacement(Bench &bench) {
   bench.knobs.exc = 0;
   bench.knobs.crack = 0.1;
   for (unsigned round = 0; round < 300 && bench.error.empty(); round++) {
-    const uint64_t block = bench.random_block(2, 24);
-    const unsigned end_off = bench.rng.range(2, 15);
-    bench.send(bench.make_entry(block, 0, end_off, end_off, bench.rng.below(8)));
-    for (unsigned n = bench.rng.range(0, 6); n; n--) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    bench.fetch(bench.random_block(2, 24), 0, bench.rng.range(2, 15));
+    for (unsigned n = bench.rng.range(0, 6); n; n--) bench.refetch_known();
     bench.drain(bench.rng.below(8));
     if (round % 50 == 49) {
       bench.drain(12);
@@ -651,7 +707,7 @@ static void case_backpressure(Bench &bench) {
   bench.knobs.dual = 0.9;
   for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
     traffic(bench, 4, 8, 8);
-    for (unsigned k = 0; k < 12; k++) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
+    for (unsigned k = 0; k < 12; k++) bench.refetch_known();
     bench.hold_take = true;
     bench.idle(bench.rng.range(5, 30));
     bench.hold_take = false;
@@ -663,18 +719,28 @@ static void case_backpressure(Bench &bench) {
 static void case_reset_traffic(Bench &bench) {
   for (unsigned round = 0; round < 12 && bench.error.empty(); round++) {
     traffic(bench, 4, 8, 8);
-    for (unsigned k = 0; k < 6; k++) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
-    bench.send(bench.make_entry(bench.random_block(8, 8), 0, 15, 15, 1));
+    for (unsigned k = 0; k < 6; k++) bench.refetch_known();
+    bench.fetch(bench.random_block(8, 8), 0, 15);
     bench.idle(bench.rng.range(1, 6));
     bench.reset(bench.rng.range(1, 4));
     bench.known.clear();
     bench.knobs.group_gap = 0;
     bench.knobs.take_dec = 1.0;
-    const EntryInfo entry = bench.make_entry(bench.random_block(8, 8), 0, 9, 9, 1, false);
-    bench.send(entry);
-    bench.lookup(entry.block, 9);
+
+    // A decode-path entry and a lookup, both presented in the first cycle
+    FetchEntry first;
+    first.ftq_idx = bench.next_idx;
+    first.block = bench.random_block(8, 8);
+    first.end_off = first.access_end = 9;
+    first.first = true;
+    first.allow_straddle = false;
+    bench.next_idx = (bench.next_idx + 1) & 63;
+    bench.first_pending = false;
+    bench.to_decode(first);
+    bench.known.push_back(first);
+    bench.fetch(bench.random_block(8, 8), 0, 9);
     bench.drain();
-    bench.lookup_known(entry);
+    bench.refetch(first, 9);
     bench.drain();
     bench.knobs = Knobs();
   }
@@ -684,25 +750,20 @@ static void case_random(Bench &bench) {
   for (unsigned round = 0; round < 400 && bench.error.empty(); round++) {
     bench.knobs.take_uc = bench.rng.chance(0.3) ? 0.3 : 0.9;
     bench.knobs.dual = bench.rng.chance(0.5) ? 0.9 : 0.3;
-    const uint64_t block = bench.random_block(6, 12);
     const unsigned start = bench.rng.below(12);
-    const unsigned end_off = bench.rng.range(start, 15);
-    const bool first_entry = bench.rng.chance(0.1);
-    bench.send(bench.make_entry(block, start, end_off, first_entry ? 15 : end_off, bench.rng.below(8)));
-    for (unsigned n = bench.rng.range(0, 5); n; n--) bench.lookup_known(bench.known[bench.rng.below(unsigned(bench.known.size()))]);
-    const unsigned pick = bench.rng.below(40);
+    bench.fetch(bench.random_block(6, 12), start, bench.rng.range(start, 15));
+    for (unsigned n = bench.rng.range(0, 5); n; n--) bench.refetch_known();
     for (unsigned k = bench.rng.range(0, 6); k; k--) bench.step();
+    const unsigned pick = bench.rng.below(40);
     if (pick == 0) bench.restart(false, 0, bench.priv);
     if (pick == 1) bench.restart(true, bench.rng.below(3), bench.rng.chance(0.5) ? 3 : bench.rng.below(2));
-    if (pick == 2) {
+    if (pick == 2 && bench.next_idx != bench.expected) {
+      // Override the youngest entry, so that no younger work exists
       bench.event.override = true;
-      bench.event.ovr_idx = (bench.next_idx - 3) & 63;
+      bench.event.ovr_idx = (bench.next_idx - 1) & 63;
       bench.step();
     }
-    if (pick == 3 || pick == 4) {
-      const EntryInfo &victim = bench.known[bench.rng.below(unsigned(bench.known.size()))];
-      bench.invalidate(victim.block, victim.way);
-    }
+    if (pick == 3 || pick == 4) bench.invalidate(bench.known[bench.rng.below(unsigned(bench.known.size()))].block);
     if (pick == 5) {
       bench.drain();
       bench.uc_dis = !bench.uc_dis;
@@ -715,10 +776,12 @@ static void case_random(Bench &bench) {
 
 int main(int argc, char **argv) {
   uint64_t seed = 1;
+  unsigned fill_wait = 0;
   std::vector<std::string> known;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (!std::strncmp(argv[i], "+known=", 7)) known.push_back(argv[i] + 7);
+    if (!std::strncmp(argv[i], "+fill_wait=", 11)) fill_wait = unsigned(std::strtoul(argv[i] + 11, nullptr, 10));
   }
   auto listed = [&known](const std::string &id) {
     for (const std::string &item : known)
@@ -782,6 +845,7 @@ int main(int argc, char **argv) {
 
   unsigned passed = 0, failed = 0, known_seen = 0;
   Bench bench(seed);
+  if (fill_wait) bench.follower.fill_wait_limit = fill_wait;
   std::printf("micro-op cache unit test, seed %llu, COARSE_REPLACE_EN %d, EPOCH_FILLS %d, HOLD_EPOCHS %d\n",
               (unsigned long long)seed, TB_COARSE_REPLACE_EN, TB_EPOCH_FILLS, TB_HOLD_EPOCHS);
   if (!uc_monitor_link().configured) {
