@@ -69,11 +69,11 @@ coverage-decode: $(COV_DEC)/obj/tb_decode
 COV_TOP := $(COV_DIR)/top
 
 $(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h \
-                        dv/model/ref_decode.h $(TOP_CHECKERS) $(shell grep -v '^+' $(TOP_RTL_F))
+                        dv/model/ref_decode.h $(TOP_CHECKERS) $(TOP_MONITORS) $(shell grep -v '^+' $(TOP_RTL_F))
 	@echo "== coverage build top (default)"
 	@mkdir -p $(dir $@)
 	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
-	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) \
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_default)" \
 	  $(addprefix $(CURDIR)/,$(TOP_SOURCES)) \
 	  --Mdir $(dir $@) -o Vaf_ifu > $(COV_TOP)/build.log 2>&1 || { tail -30 $(COV_TOP)/build.log; exit 1; }

@@ -586,8 +586,25 @@ bool UcFollower::step(const UcCycle &c) {
 
   // Eviction notice of the previous cycle invalidates its line's entries
   bool drop_expected = false, drop_allowed = false;
-  const bool late_drop_allowed = drop_allowed_next_;
+  bool late_drop_allowed = drop_allowed_next_;
   drop_allowed_next_ = false;
+
+  // A fill that completed while four waited and one was written is dropped
+  // when the design reports a drop in the next cycle
+  for (auto it = buffer_.begin(); it != buffer_.end();) {
+    if (!it->tentative) {
+      ++it;
+      continue;
+    }
+    if (c.fill_drop) {
+      it = buffer_.erase(it);
+      late_drop_allowed = true;
+      counts.dropped_full++;
+    } else {
+      it->tentative = false;
+      ++it;
+    }
+  }
   if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
 
   // A notice drops its line's fills in the cycle in which it is presented
@@ -686,13 +703,19 @@ bool UcFollower::step(const UcCycle &c) {
         drop_allowed = true;
         drop_allowed_next_ = true;
         counts.dropped_full++;
-      } else if (buffer_.size() == 3 && waiting == 4 && c.fill_drop && !drop_expected) {
+      } else if (buffer_.size() == 3 && waiting == 4) {
         // The slot freed by this cycle's write may or may not take the fill
         counts.ambiguous_full++;
-        counts.dropped_full++;
-        drop_allowed = true;
+        if (c.fill_drop && !drop_expected) {
+          counts.dropped_full++;
+          drop_allowed = true;
+        } else {
+          Pending pending{fill, cycle};
+          pending.tentative = true;
+          buffer_.push_back(pending);
+        }
       } else {
-        buffer_.push_back({fill, cycle});
+        buffer_.push_back(Pending{fill, cycle});
       }
     }
   }

@@ -257,6 +257,7 @@ class UcFollower {
   struct Pending {
     UcFill fill;
     uint64_t done_cycle;
+    bool tentative = false;
   };
   struct Expected {
     UcOffer offer;
