@@ -147,27 +147,44 @@ module af_uop_cache_chk #(
   ))
   else $error("af_uop_cache_chk: entry younger than an override held");
 
-  // Offered entries follow the last taken one in FTQ order
-  logic         taken_seen_q;
-  logic [I-1:0] taken_last_q;
-  wire  [I-1:0] offer_last = uc_uq_valid[1] ? uc_uq_ftq_idx[I+:I] : uc_uq_ftq_idx[0+:I];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid) begin
-      taken_seen_q <= 1'b0;
-    end else if (offer_take) begin
-      taken_seen_q <= 1'b1;
-      taken_last_q <= offer_last;
-    end else if (bpu_ovr_valid && taken_seen_q && younger(taken_last_q, bpu_ovr_idx)) begin
-      taken_seen_q <= 1'b0;
+  // Entries held at one time are all live in the FTQ, so each one must be
+  // younger than the one before it: the offer, the skid from its head, and
+  // the lookups in their result cycle. A compare with an entry already taken
+  // would not hold, because many decode-path entries may pass in between.
+  function automatic logic held_in_order();
+    logic         seen;
+    logic [I-1:0] prev;
+    logic [  2:0] slot;
+    logic [I-1:0] idx;
+    held_in_order = 1'b1;
+    seen = 1'b0;
+    prev = '0;
+    for (int n = 0; n < 2 + SKID_DEPTH + 2; n++) begin
+      logic present;
+      present = 1'b0;
+      idx = '0;
+      if (n < 2) begin
+        present = uc_uq_valid[n];
+        idx = uc_uq_ftq_idx[n*I+:I];
+      end else if (n < 2 + SKID_DEPTH) begin
+        slot = 3'((int'(skid_head) + n - 2) % SKID_DEPTH);
+        present = (n - 2) < int'(skid_count);
+        idx = skid_entries[slot*SKID_ENTRY_W+P+:I];
+      end else begin
+        present = uc_lk_valid[n-2-SKID_DEPTH];
+        idx = lk_idx[(n-2-SKID_DEPTH)*I+:I];
+      end
+      if (present) begin
+        if (seen && !younger(idx, prev)) held_in_order = 1'b0;
+        seen = 1'b1;
+        prev = idx;
+      end
     end
-  end
+  endfunction
 
-  a_offer_ftq_order :
-  assert property (@(posedge clk) disable iff (!rst_n) uc_uq_valid[0] && taken_seen_q |-> younger(
-      uc_uq_ftq_idx[0+:I], taken_last_q
-  ))
-  else $error("af_uop_cache_chk: offered entry not after the last taken one");
+  a_held_ftq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) held_in_order())
+  else $error("af_uop_cache_chk: entries held out of FTQ order");
 
   // Fill writes
   a_one_fill_bank :
