@@ -476,7 +476,11 @@ A complete fill waits in the buffer and is written, tag and data in one
 cycle, in a cycle in which no lookup reads its bank. A fill that has waited
 four cycles takes its bank ahead of the lookups, except the first lookup
 after a restart, which is never delayed. The buffer holds four fills; a fill
-that finds it full is dropped. A fill of a key that is already present first
+that finds it full is dropped. A fill is complete in the cycle after the
+queue takes its entry's last group, and it finds room when a slot is free
+after the fills that leave the buffer in that cycle (written or dropped).
+``uc_fill_drop`` is raised in the cycle in which a complete fill is dropped,
+also for a fill that finds the buffer full. A fill of a key that is already present first
 invalidates the present entry. Every restart (``rs_valid``) and every
 override drops every fill not yet written, and no fill is written in a cycle
 with ``rs_valid``.
@@ -567,7 +571,11 @@ training starts, and the best position is then 0. The escape point is the
 position under training, or the winner while holding. The controller runs
 whatever CTRL bit 2 says. STATUS shows the escape point (bits 2:0), the
 training phase (bit 3) and the epoch within the phase (bits 15:8). STATUS
-reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0.
+reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0. The
+controller takes the hits and the fill of a cycle in the next cycle, so the
+escape point, phase and epoch that a fill leaves appear on
+``uc_status_*`` in the second cycle after its write. A fill's choice always
+sees the escape point that every earlier fill left.
 
 Path switch
 -----------
