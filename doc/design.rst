@@ -548,13 +548,22 @@ written. The set's replacement row is copied in the compare cycle, with a
 hit written in that same cycle forwarded into the copy, and no later hit of
 the bank can land before the write. So the choice sees every earlier hit.
 
+Two fills overlap: while the oldest chooses its ways and is written, the
+next one reads and compares its tags, unless it is of the same set and bank,
+in which case it waits for the write. With its bank free of lookups, a fill
+is written in the fourth cycle after it becomes complete, and the next fill
+can be written two cycles after it. The choice of a fill waits for one
+cycle when the fill before it closed an epoch, so that it sees the new
+escape point.
+
 In its write cycle a fill holds its bank against every lookup but the first
 lookup after a restart. A fill starts again when a lookup takes its bank in
 one of the four cycles, when an invalidation of its set takes effect at the
 end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
 the value that its choice used (the value of the cycle before the choice). A
 written fill therefore always follows CTRL bit 2 as it is in its write
-cycle.
+cycle. When the oldest fill starts again, so does the one behind it, so
+fills are written in the order in which they became complete.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,6 +14,7 @@ module af_uc_escape #(
     input wire       fill,
 
     output wire [`AF_UC_ESC_W-1:0] escape,
+    output wire                    escape_turn,
     output wire                    train,
     output wire [             7:0] epoch
 );
@@ -113,8 +114,10 @@ module af_uc_escape #(
     end
   end
 
+  // The escape point changes at the end of a cycle that closes an epoch
+  assign escape_turn = epoch_end;
   assign escape = train_reg ? epoch_reg[ESC_W-1:0] : best_pos_reg;
-  assign train  = train_reg;
-  assign epoch  = epoch_reg;
+  assign train = train_reg;
+  assign epoch = epoch_reg;
 
 endmodule

@@ -28,21 +28,32 @@ module af_uc_fill (
     input wire [`AF_IC_SET_W-1:0] inv_set,
     input wire [`AF_IC_WAY_W-1:0] inv_way,
 
-    // Head of the buffer
-    input  wire                                      head_write,
-    output wire                                      head_valid,
-    output wire                                      head_urgent,
-    output wire                                      head_drop,
-    output wire [                   `AF_BLOCK_W-1:0] head_block,
-    output wire [                     `AF_OFF_W-1:0] head_start,
-    output wire [                     `AF_OFF_W-1:0] head_end,
-    output wire                                      head_spill,
-    output wire [                    `AF_PRIV_W-1:0] head_priv,
-    output wire [                  `AF_IC_WAY_W-1:0] head_ic_way,
-    output wire [                     `AF_OFF_W-1:0] head_count,
-    output wire [   `AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
-    output wire [                  `AF_BLOCK_HW-1:0] head_cut,
-    output wire [`AF_BLOCK_HW*`AF_UC_ENTRY_UOPS-1:0] head_below,
+    // Oldest fill, written from the back of the fill sequence
+    input  wire                                   head_write,
+    output wire                                   head_valid,
+    output wire                                   head_drop,
+    output wire [                `AF_BLOCK_W-1:0] head_block,
+    output wire [                  `AF_OFF_W-1:0] head_start,
+    output wire [                  `AF_OFF_W-1:0] head_end,
+    output wire                                   head_spill,
+    output wire [                 `AF_PRIV_W-1:0] head_priv,
+    output wire [               `AF_IC_WAY_W-1:0] head_ic_way,
+    output wire [                  `AF_OFF_W-1:0] head_count,
+    output wire [`AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
+
+    // Fill entering the front of the sequence: the oldest, or the second
+    // oldest while the oldest is in the back
+    input  wire                                      issue_second,
+    output wire                                      issue_valid,
+    output wire                                      issue_drop,
+    output wire [                   `AF_BLOCK_W-1:0] issue_block,
+    output wire [                     `AF_OFF_W-1:0] issue_start,
+    output wire [                     `AF_OFF_W-1:0] issue_count,
+    output wire [                  `AF_BLOCK_HW-1:0] issue_cut,
+    output wire [`AF_BLOCK_HW*`AF_UC_ENTRY_UOPS-1:0] issue_below,
+
+    // Banks of the two oldest fills that have waited four cycles
+    output wire [1:0] urgent_banks,
 
     // A complete fill left without being written
     output wire fill_drop
@@ -370,16 +381,39 @@ module af_uc_fill (
   // ---------------------------------------------------------------------
 
   wire [META_W-1:0] head_meta = slot_meta_reg[0+:META_W];
+  wire [META_W-1:0] second_meta = slot_meta_reg[META_W+:META_W];
 
   assign head_valid = slot_valid_reg[0];
-  assign head_urgent = slot_age_reg[0+:3] == AGE_URGENT;
   assign head_drop = slot_valid_reg[0] && (kill_all || slot_inv[0]);
   assign {head_block, head_start, head_end, head_count, head_spill, head_priv, head_ic_way} =
       head_meta;
   assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
   assign fill_drop = drop_any;
 
-  // Cut table and micro-op masks of the head, one row per requested end
+  // Fill at the front
+  wire [BLOCK_W+OFF_W-1:0] head_key = head_meta[META_W-1-:BLOCK_W+OFF_W];
+  wire [BLOCK_W+OFF_W-1:0] second_key = second_meta[META_W-1-:BLOCK_W+OFF_W];
+  wire [OFF_W-1:0] second_count = second_meta[META_W-BLOCK_W-3*OFF_W+:OFF_W];
+  wire [ENTRY_UOPS*U-1:0] issue_uops = issue_second ? slot_uops_reg[ENTRY_UOPS*U+:ENTRY_UOPS*U] :
+      slot_uops_reg[0+:ENTRY_UOPS*U];
+
+  assign issue_valid = issue_second ? slot_valid_reg[1] : slot_valid_reg[0];
+  assign issue_drop = issue_second ? slot_valid_reg[1] && (kill_all || slot_inv[1]) : head_drop;
+  assign {issue_block, issue_start} = issue_second ? second_key : head_key;
+  assign issue_count = issue_second ? second_count : head_count;
+
+  // Hold the bank of an urgent fill among the two oldest
+  wire [1:0] urgent = {
+    slot_valid_reg[1] && slot_age_reg[3+:3] == AGE_URGENT,
+    slot_valid_reg[0] && slot_age_reg[0+:3] == AGE_URGENT
+  };
+  assign urgent_banks = {
+    (urgent[0] && head_block[0]) || (urgent[1] && second_meta[META_W-BLOCK_W]),
+    (urgent[0] && !head_block[0]) || (urgent[1] && !second_meta[META_W-BLOCK_W])
+  };
+
+  // Cut table and micro-op masks of the fill at the front, one row per
+  // requested end
   reg [HW-1:0] cut;
   reg [HW*ENTRY_UOPS-1:0] below;
   reg [OFF_W-1:0] uop_pc_off;
@@ -390,11 +424,11 @@ module af_uc_fill (
     below = {HW * ENTRY_UOPS{1'b0}};
     for (i = 0; i < HW; i = i + 1) begin
       for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
-        uop_pc_off = head_uops[j*U+102+:OFF_W];
-        uop_after  = {2'b00, uop_pc_off} + {3'b000, head_uops[j*U+99+:3]};
-        if (j < head_count && uop_pc_off <= i[OFF_W-1:0]) begin
+        uop_pc_off = issue_uops[j*U+102+:OFF_W];
+        uop_after  = {2'b00, uop_pc_off} + {3'b000, issue_uops[j*U+99+:3]};
+        if (j < issue_count && uop_pc_off <= i[OFF_W-1:0]) begin
           below[i*ENTRY_UOPS+j] = 1'b1;
-          if (head_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
+          if (issue_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
             cut[i] = 1'b1;
           end
         end
@@ -402,7 +436,7 @@ module af_uc_fill (
     end
   end
 
-  assign head_cut   = cut;
-  assign head_below = below;
+  assign issue_cut   = cut;
+  assign issue_below = below;
 
 endmodule

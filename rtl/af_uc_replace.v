@@ -13,11 +13,11 @@ module af_uc_replace (
     input wire [               1:0] hit_two,
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
 
-    // Ways chosen for the head fill, from its set's row captured in the
-    // cycle before; the fill's way count is already registered
+    // Choice for the fill at the back of the fill sequence, from its set's
+    // row captured in its compare cycle
     input  wire                               fill_capture,
     input  wire [           `AF_UC_SET_W-1:0] fill_set,
-    input  wire                               fill_two,
+    input  wire                               choice_two,
     input  wire [            `AF_UC_WAYS-1:0] fill_row_valid,
     input  wire [`AF_UC_WAYS*`AF_UC_WAYS-1:0] fill_partner,
     input  wire [           `AF_UC_ESC_W-1:0] escape,
@@ -26,8 +26,11 @@ module af_uc_replace (
     output wire [            `AF_UC_WAYS-1:0] victim_second,
     output wire [            `AF_UC_WAYS-1:0] victim_freed,
 
-    // Fill written in this cycle, into the ways chosen before
+    // The chosen fill moves on to its write, written in this cycle into the
+    // ways chosen before
+    input wire                    fill_advance,
     input wire                    fill_valid,
+    input wire                    fill_two,
     input wire [`AF_UC_WAY_W-1:0] fill_first,
     input wire [`AF_UC_WAY_W-1:0] fill_second
 );
@@ -186,18 +189,32 @@ module af_uc_replace (
   // Capture the fill's row in its compare cycle, with a hit written in that
   // cycle. No later hit of the bank is written up to the fill's write,
   // because the bank takes no lookup from the fill's probe on.
+  reg [`AF_UC_SET_W-1:0] choice_set;
+  reg [ROW_W-1:0] choice_pos;
+  reg [ROW_W-1:0] choice_rank;
+  reg [WAYS-1:0] choice_hit;
   reg [`AF_UC_SET_W-1:0] write_set;
-  reg [ROW_W-1:0] fill_row_pos;
-  reg [ROW_W-1:0] fill_row_rank;
-  reg [WAYS-1:0] fill_row_hit;
+  reg [ROW_W-1:0] write_pos;
+  reg [ROW_W-1:0] write_rank;
+  reg [WAYS-1:0] write_hit;
   wire capture_hit = hit_valid != 2'b00 && hit_set == fill_set;
 
   always @(posedge clk) begin
     if (fill_capture) begin
-      write_set     <= fill_set;
-      fill_row_pos  <= pos_reg[fill_set*ROW_W+:ROW_W];
-      fill_row_rank <= capture_hit ? hit_new_rank : rank_reg[fill_set*ROW_W+:ROW_W];
-      fill_row_hit  <= capture_hit ? hit_new_hit : hit_reg[fill_set*WAYS+:WAYS];
+      choice_set  <= fill_set;
+      choice_pos  <= pos_reg[fill_set*ROW_W+:ROW_W];
+      choice_rank <= capture_hit ? hit_new_rank : rank_reg[fill_set*ROW_W+:ROW_W];
+      choice_hit  <= capture_hit ? hit_new_hit : hit_reg[fill_set*WAYS+:WAYS];
+    end
+  end
+
+  // Hand the row on to the write stage
+  always @(posedge clk) begin
+    if (fill_advance) begin
+      write_set  <= choice_set;
+      write_pos  <= choice_pos;
+      write_rank <= choice_rank;
+      write_hit  <= choice_hit;
     end
   end
 
@@ -205,7 +222,7 @@ module af_uc_replace (
   // entry, every other way was valid, so the freed way is the only invalid
   // one and becomes the second choice.
   wire [5*WAYS-1:0] keys = victim_keys(
-      fill_row_valid, fill_row_pos, fill_row_rank, fill_row_hit, escape, coarse_en
+      fill_row_valid, choice_pos, choice_rank, choice_hit, escape, coarse_en
   );
   reg [WAYS-1:0] first_onehot;
   reg [WAYS-1:0] next_onehot;
@@ -245,7 +262,7 @@ module af_uc_replace (
   always @(*) begin
     second_freed = {WAYS{1'b0}};
     for (third_way = 0; third_way < WAYS; third_way = third_way + 1) begin
-      if (next_onehot[third_way] && fill_two && first_freed == {WAYS{1'b0}}) begin
+      if (next_onehot[third_way] && choice_two && first_freed == {WAYS{1'b0}}) begin
         second_freed = second_freed | fill_partner[third_way*WAYS+:WAYS];
       end
     end
@@ -264,9 +281,9 @@ module af_uc_replace (
   reg [WAYS-1:0] fill_new_hit;
 
   always @(*) begin
-    fill_new_pos  = move_front(fill_row_pos, fill_moved_valid, fill_moved_way);
-    fill_new_rank = move_front(fill_row_rank, fill_moved_valid, fill_moved_way);
-    fill_new_hit  = fill_row_hit & ~pushed_down(fill_row_pos, fill_moved_valid, fill_moved_way);
+    fill_new_pos  = move_front(write_pos, fill_moved_valid, fill_moved_way);
+    fill_new_rank = move_front(write_rank, fill_moved_valid, fill_moved_way);
+    fill_new_hit  = write_hit & ~pushed_down(write_pos, fill_moved_valid, fill_moved_way);
   end
 
   // Write back

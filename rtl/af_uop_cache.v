@@ -132,7 +132,6 @@ module af_uop_cache #(
   // ---------------------------------------------------------------------
 
   wire head_valid;
-  wire head_urgent;
   wire head_drop;
   wire [BLOCK_W-1:0] head_block;
   wire [OFF_W-1:0] head_start;
@@ -142,8 +141,15 @@ module af_uop_cache #(
   wire [IC_WAY_W-1:0] head_ic_way;
   wire [OFF_W-1:0] head_count;
   wire [ENTRY_UOPS*U-1:0] head_uops;
-  wire [HW-1:0] head_cut;
-  wire [HW*ENTRY_UOPS-1:0] head_below;
+  wire issue_second;
+  wire issue_valid;
+  wire issue_drop;
+  wire [BLOCK_W-1:0] issue_block;
+  wire [OFF_W-1:0] issue_start;
+  wire [OFF_W-1:0] issue_count;
+  wire [HW-1:0] issue_cut;
+  wire [HW*ENTRY_UOPS-1:0] issue_below;
+  wire [1:0] urgent_banks;
   wire fill_write;
   wire fill_drop;
 
@@ -172,7 +178,6 @@ module af_uop_cache #(
       .inv_way          (ic_uc_inv_way),
       .head_write       (fill_write),
       .head_valid       (head_valid),
-      .head_urgent      (head_urgent),
       .head_drop        (head_drop),
       .head_block       (head_block),
       .head_start       (head_start),
@@ -182,16 +187,24 @@ module af_uop_cache #(
       .head_ic_way      (head_ic_way),
       .head_count       (head_count),
       .head_uops        (head_uops),
-      .head_cut         (head_cut),
-      .head_below       (head_below),
+      .issue_second     (issue_second),
+      .issue_valid      (issue_valid),
+      .issue_drop       (issue_drop),
+      .issue_block      (issue_block),
+      .issue_start      (issue_start),
+      .issue_count      (issue_count),
+      .issue_cut        (issue_cut),
+      .issue_below      (issue_below),
+      .urgent_banks     (urgent_banks),
       .fill_drop        (fill_drop)
   );
 
-  wire head_bank = head_block[0];
-  wire [SET_W-1:0] head_set = head_block[SET_W:1];
   wire head_line_hi = head_block[SET_W+1];
   wire [ADDR_W-1:0] head_addr = head_block[BLOCK_W-1:SET_W+1];
-  wire head_two = head_count > WAY_UOPS;
+  wire issue_bank = issue_block[0];
+  wire [SET_W-1:0] issue_set = issue_block[SET_W:1];
+  wire [ADDR_W-1:0] issue_addr = issue_block[BLOCK_W-1:SET_W+1];
+  wire issue_two = issue_count > WAY_UOPS;
 
   // ---------------------------------------------------------------------
   // Lookup cycle
@@ -201,7 +214,7 @@ module af_uop_cache #(
   wire [OFF_W:0] pair_room;
   reg [1:0] lk_valid_reg;
   reg write_reg;
-  reg fill_bank_reg;
+  reg w_bank_reg;
 
   wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
   wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
@@ -209,8 +222,7 @@ module af_uop_cache #(
   // A fill that has waited four cycles holds its bank against lookups, and
   // so does a fill in its write cycle, which a lookup would otherwise send
   // back to its probe after three cycles of work
-  wire [1:0] fill_hold = ({2{head_valid && head_urgent}} & {head_bank, !head_bank}) |
-      ({2{write_reg}} & {fill_bank_reg, !fill_bank_reg});
+  wire [1:0] fill_hold = urgent_banks | ({2{write_reg}} & {w_bank_reg, !w_bank_reg});
   wire [3:0] in_flight = {1'b0, skid_count} + {2'b00, lk_valid_reg[0]} +
       {2'b00, lk_valid_reg[1]} + 4'd2;
   wire space_ok = in_flight <= SKID_DEPTH;
@@ -238,32 +250,50 @@ module af_uop_cache #(
   // Fill sequence
   // ---------------------------------------------------------------------
 
-  // The head fill probes its set's tags, compares them, chooses its ways and
-  // is written, in four cycles in which its bank takes no lookup. Hits of a
+  // A fill probes its set's tags, compares them, chooses its ways and is
+  // written, in four cycles in which its bank takes no lookup. Hits of a
   // lookup before the probe reach the replacement state by the choice, and
-  // no later hit of the bank can land before the write.
+  // no later hit of the bank can land before the write. Two fills overlap:
+  // one at the front (probe and compare) and an older one at the back
+  // (choice and write). A fill of the back's set waits for its write.
   reg probe_reg;
   reg choose_reg;
   reg coarse_dis_reg;
   reg coarse_dis_q;
-  reg [SET_W-1:0] fill_set_reg;
-  reg fill_two_reg;
-  reg [HW-1:0] fill_cut_reg;
-  reg [HW*OFF_W-1:0] fill_upto_reg;
+  reg v_bank_reg;
+  reg [SET_W-1:0] v_set_reg;
+  reg v_two_reg;
+  reg [HW-1:0] v_cut_reg;
+  reg [HW*OFF_W-1:0] v_upto_reg;
+  reg [SET_W-1:0] w_set_reg;
+  reg w_two_reg;
+  reg [HW-1:0] w_cut_reg;
+  reg [HW*OFF_W-1:0] w_upto_reg;
+  wire escape_turn;
 
-  wire fill_go = head_valid && !head_drop && !bank_read[head_bank] && !rs_valid;
-  wire fill_busy = probe_reg || choose_reg || write_reg;
-  wire probe = fill_go && !fill_busy;
-  wire compare_ok = probe_reg && fill_go;
+  // Back: the oldest fill. Its choice waits while an epoch closes, so that it
+  // sees the new escape point.
+  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == v_set_reg;
+  wire choose_go = choose_reg && head_valid && !head_drop && !rs_valid &&
+      !bank_read[v_bank_reg] && !set_evicted;
+  wire choose_ok = choose_go && !escape_turn;
 
-  // Start again when an invalidation of the set takes effect after the choice
-  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == fill_set_reg;
-  wire choose_ok = choose_reg && fill_go && !set_evicted;
   // Only a first lookup can take the bank in the write cycle
   wire first_in_bank = fetch_uc_first && fetch_uc_valid[0] && !rs_valid &&
-      (lk_bank[0] == fill_bank_reg || (fetch_uc_valid[1] && lk_bank[1] == fill_bank_reg));
+      (lk_bank[0] == w_bank_reg || (fetch_uc_valid[1] && lk_bank[1] == w_bank_reg));
   assign fill_write = write_reg && head_valid && !head_drop && !rs_valid && !first_in_bank &&
       ctrl_coarse_dis == coarse_dis_reg;
+  wire back_abort = (choose_reg && !choose_go) || (write_reg && !fill_write);
+
+  // Front: the next fill, behind the back. An abort at the back starts both
+  // again, so that fills are written in order.
+  assign issue_second = choose_reg || write_reg;
+  wire back_same_set = (choose_reg && issue_bank == v_bank_reg && issue_set == v_set_reg) ||
+      (write_reg && issue_bank == w_bank_reg && issue_set == w_set_reg);
+  wire front_go = issue_valid && !issue_drop && !rs_valid && !bank_read[issue_bank] && !back_abort;
+  wire probe = front_go && !probe_reg && !back_same_set;
+  wire compare_ok = probe_reg && front_go && !choose_reg;
+  wire compare_hold = probe_reg && front_go && choose_reg;
 
   // CTRL bit 2 takes effect at the next choice
   always @(posedge clk) begin
@@ -278,8 +308,8 @@ module af_uop_cache #(
       write_reg    <= 1'b0;
     end else begin
       lk_valid_reg <= lk_live;
-      probe_reg    <= probe;
-      choose_reg   <= compare_ok;
+      probe_reg    <= probe || compare_hold;
+      choose_reg   <= compare_ok || (choose_go && escape_turn);
       write_reg    <= choose_ok;
     end
   end
@@ -316,9 +346,9 @@ module af_uop_cache #(
   wire [WAYS*TAG_W-1:0] tag_wr_data;
   wire [WAYS*DATA_W-1:0] data_wr_data;
 
-  wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {head_bank, !head_bank});
+  wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {issue_bank, !issue_bank});
   wire [2*SET_W-1:0] tag_rd_set = {
-    bank_read[1] ? read_set[SET_W+:SET_W] : head_set, bank_read[0] ? read_set[0+:SET_W] : head_set
+    bank_read[1] ? read_set[SET_W+:SET_W] : issue_set, bank_read[0] ? read_set[0+:SET_W] : issue_set
   };
 
   af_uc_array #(
@@ -329,13 +359,13 @@ module af_uop_cache #(
       .tag_rd_set  (tag_rd_set),
       .tag_rd_data (tag_rd_data),
       .tag_wr_en   (tag_wr_en),
-      .tag_wr_set  (fill_set_reg),
+      .tag_wr_set  (w_set_reg),
       .tag_wr_data (tag_wr_data),
       .data_rd_en  (bank_read),
       .data_rd_set (read_set),
       .data_rd_data(data_rd_data),
       .data_wr_en  (tag_wr_en),
-      .data_wr_set (fill_set_reg),
+      .data_wr_set (w_set_reg),
       .data_wr_data(data_wr_data)
   );
 
@@ -447,7 +477,7 @@ module af_uop_cache #(
 
   always @(posedge clk) begin
     if (probe) begin
-      fill_below_reg <= head_below;
+      fill_below_reg <= issue_below;
     end
   end
 
@@ -462,9 +492,9 @@ module af_uop_cache #(
     end
   end
 
-  // Compare stage: the probed tags of the head fill's set
-  wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[head_bank*WAYS*TAG_W+:WAYS*TAG_W];
-  wire [WAYS-1:0] probe_valid = valid_reg[{head_bank, head_set}*WAYS+:WAYS];
+  // Compare stage: the probed tags of the front fill's set
+  wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[issue_bank*WAYS*TAG_W+:WAYS*TAG_W];
+  wire [WAYS-1:0] probe_valid = valid_reg[{issue_bank, issue_set}*WAYS+:WAYS];
 
   // Find a present entry of the same key, and the other way of each two-way entry
   reg [WAYS-1:0] key_match;
@@ -472,8 +502,8 @@ module af_uop_cache #(
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
       key_match[probe_way] = probe_valid[probe_way] &&
-          probe_tags[probe_way*TAG_W+:ADDR_W] == head_addr &&
-          probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == head_start;
+          probe_tags[probe_way*TAG_W+:ADDR_W] == issue_addr &&
+          probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == issue_start;
       for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
         same_entry[probe_way*WAYS+partner_way] = probe_way != partner_way &&
             probe_tags[probe_way*TAG_W+TAG_TWO] &&
@@ -487,9 +517,9 @@ module af_uop_cache #(
   reg [WAYS-1:0] probe_evicted;
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
-      probe_evicted[probe_way] = inv_valid_reg && inv_set_reg[SET_W-1:0] == head_set &&
-          line_hi_reg[{head_bank, head_set}*WAYS+probe_way] == inv_set_reg[SET_W] &&
-          ic_way_reg[({head_bank, head_set}*WAYS+probe_way)*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
+      probe_evicted[probe_way] = inv_valid_reg && inv_set_reg[SET_W-1:0] == issue_set &&
+          line_hi_reg[{issue_bank, issue_set}*WAYS+probe_way] == inv_set_reg[SET_W] &&
+          ic_way_reg[({issue_bank, issue_set}*WAYS+probe_way)*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
     end
   end
 
@@ -502,11 +532,11 @@ module af_uop_cache #(
       row_valid_reg  <= probe_valid & ~probe_evicted;
       key_match_reg  <= key_match;
       same_entry_reg <= same_entry;
-      fill_bank_reg  <= head_bank;
-      fill_set_reg   <= head_set;
-      fill_two_reg   <= head_two;
-      fill_cut_reg   <= head_cut;
-      fill_upto_reg  <= upto;
+      v_bank_reg     <= issue_bank;
+      v_set_reg      <= issue_set;
+      v_two_reg      <= issue_two;
+      v_cut_reg      <= issue_cut;
+      v_upto_reg     <= upto;
     end
   end
 
@@ -544,8 +574,8 @@ module af_uop_cache #(
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),
           .fill_capture  (compare_ok),
-          .fill_set      (head_set),
-          .fill_two      (fill_two_reg),
+          .fill_set      (issue_set),
+          .choice_two    (v_two_reg),
           .fill_row_valid(fill_row_valid),
           .fill_partner  (fill_partner),
           .escape        (escape),
@@ -553,16 +583,18 @@ module af_uop_cache #(
           .victim_first  (victim_first[bank_index*WAYS+:WAYS]),
           .victim_second (victim_second[bank_index*WAYS+:WAYS]),
           .victim_freed  (victim_freed[bank_index*WAYS+:WAYS]),
-          .fill_valid    (fill_write && fill_bank_reg == bank_index[0]),
+          .fill_advance  (choose_ok),
+          .fill_valid    (fill_write && w_bank_reg == bank_index[0]),
+          .fill_two      (w_two_reg),
           .fill_first    (way_a_reg),
           .fill_second   (way_b_reg)
       );
     end
   endgenerate
 
-  wire [ WAYS-1:0] choice_first = victim_first[fill_bank_reg*WAYS+:WAYS];
-  wire [ WAYS-1:0] choice_second = victim_second[fill_bank_reg*WAYS+:WAYS];
-  wire [ WAYS-1:0] choice_ways = choice_first | (fill_two_reg ? choice_second : {WAYS{1'b0}});
+  wire [ WAYS-1:0] choice_first = victim_first[v_bank_reg*WAYS+:WAYS];
+  wire [ WAYS-1:0] choice_second = victim_second[v_bank_reg*WAYS+:WAYS];
+  wire [ WAYS-1:0] choice_ways = choice_first | (v_two_reg ? choice_second : {WAYS{1'b0}});
   wire [WAY_W-1:0] choice_a = encode(choice_first);
   wire [WAY_W-1:0] choice_b = encode(choice_second);
 
@@ -574,8 +606,13 @@ module af_uop_cache #(
       way_a_reg      <= choice_a;
       way_b_reg      <= choice_b;
       fill_ways      <= choice_ways;
-      fill_new_valid <= (fill_row_valid & ~victim_freed[fill_bank_reg*WAYS+:WAYS]) | choice_ways;
+      fill_new_valid <= (fill_row_valid & ~victim_freed[v_bank_reg*WAYS+:WAYS]) | choice_ways;
       coarse_dis_reg <= coarse_dis_q;
+      w_bank_reg     <= v_bank_reg;
+      w_set_reg      <= v_set_reg;
+      w_two_reg      <= v_two_reg;
+      w_cut_reg      <= v_cut_reg;
+      w_upto_reg     <= v_upto_reg;
     end
   end
 
@@ -584,10 +621,10 @@ module af_uop_cache #(
 
   // Tag and data rows of the fill
   wire [TAG_SECOND-1:0] fill_tag = {
-    head_two, head_count, head_priv, head_spill, head_end, head_start, head_addr
+    w_two_reg, head_count, head_priv, head_spill, head_end, head_start, head_addr
   };
   wire [DATA_W-1:0] fill_first_row = {
-    {DATA_W - DATA_USED{1'b0}}, fill_upto_reg, fill_cut_reg, head_uops[0+:WAY_UOPS*U]
+    {DATA_W - DATA_USED{1'b0}}, w_upto_reg, w_cut_reg, head_uops[0+:WAY_UOPS*U]
   };
   wire [DATA_W-1:0] fill_second_row = {
     {DATA_W - WAY_UOPS * U{1'b0}}, head_uops[WAY_UOPS*U+:WAY_UOPS*U]
@@ -599,8 +636,8 @@ module af_uop_cache #(
       wire is_first = way_a == way_index;
       assign tag_wr_data[way_index*TAG_W+:TAG_W] = {1'b0, !is_first, fill_tag};
       assign data_wr_data[way_index*DATA_W+:DATA_W] = is_first ? fill_first_row : fill_second_row;
-      assign tag_wr_en[way_index] = fill_write && !fill_bank_reg && fill_ways[way_index];
-      assign tag_wr_en[WAYS+way_index] = fill_write && fill_bank_reg && fill_ways[way_index];
+      assign tag_wr_en[way_index] = fill_write && !w_bank_reg && fill_ways[way_index];
+      assign tag_wr_en[WAYS+way_index] = fill_write && w_bank_reg && fill_ways[way_index];
     end
   endgenerate
 
@@ -635,7 +672,7 @@ module af_uop_cache #(
     line_hi_next = line_hi_reg;
     for (row_bank = 0; row_bank < 2; row_bank = row_bank + 1) begin
       for (row_set = 0; row_set < SETS; row_set = row_set + 1) begin
-        fill_here = fill_write && fill_bank_reg == row_bank[0] && fill_set_reg == row_set[SET_W-1:0];
+        fill_here = fill_write && w_bank_reg == row_bank[0] && w_set_reg == row_set[SET_W-1:0];
         for (row_way = 0; row_way < WAYS; row_way = row_way + 1) begin
           slot = (row_bank * SETS + row_set) * WAYS + row_way;
           evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == row_set[SET_W-1:0] &&
@@ -686,13 +723,14 @@ module af_uop_cache #(
           .EPOCH_FILLS(EPOCH_FILLS),
           .HOLD_EPOCHS(HOLD_EPOCHS)
       ) u_escape (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .hit_count(hit_events),
-          .fill     (fill_write),
-          .escape   (escape_point),
-          .train    (train),
-          .epoch    (epoch)
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .hit_count  (hit_events),
+          .fill       (fill_write),
+          .escape     (escape_point),
+          .escape_turn(escape_turn),
+          .train      (train),
+          .epoch      (epoch)
       );
 
       assign escape           = escape_point;
@@ -702,6 +740,7 @@ module af_uop_cache #(
       assign uc_status_epoch  = epoch;
     end else begin : g_lru
       assign escape           = {WAY_W{1'b0}};
+      assign escape_turn      = 1'b0;
       assign coarse_en        = 1'b0;
       assign uc_status_escape = 3'd0;
       assign uc_status_train  = 1'b0;
@@ -725,7 +764,7 @@ module af_uop_cache #(
   wire [OFF_W-1:0] uc_fill_count = head_count;
   wire [1:0] uc_fill_priv = head_priv;
   wire [IC_WAY_W-1:0] uc_fill_ic_way = head_ic_way;
-  wire [2*WAY_W-1:0] uc_fill_way = {fill_two_reg ? way_b : {WAY_W{1'b0}}, way_a};
+  wire [2*WAY_W-1:0] uc_fill_way = {w_two_reg ? way_b : {WAY_W{1'b0}}, way_a};
   wire uc_fill_drop = fill_drop;
 
 endmodule

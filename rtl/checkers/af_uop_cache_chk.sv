@@ -30,7 +30,7 @@ module af_uop_cache_chk #(
     input logic [                `AF_OFF_W-1:0] uc_fill_count,
     input logic [           2*`AF_UC_WAY_W-1:0] uc_fill_way,
     input logic [                          1:0] bank_read,
-    input logic                                 head_bank,
+    input logic                                 fill_bank,
     input logic [            2*`AF_UC_WAYS-1:0] tag_wr_en,
     input logic [                          2:0] skid_count,
     input logic [                          2:0] skid_head,
@@ -209,7 +209,7 @@ module af_uop_cache_chk #(
   else $error("af_uop_cache_chk: fill written with rs_valid");
 
   a_fill_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) uc_fill_valid |-> !bank_read[head_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) uc_fill_valid |-> !bank_read[fill_bank])
   else $error("af_uop_cache_chk: fill written in a bank that a lookup takes");
 
   // A clear wins over a fill in its cycle
@@ -263,7 +263,7 @@ bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
     .uc_fill_count  (uc_fill_count),
     .uc_fill_way    (uc_fill_way),
     .bank_read      (bank_read),
-    .head_bank      (head_bank),
+    .fill_bank      (w_bank_reg),
     .tag_wr_en      (tag_wr_en),
     .skid_count     (skid_count),
     .skid_head      (u_out.skid_head_reg),

@@ -164,12 +164,15 @@ module tb;
   end
 
   int fills = 0;
+  int fill_cycles[$];
+  int fills_mark;
   logic [P-1:0] last_fill_pc;
   int last_fill_end;
   int last_fill_count;
   always @(posedge clk) begin
     if (dut.uc_fill_valid) begin
       fills++;
+      fill_cycles.push_back(cycle);
       last_fill_pc    <= dut.uc_fill_pc;
       last_fill_end   <= int'(dut.uc_fill_end_off);
       last_fill_count <= int'(dut.uc_fill_count);
@@ -187,6 +190,31 @@ module tb;
     check(fills == 1, "one fill written");
     check(last_fill_pc == 39'h1002 && last_fill_end == 3 && last_fill_count == 3,
           "fill key start 1, end 3, three micro-ops");
+
+    $display("== fills of back-to-back entries with both banks idle");
+    begin
+      int fills_before;
+      int sent_at[4];
+      fills_before = fills;
+      fill_cycles.delete();
+      for (int entry = 0; entry < 4; entry++) begin
+        sent_at[entry] = cycle;
+        group(50 + entry, 39'h4000 + 39'(entry * 'h40), 2, 0, 1, 1'b1, 600 + 10 * entry);
+      end
+      repeat (12) @(posedge clk);
+      check(fills == fills_before + 4, "four fills written, none dropped");
+      if (fill_cycles.size() == 4) begin
+        check(fill_cycles[0] - sent_at[0] <= 6, $sformatf(
+              "first fill written %0d cycles after its group", fill_cycles[0] - sent_at[0]));
+        for (int entry = 1; entry < 4; entry++) begin
+          check(fill_cycles[entry] - fill_cycles[entry-1] <= 2, $sformatf(
+                "fill %0d written %0d cycles after the one before",
+                entry,
+                fill_cycles[entry] - fill_cycles[entry-1]
+                ));
+        end
+      end
+    end
 
     $display("== lookups of that entry");
     taken_idx.delete();
@@ -208,10 +236,11 @@ module tb;
     end
 
     $display("== two-way entry of ten micro-ops in the odd bank");
+    fills_mark = fills;
     group(6, 39'h1020, 8, 0, 15, 1'b0, 200);
     group(6, 39'h1020, 2, 8, 15, 1'b1, 208);
     drain_fills();
-    check(fills == 2 && last_fill_count == 10, "ten micro-op fill written");
+    check(fills == fills_mark + 1 && last_fill_count == 10, "ten micro-op fill written");
     taken_idx.delete();
     taken_count.delete();
     lookup(39'h1002, 3, 7, 1'b1, 39'h1020, 15);
