@@ -91,7 +91,8 @@ module tb;
 
   // Send one decode-path group of consecutive 16-bit instructions
   task automatic group(input int idx, input logic [P-1:0] pc, input int count, input int first_off,
-                       input int end_off, input bit entry_done, input int base_id);
+                       input int end_off, input bit entry_done, input int base_id,
+                       input bit keep_valid = 1'b0);
     logic [7:0] lanes_valid;
     logic [8*U-1:0] lanes;
     dec_uq_valid      <= 1'b1;
@@ -110,7 +111,7 @@ module tb;
     dec_uq_uop_valid <= lanes_valid;
     dec_uq_uop       <= lanes;
     @(posedge clk);
-    dec_uq_valid <= 1'b0;
+    if (!keep_valid) dec_uq_valid <= 1'b0;
   endtask
 
   // Wait until the buffer is empty
@@ -199,7 +200,7 @@ module tb;
       fill_cycles.delete();
       for (int entry = 0; entry < 4; entry++) begin
         sent_at[entry] = cycle;
-        group(50 + entry, 39'h4000 + 39'(entry * 'h40), 2, 0, 1, 1'b1, 600 + 10 * entry);
+        group(50 + entry, 39'h4000 + 39'(entry * 'h40), 2, 0, 1, 1'b1, 600 + 10 * entry, entry < 3);
       end
       repeat (12) @(posedge clk);
       check(fills == fills_before + 4, "four fills written, none dropped");
@@ -237,7 +238,7 @@ module tb;
 
     $display("== two-way entry of ten micro-ops in the odd bank");
     fills_mark = fills;
-    group(6, 39'h1020, 8, 0, 15, 1'b0, 200);
+    group(6, 39'h1020, 8, 0, 15, 1'b0, 200, 1'b1);
     group(6, 39'h1020, 2, 8, 15, 1'b1, 208);
     drain_fills();
     check(fills == fills_mark + 1 && last_fill_count == 10, "ten micro-op fill written");
