@@ -548,13 +548,16 @@ written. The set's replacement row is copied in the compare cycle, with a
 hit written in that same cycle forwarded into the copy, and no later hit of
 the bank can land before the write. So the choice sees every earlier hit.
 
-Two fills overlap: while the oldest chooses its ways and is written, the
-next one reads and compares its tags, unless it is of the same set and bank,
-in which case it waits for the write. With its bank free of lookups, a fill
-is written in the fourth cycle after it becomes complete, and the next fill
-can be written two cycles after it. The choice of a fill waits for one
-cycle when the fill before it closed an epoch, so that it sees the new
-escape point.
+Fills move through these four cycles in order, one behind the other, so
+with their banks free one fill can be written in every cycle. A fill of the
+set and bank of an older fill still in flight reads its tags in the cycle
+after that fill's write. With its bank free of lookups, a fill is written in
+the fourth cycle after it becomes complete. The choice of a fill waits while
+the escape point changes (up to two cycles after the write of a fill that
+closes an epoch), so that it sees the new escape point. A fill waits
+counting the cycle in which it became complete as its first, so the bank of
+a fill that is not written by then is held from the fourth cycle after it
+became complete, and the fill is written three cycles later.
 
 In its write cycle a fill holds its bank against every lookup but the first
 lookup after a restart. A fill starts again when a lookup takes its bank in
@@ -562,8 +565,8 @@ one of the four cycles, when an invalidation of its set takes effect at the
 end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
 the value that its choice used (the value of the cycle before the choice). A
 written fill therefore always follows CTRL bit 2 as it is in its write
-cycle. When the oldest fill starts again, so does the one behind it, so
-fills are written in the order in which they became complete.
+cycle. When a fill starts again, so does every fill behind it, so fills are
+written in the order in which they became complete.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~

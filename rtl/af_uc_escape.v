@@ -15,6 +15,7 @@ module af_uc_escape #(
 
     output wire [`AF_UC_ESC_W-1:0] escape,
     output wire                    escape_turn,
+    output wire                    epoch_last,
     output wire                    train,
     output wire [             7:0] epoch
 );
@@ -114,8 +115,11 @@ module af_uc_escape #(
     end
   end
 
-  // The escape point changes at the end of a cycle that closes an epoch
+  // The escape point changes at the end of a cycle that closes an epoch, and
+  // the next fill written closes one when it brings the count to the end
+  localparam [31:0] LAST_BUT_ONE = EPOCH_FILLS - 2;
   assign escape_turn = epoch_end;
+  assign epoch_last = fill_reg ? fills_reg == LAST_BUT_ONE[FILL_W-1:0] : &fills_reg;
   assign escape = train_reg ? epoch_reg[ESC_W-1:0] : best_pos_reg;
   assign train = train_reg;
   assign epoch = epoch_reg;

@@ -30,8 +30,6 @@ module af_uc_fill (
 
     // Oldest fill, written from the back of the fill sequence
     input  wire                                   head_write,
-    output wire                                   head_valid,
-    output wire                                   head_drop,
     output wire [                `AF_BLOCK_W-1:0] head_block,
     output wire [                  `AF_OFF_W-1:0] head_start,
     output wire [                  `AF_OFF_W-1:0] head_end,
@@ -41,9 +39,8 @@ module af_uc_fill (
     output wire [                  `AF_OFF_W-1:0] head_count,
     output wire [`AF_UC_ENTRY_UOPS*`AF_UOP_W-1:0] head_uops,
 
-    // Fill entering the front of the sequence: the oldest, or the second
-    // oldest while the oldest is in the back
-    input  wire                                      issue_second,
+    // Fill entering the sequence: the oldest fill not yet in it
+    input  wire [                               1:0] issue_index,
     output wire                                      issue_valid,
     output wire                                      issue_drop,
     output wire [                   `AF_BLOCK_W-1:0] issue_block,
@@ -52,7 +49,8 @@ module af_uc_fill (
     output wire [                  `AF_BLOCK_HW-1:0] issue_cut,
     output wire [`AF_BLOCK_HW*`AF_UC_ENTRY_UOPS-1:0] issue_below,
 
-    // Banks of the two oldest fills that have waited four cycles
+    // Fills dropped in this cycle, and banks of fills that have waited
+    output wire [3:0] slot_drop,
     output wire [1:0] urgent_banks,
 
     // A complete fill left without being written
@@ -64,7 +62,7 @@ module af_uc_fill (
   localparam LANES = `AF_DEC_LANES;
   localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
   localparam SLOTS = 4;
-  localparam AGE_URGENT = 3'd4;
+  localparam AGE_URGENT = 3'd3;
   localparam BLOCK_W = `AF_BLOCK_W;
   localparam OFF_W = `AF_OFF_W;
   localparam HW = `AF_BLOCK_HW;
@@ -185,6 +183,8 @@ module af_uc_fill (
       collect_way_reg == inv_way;
 
   reg fill_complete;
+  reg fill_killed;
+  reg drop_now;
   reg [ENTRY_UOPS*U-1:0] append;
   reg [COUNT_W:0] total;
 
@@ -199,22 +199,22 @@ module af_uc_fill (
     collect_uops_next   = collect_uops_reg;
     collect_last_next   = collect_last_reg;
     fill_complete       = 1'b0;
+    fill_killed         = 1'b0;
     append              = collect_uops_reg;
     total               = {1'b0, collect_count_reg};
 
     // Drop the entry being collected on an override or a notice of its line
-    if (bpu_ovr_valid || collect_evicted) begin
-      collect_bad_next = 1'b1;
-    end
+    drop_now            = bpu_ovr_valid || (collect_active_reg && collect_evicted);
 
     if (group_valid_reg) begin
       // Start a new entry on a new index
       if (group_new) begin
-        collect_bad_next   = group_lost_reg || bpu_ovr_valid || group_evicted;
+        collect_bad_next   = group_lost_reg;
         collect_idx_next   = group_idx_reg;
         collect_block_next = group_block_reg;
         collect_way_next   = group_way_reg;
         collect_count_next = {COUNT_W{1'b0}};
+        drop_now           = bpu_ovr_valid || group_evicted;
       end
       collect_active_next = 1'b1;
       if (group_lost_reg) begin
@@ -244,17 +244,24 @@ module af_uc_fill (
       end
       collect_count_next = total > ENTRY_UOPS ? ENTRY_UOPS[COUNT_W-1:0] : total[COUNT_W-1:0];
 
-      // Close the entry
+      // Close the entry. A fill that completes in the cycle of a drop is a
+      // complete fill dropped, and is reported.
       if (group_entry_done_reg) begin
         collect_active_next = 1'b0;
         fill_complete = !collect_bad_next && collect_count_next != {COUNT_W{1'b0}} &&
             !(last_fused && last_past_end) && !(collect_block_next[0] && last_cross);
+        fill_killed = fill_complete && drop_now;
+        fill_complete = fill_complete && !drop_now;
       end
+    end
+    if (drop_now) begin
+      collect_bad_next = 1'b1;
     end
 
     // A restart discards the entry
     if (rs_valid) begin
       collect_active_next = 1'b0;
+      fill_killed         = fill_killed || fill_complete;
       fill_complete       = 1'b0;
     end
   end
@@ -349,6 +356,9 @@ module af_uc_fill (
     end
 
     // Append a completed fill, or drop it when the buffer is full
+    if (fill_killed) begin
+      drop_any = 1'b1;
+    end
     if (fill_complete) begin
       if (live_count < SLOTS) begin
         slot_valid_next[live_count[1:0]]                           = 1'b1;
@@ -381,36 +391,35 @@ module af_uc_fill (
   // ---------------------------------------------------------------------
 
   wire [META_W-1:0] head_meta = slot_meta_reg[0+:META_W];
-  wire [META_W-1:0] second_meta = slot_meta_reg[META_W+:META_W];
 
-  assign head_valid = slot_valid_reg[0];
-  assign head_drop = slot_valid_reg[0] && (kill_all || slot_inv[0]);
   assign {head_block, head_start, head_end, head_count, head_spill, head_priv, head_ic_way} =
       head_meta;
   assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
   assign fill_drop = drop_any;
 
-  // Fill at the front
-  wire [BLOCK_W+OFF_W-1:0] head_key = head_meta[META_W-1-:BLOCK_W+OFF_W];
-  wire [BLOCK_W+OFF_W-1:0] second_key = second_meta[META_W-1-:BLOCK_W+OFF_W];
-  wire [OFF_W-1:0] second_count = second_meta[META_W-BLOCK_W-3*OFF_W+:OFF_W];
-  wire [ENTRY_UOPS*U-1:0] issue_uops = issue_second ? slot_uops_reg[ENTRY_UOPS*U+:ENTRY_UOPS*U] :
-      slot_uops_reg[0+:ENTRY_UOPS*U];
+  // Fill entering the sequence
+  wire [BLOCK_W+OFF_W-1:0] issue_key = slot_meta_reg[issue_index*META_W+META_W-BLOCK_W-OFF_W+:
+      BLOCK_W+OFF_W];
+  wire [ENTRY_UOPS*U-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*U+:ENTRY_UOPS*U];
 
-  assign issue_valid = issue_second ? slot_valid_reg[1] : slot_valid_reg[0];
-  assign issue_drop = issue_second ? slot_valid_reg[1] && (kill_all || slot_inv[1]) : head_drop;
-  assign {issue_block, issue_start} = issue_second ? second_key : head_key;
-  assign issue_count = issue_second ? second_count : head_count;
+  assign slot_drop = slot_valid_reg & (slot_inv | {SLOTS{kill_all}});
+  assign issue_valid = slot_valid_reg[issue_index];
+  assign issue_drop = slot_drop[issue_index];
+  assign {issue_block, issue_start} = issue_key;
+  assign issue_count = slot_meta_reg[issue_index*META_W+META_W-BLOCK_W-3*OFF_W+:OFF_W];
 
-  // Hold the bank of an urgent fill among the two oldest
-  wire [1:0] urgent = {
-    slot_valid_reg[1] && slot_age_reg[3+:3] == AGE_URGENT,
-    slot_valid_reg[0] && slot_age_reg[0+:3] == AGE_URGENT
-  };
-  assign urgent_banks = {
-    (urgent[0] && head_block[0]) || (urgent[1] && second_meta[META_W-BLOCK_W]),
-    (urgent[0] && !head_block[0]) || (urgent[1] && !second_meta[META_W-BLOCK_W])
-  };
+  // Hold the bank of every fill that has waited, counting the cycle in which
+  // it became complete as its first
+  reg [1:0] urgent;
+  always @(*) begin
+    urgent = 2'b00;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (slot_valid_reg[i] && slot_age_reg[i*3+:3] == AGE_URGENT) begin
+        urgent[slot_meta_reg[i*META_W+META_W-BLOCK_W]] = 1'b1;
+      end
+    end
+  end
+  assign urgent_banks = urgent;
 
   // Cut table and micro-op masks of the fill at the front, one row per
   // requested end

@@ -131,8 +131,6 @@ module af_uop_cache #(
   // Fill buffer
   // ---------------------------------------------------------------------
 
-  wire head_valid;
-  wire head_drop;
   wire [BLOCK_W-1:0] head_block;
   wire [OFF_W-1:0] head_start;
   wire [OFF_W-1:0] head_end;
@@ -141,7 +139,7 @@ module af_uop_cache #(
   wire [IC_WAY_W-1:0] head_ic_way;
   wire [OFF_W-1:0] head_count;
   wire [ENTRY_UOPS*U-1:0] head_uops;
-  wire issue_second;
+  wire [1:0] issue_index;
   wire issue_valid;
   wire issue_drop;
   wire [BLOCK_W-1:0] issue_block;
@@ -149,6 +147,7 @@ module af_uop_cache #(
   wire [OFF_W-1:0] issue_count;
   wire [HW-1:0] issue_cut;
   wire [HW*ENTRY_UOPS-1:0] issue_below;
+  wire [3:0] slot_drop;
   wire [1:0] urgent_banks;
   wire fill_write;
   wire fill_drop;
@@ -177,8 +176,6 @@ module af_uop_cache #(
       .inv_set          (ic_uc_inv_set),
       .inv_way          (ic_uc_inv_way),
       .head_write       (fill_write),
-      .head_valid       (head_valid),
-      .head_drop        (head_drop),
       .head_block       (head_block),
       .head_start       (head_start),
       .head_end         (head_end),
@@ -187,7 +184,7 @@ module af_uop_cache #(
       .head_ic_way      (head_ic_way),
       .head_count       (head_count),
       .head_uops        (head_uops),
-      .issue_second     (issue_second),
+      .issue_index      (issue_index),
       .issue_valid      (issue_valid),
       .issue_drop       (issue_drop),
       .issue_block      (issue_block),
@@ -195,6 +192,7 @@ module af_uop_cache #(
       .issue_count      (issue_count),
       .issue_cut        (issue_cut),
       .issue_below      (issue_below),
+      .slot_drop        (slot_drop),
       .urgent_banks     (urgent_banks),
       .fill_drop        (fill_drop)
   );
@@ -253,13 +251,19 @@ module af_uop_cache #(
   // A fill probes its set's tags, compares them, chooses its ways and is
   // written, in four cycles in which its bank takes no lookup. Hits of a
   // lookup before the probe reach the replacement state by the choice, and
-  // no later hit of the bank can land before the write. Two fills overlap:
-  // one at the front (probe and compare) and an older one at the back
-  // (choice and write). A fill of the back's set waits for its write.
-  reg probe_reg;
-  reg choose_reg;
+  // no later hit of the bank can land before the write. Fills move through
+  // these stages in order, one behind the other, and a fill of a set that an
+  // older fill in flight holds waits for that fill's write.
+  reg c_valid_reg;
+  reg v_valid_reg;
   reg coarse_dis_reg;
   reg coarse_dis_q;
+  reg c_bank_reg;
+  reg [SET_W-1:0] c_set_reg;
+  reg [ADDR_W-1:0] c_addr_reg;
+  reg [OFF_W-1:0] c_start_reg;
+  reg c_two_reg;
+  reg [HW-1:0] c_cut_reg;
   reg v_bank_reg;
   reg [SET_W-1:0] v_set_reg;
   reg v_two_reg;
@@ -270,30 +274,40 @@ module af_uop_cache #(
   reg [HW-1:0] w_cut_reg;
   reg [HW*OFF_W-1:0] w_upto_reg;
   wire escape_turn;
+  wire epoch_last;
 
-  // Back: the oldest fill. Its choice waits while an epoch closes, so that it
-  // sees the new escape point.
-  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == v_set_reg;
-  wire choose_go = choose_reg && head_valid && !head_drop && !rs_valid &&
-      !bank_read[v_bank_reg] && !set_evicted;
-  wire choose_ok = choose_go && !escape_turn;
-
-  // Only a first lookup can take the bank in the write cycle
+  // Write: the oldest fill. Only a first lookup can take its bank.
   wire first_in_bank = fetch_uc_first && fetch_uc_valid[0] && !rs_valid &&
       (lk_bank[0] == w_bank_reg || (fetch_uc_valid[1] && lk_bank[1] == w_bank_reg));
-  assign fill_write = write_reg && head_valid && !head_drop && !rs_valid && !first_in_bank &&
+  assign fill_write = write_reg && !slot_drop[0] && !rs_valid && !first_in_bank &&
       ctrl_coarse_dis == coarse_dis_reg;
-  wire back_abort = (choose_reg && !choose_go) || (write_reg && !fill_write);
+  wire w_abort = write_reg && !fill_write;
 
-  // Front: the next fill, behind the back. An abort at the back starts both
-  // again, so that fills are written in order.
-  assign issue_second = choose_reg || write_reg;
-  wire back_same_set = (choose_reg && issue_bank == v_bank_reg && issue_set == v_set_reg) ||
+  // Choice: waits while an epoch closes, so that it sees the new escape point
+  wire [1:0] v_slot = {1'b0, write_reg};
+  wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == v_set_reg;
+  wire choose_go = v_valid_reg && !slot_drop[v_slot] && !rs_valid && !bank_read[v_bank_reg] &&
+      !set_evicted && !w_abort;
+  wire choose_wait = escape_turn || (write_reg && epoch_last);
+  wire choose_ok = choose_go && !choose_wait;
+  wire choose_hold = choose_go && choose_wait;
+  wire v_abort = v_valid_reg && !choose_go;
+
+  // Compare
+  wire [1:0] c_slot = {1'b0, write_reg} + {1'b0, v_valid_reg};
+  wire compare_go = c_valid_reg && !slot_drop[c_slot] && !rs_valid && !bank_read[c_bank_reg] &&
+      !v_abort && !w_abort;
+  wire compare_ok = compare_go && (!v_valid_reg || choose_ok);
+  wire compare_hold = compare_go && !compare_ok;
+  wire c_abort = c_valid_reg && !compare_go;
+
+  // Probe: the oldest fill not in flight, unless an older one holds its set
+  assign issue_index = c_slot + {1'b0, c_valid_reg};
+  wire issue_same_set = (c_valid_reg && issue_bank == c_bank_reg && issue_set == c_set_reg) ||
+      (v_valid_reg && issue_bank == v_bank_reg && issue_set == v_set_reg) ||
       (write_reg && issue_bank == w_bank_reg && issue_set == w_set_reg);
-  wire front_go = issue_valid && !issue_drop && !rs_valid && !bank_read[issue_bank] && !back_abort;
-  wire probe = front_go && !probe_reg && !back_same_set;
-  wire compare_ok = probe_reg && front_go && !choose_reg;
-  wire compare_hold = probe_reg && front_go && choose_reg;
+  wire probe = issue_valid && !issue_drop && !rs_valid && !bank_read[issue_bank] &&
+      !issue_same_set && (!c_valid_reg || compare_ok) && !c_abort && !v_abort && !w_abort;
 
   // CTRL bit 2 takes effect at the next choice
   always @(posedge clk) begin
@@ -303,14 +317,26 @@ module af_uop_cache #(
   always @(posedge clk) begin
     if (!rst_n) begin
       lk_valid_reg <= 2'b00;
-      probe_reg    <= 1'b0;
-      choose_reg   <= 1'b0;
+      c_valid_reg  <= 1'b0;
+      v_valid_reg  <= 1'b0;
       write_reg    <= 1'b0;
     end else begin
       lk_valid_reg <= lk_live;
-      probe_reg    <= probe || compare_hold;
-      choose_reg   <= compare_ok || (choose_go && escape_turn);
+      c_valid_reg  <= probe || compare_hold;
+      v_valid_reg  <= compare_ok || choose_hold;
       write_reg    <= choose_ok;
+    end
+  end
+
+  // Probe registers
+  always @(posedge clk) begin
+    if (probe) begin
+      c_bank_reg  <= issue_bank;
+      c_set_reg   <= issue_set;
+      c_addr_reg  <= issue_addr;
+      c_start_reg <= issue_start;
+      c_two_reg   <= issue_two;
+      c_cut_reg   <= issue_cut;
     end
   end
 
@@ -492,9 +518,9 @@ module af_uop_cache #(
     end
   end
 
-  // Compare stage: the probed tags of the front fill's set
-  wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[issue_bank*WAYS*TAG_W+:WAYS*TAG_W];
-  wire [WAYS-1:0] probe_valid = valid_reg[{issue_bank, issue_set}*WAYS+:WAYS];
+  // Compare stage: the probed tags of the fill's set
+  wire [WAYS*TAG_W-1:0] probe_tags = tag_rd_data[c_bank_reg*WAYS*TAG_W+:WAYS*TAG_W];
+  wire [WAYS-1:0] probe_valid = valid_reg[{c_bank_reg, c_set_reg}*WAYS+:WAYS];
 
   // Find a present entry of the same key, and the other way of each two-way entry
   reg [WAYS-1:0] key_match;
@@ -502,8 +528,8 @@ module af_uop_cache #(
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
       key_match[probe_way] = probe_valid[probe_way] &&
-          probe_tags[probe_way*TAG_W+:ADDR_W] == issue_addr &&
-          probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == issue_start;
+          probe_tags[probe_way*TAG_W+:ADDR_W] == c_addr_reg &&
+          probe_tags[probe_way*TAG_W+TAG_START+:OFF_W] == c_start_reg;
       for (partner_way = 0; partner_way < WAYS; partner_way = partner_way + 1) begin
         same_entry[probe_way*WAYS+partner_way] = probe_way != partner_way &&
             probe_tags[probe_way*TAG_W+TAG_TWO] &&
@@ -517,9 +543,9 @@ module af_uop_cache #(
   reg [WAYS-1:0] probe_evicted;
   always @(*) begin
     for (probe_way = 0; probe_way < WAYS; probe_way = probe_way + 1) begin
-      probe_evicted[probe_way] = inv_valid_reg && inv_set_reg[SET_W-1:0] == issue_set &&
-          line_hi_reg[{issue_bank, issue_set}*WAYS+probe_way] == inv_set_reg[SET_W] &&
-          ic_way_reg[({issue_bank, issue_set}*WAYS+probe_way)*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
+      probe_evicted[probe_way] = inv_valid_reg && inv_set_reg[SET_W-1:0] == c_set_reg &&
+          line_hi_reg[{c_bank_reg, c_set_reg}*WAYS+probe_way] == inv_set_reg[SET_W] &&
+          ic_way_reg[({c_bank_reg, c_set_reg}*WAYS+probe_way)*IC_WAY_W+:IC_WAY_W] == inv_way_reg;
     end
   end
 
@@ -532,10 +558,10 @@ module af_uop_cache #(
       row_valid_reg  <= probe_valid & ~probe_evicted;
       key_match_reg  <= key_match;
       same_entry_reg <= same_entry;
-      v_bank_reg     <= issue_bank;
-      v_set_reg      <= issue_set;
-      v_two_reg      <= issue_two;
-      v_cut_reg      <= issue_cut;
+      v_bank_reg     <= c_bank_reg;
+      v_set_reg      <= c_set_reg;
+      v_two_reg      <= c_two_reg;
+      v_cut_reg      <= c_cut_reg;
       v_upto_reg     <= upto;
     end
   end
@@ -574,7 +600,7 @@ module af_uop_cache #(
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),
           .fill_capture  (compare_ok),
-          .fill_set      (issue_set),
+          .fill_set      (c_set_reg),
           .choice_two    (v_two_reg),
           .fill_row_valid(fill_row_valid),
           .fill_partner  (fill_partner),
@@ -729,6 +755,7 @@ module af_uop_cache #(
           .fill       (fill_write),
           .escape     (escape_point),
           .escape_turn(escape_turn),
+          .epoch_last (epoch_last),
           .train      (train),
           .epoch      (epoch)
       );
@@ -741,6 +768,7 @@ module af_uop_cache #(
     end else begin : g_lru
       assign escape           = {WAY_W{1'b0}};
       assign escape_turn      = 1'b0;
+      assign epoch_last       = 1'b0;
       assign coarse_en        = 1'b0;
       assign uc_status_escape = 3'd0;
       assign uc_status_train  = 1'b0;
