@@ -1124,7 +1124,9 @@ output and skid registers, and such an access presented in that cycle. A
 waiting demand MSHR request of such an access is withdrawn. Every other
 access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
 effect and opens no demand-priority window, but it ends the window of the
-current restart. The kill is asserted only in cycle 2 of a restart.
+current restart. Fetch asserts the kill in cycle 2 of a restart, and never
+in cycle 1, where it would drop the new first access before its lookup
+(asserted).
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the
@@ -1133,10 +1135,11 @@ next page makes its own lookup.
 A line is never held in two ways of its set (asserted). A miss that asks for
 an MSHR joins the MSHR that holds its line, which stays busy until the done
 pulse after the line's last write. A lookup or prefetch probe whose snapshot
-of the valid bits was taken before a refill of its set finished may miss on
-a line that has just become valid, and by the time it asks, that MSHR can be
-gone. Such a demand miss is read again instead of asking, and such a prefetch
-probe or request of the same line is dropped.
+of the valid bits was taken before a refill finished may miss on a line that
+has just become valid, and by the time it asks, that MSHR can be gone. So a
+demand miss whose set finished any refill between its snapshot and the
+acceptance of its request is read again instead of asking, and a prefetch
+probe or request whose own line finished in that interval is dropped.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of

@@ -147,9 +147,10 @@ module af_icache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_pd_valid && ic_pd_fault != `AF_FAULT_NONE |-> ic_pd_data == '0 && ic_pd_way == '0);
 
-  // A kill comes only in cycle 2 of a restart
-  a_kill_cycle2 :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> $past(rs_valid, 2));
+  // A kill never comes in cycle 1 of a restart, where it would drop the new
+  // first access before its lookup
+  a_kill_not_cycle1 :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill |-> !$past(rs_valid));
 
   // No block of the first entry is left after a kill
   a_kill_first :
