@@ -585,7 +585,9 @@ to exactly one path, in FTQ order.
 * A miss entry goes to the decode path, whose accesses fetch issues one per
   cycle, with tail accesses as before. Lookups stop while the decode path
   holds two entries that wait for their access, or the output toward the
-  queue is full.
+  queue is full. They also stop while the entries that wait for their access
+  and the lookups in their result cycle are more than two together, because
+  every one of them may still take the decode path, whose queue holds four.
 * The lookup key start is the FTQ start offset, except that an entry whose
   FTQ start offset is 0, in the block after a spilling hit, is looked up, and
   on the decode path accessed, with start offset 1 (see the Lookup rule for
@@ -593,7 +595,19 @@ to exactly one path, in FTQ order.
   that ends at offset 15 and whose block is the next sequential block goes
   to the decode path without a lookup, because only predecode knows whether
   the first straddles. A decode-path access that follows a spilling hit needs
-  no tail from that hit.
+  no tail from that hit. The first entry after a restart counts as ending
+  at the end offset that P1 writes for it. Fetch never looks an entry up
+  together with an entry that ends at offset 15 in the block before it, so
+  the rule for a decode-path predecessor always holds. While that
+  predecessor is in its result cycle, the entry is looked up only on a hit,
+  and otherwise waits a cycle and then takes the decode path.
+* Fetch takes up to two verified entries per cycle from the FTQ into a ring
+  of four, and looks up or sends on the two oldest in the next cycle. An
+  entry sent to the decode path without a lookup, or a miss, waits in a
+  second ring of four, from which its access is issued in the next cycle at
+  the earliest. An entry goes to the decode path without a lookup only while
+  no lookup is in its result cycle. No lookup is presented in a cycle with
+  ``rs_valid``.
 * After a restart, fetch issues the first access to the instruction cache in
   cycle 1 as before and, in the same cycle, looks the target up with the end
   offset that P1 writes for entry 0. No later entry is sent to either path
@@ -614,10 +628,15 @@ to exactly one path, in FTQ order.
 
 The queue accepts, in one cycle, either a decode-path group or up to two
 micro-op cache entries, and only the entry that it expects next in FTQ order
-(index and wrap bit). A group or entry of another FTQ entry waits. The queue
-offers ``uq_dec_ready`` while at least eight slots are free and takes micro-op
-cache entries only while at least sixteen are free, so it never overflows. Both paths' micro-ops
-are trimmed to the entry's current end as before.
+(index and wrap bit). A group or entry of another FTQ entry waits. Decode
+drops its group when ``uq_dec_ready`` is high, so the queue raises
+``uq_dec_ready`` only while at least eight slots are free and the group is
+the one expected next, or the queue has stopped after an exception.
+``uq_dec_take`` is high when the group is written. The queue takes micro-op
+cache entries only while at least sixteen slots are free, so it never
+overflows. It takes none in a cycle with an override, and after the stop it
+takes every offer and drops it. Both paths' micro-ops are trimmed to the
+entry's current end as before.
 
 Entry boundary check
 ~~~~~~~~~~~~~~~~~~~~
@@ -629,7 +648,10 @@ twice pc_off + hw_len). The entry passes when its start PC equals b, or when
 b is halfword 1 of a block and the entry starts at halfword 0 of that block
 (the successor of a straddler). The first entry after a restart is not
 checked, and no entry is checked while the queue is stopped after an
-exception. An entry that fails is an entry that starts inside an instruction,
+exception. Nor is the entry after one that an override changed once its
+micro-ops were written, because that entry's end and taken bit are then no
+longer those the queue saw. Entry 1 of a micro-op cache pair is checked
+against entry 0 of the pair. An entry that fails is an entry that starts inside an instruction,
 or one that skips halfwords. The queue then accepts nothing more, and in the
 next cycle raises an internal restart for the failing entry, which is still
 live because none of its micro-ops has been delivered. It acts as a trap
@@ -640,6 +662,13 @@ taken, so that is the history after it), and prediction restarts at b with
 that entry, on either path. The top level merges it into the restart bus
 below a port redirect or flush, which win in the same cycle, and drops it
 when a restart comes first.
+
+When entry 1 of a pair fails, the queue takes the pair, writes entry 1 into
+no output group, and restarts entry 1 as above. It does the same, with
+entry 1's own start PC (``uc_uq_pc``) as target, when entry 0 of a pair must
+be trimmed, because the lanes that it writes must stay contiguous. Only an
+override can shorten an entry that the micro-op cache has delivered, and
+the restarted entry 1 is then fetched again.
 
 Decode path
 -----------
@@ -904,6 +933,8 @@ fetch_ic_ftq_idx    I       fetch
 fetch_ic_tail       1       fetch  Tail access for the entry's straddler.
 fetch_ic_first      1       fetch  First entry after a restart (with its tail).
 cur_priv            2       fetch  Current privilege level.
+fetch_first_end_off 4       fetch  End offset of the first entry after a restart,
+                                   for predecode (registered).
 =================== ======= ====== =================================================
 
 Instruction cache to predecode
@@ -958,7 +989,9 @@ Decode to the queue
 Signal              Width   From   Meaning
 =================== ======= ====== =================================================
 dec_uq_valid        1       dec    A group of micro-ops.
-uq_dec_ready        1       uq     Eight slots are free.
+uq_dec_ready        1       uq     The group leaves decode: eight slots are free and
+                                   it is the entry expected next, or the queue has
+                                   stopped.
 dec_uq_uop_valid    8       dec    Micro-ops valid, contiguous from lane 0.
 dec_uq_uop          8 x U   dec
 dec_uq_ftq_idx      I       dec

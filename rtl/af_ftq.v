@@ -63,9 +63,9 @@ module af_ftq (
     input  wire                                     ic_pf_take,
     // Slot reads ignore the wrap bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                `AF_FTQ_PTR_W-1:0] uq_align_idx,
-    output wire [                    `AF_OFF_W-1:0] ftq_align_end_off,
-    output wire                                     ftq_align_taken,
+    input  wire [              3*`AF_FTQ_PTR_W-1:0] uq_align_idx,
+    output wire [                  3*`AF_OFF_W-1:0] ftq_align_end_off,
+    output wire [                              2:0] ftq_align_taken,
     input  wire [`AF_GRP_ENTRIES*`AF_FTQ_PTR_W-1:0] uq_grp_idx,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
@@ -556,14 +556,15 @@ module af_ftq (
   assign ftq_pf_pc          = start_pc_reg[prefetch_reg[IDX_W-1:0]];
 
   // Serve the queue read ports
-  wire [IDX_W-1:0] align_slot = uq_align_idx[IDX_W-1:0];
-  wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
-
-  assign ftq_align_end_off = align_held ? redir_end_off_reg : end_off_reg[align_slot];
-  assign ftq_align_taken   = align_held ? redir_taken_reg : taken_reg[align_slot];
-
   genvar g;
   generate
+    for (g = 0; g < 3; g = g + 1) begin : g_align
+      wire [IDX_W-1:0] align_slot = uq_align_idx[g*PTR_W+IDX_W-1:g*PTR_W];
+      wire align_held = redir_valid_reg && redir_slot_reg == align_slot;
+      assign ftq_align_end_off[g*OFF_W+:OFF_W] = align_held ? redir_end_off_reg : end_off_reg[align_slot];
+      assign ftq_align_taken[g] = align_held ? redir_taken_reg : taken_reg[align_slot];
+    end
+
     for (g = 0; g < GRP_ENTRIES; g = g + 1) begin : g_grp
       wire [IDX_W-1:0] grp_slot = uq_grp_idx[g*PTR_W+IDX_W-1:g*PTR_W];
       wire grp_held = redir_valid_reg && redir_slot_reg == grp_slot;
