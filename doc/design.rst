@@ -1170,9 +1170,11 @@ an MSHR joins the MSHR that holds its line, which stays busy until the done
 pulse after the line's last write. A lookup or prefetch probe whose snapshot
 of the valid bits was taken before a refill finished may miss on a line that
 has just become valid, and by the time it asks, that MSHR can be gone. So a
-demand miss whose set finished any refill between its snapshot and the
-acceptance of its request is read again instead of asking, and a prefetch
-probe or request whose own line finished in that interval is dropped.
+demand miss whose own line finished its refill after the snapshot is read
+again instead of asking, and a prefetch probe or request whose line finished
+before its request was accepted is dropped. A demand request that is already
+waiting is never withdrawn this way, because an MSHR that held its line
+would have accepted it.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of

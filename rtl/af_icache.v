@@ -172,9 +172,15 @@ module af_icache #(
   reg [WAYS-1:0] r_vsnap_reg;
   reg [WAYS-1:0] r_vsnap_next;
 
-  // A line of the access's set finished its refill after the valid snapshot
+  // The access's own line finished its refill after the valid snapshot. A
+  // line of its set that finished in the read cycle is kept by tag until the
+  // translation is known.
   reg r_stale_reg;
   reg r_stale_next;
+  reg r_seen_reg;
+  reg r_seen_next;
+  reg [TAG_W-1:0] r_seen_tag_reg;
+  reg [TAG_W-1:0] r_seen_tag_next;
 
   // Stage 3: hit or miss, MSHR wait
   reg s3_valid_reg;
@@ -358,9 +364,10 @@ module af_icache #(
   wire s3_miss = s3_tlb_hit & ~s3_hit_reg;
   wire s3_err = s3_valid_reg & (s3_mode_reg == S3_ERR);
 
-  // A miss whose set finished a refill after its snapshot reads again rather
-  // than ask for an MSHR, because the finished line may be its own and its
-  // MSHR may be gone. This keeps a line out of a second way.
+  // A miss whose own line finished a refill after its snapshot reads again
+  // rather than ask for an MSHR, because that MSHR may be gone. This keeps a
+  // line out of a second way. A request already waiting is never affected,
+  // because it would have joined that MSHR.
   wire s3_asking = s3_miss | (s3_valid_reg & (s3_mode_reg == S3_REQ));
   wire s3_stale_miss = s3_asking & s3_stale_reg;
 
@@ -532,6 +539,7 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   wire [SET_W-1:0] fill_set = mq_fill_line[0+:SET_W];
+  wire [TAG_W-1:0] fill_tag = mq_fill_line[SET_W+:TAG_W];
   wire hit_touch = s3_deq & s3_hit;
   wire [SET_W-1:0] hit_set = s3_set;
   wire [WAYS-1:0] a_vsnap;
@@ -664,18 +672,26 @@ module af_icache #(
 
   wire r_go = r_valid_reg & ~r_kill & s3_pass & ~s3_stuck & ~rs_valid;
 
+  // Note a finish of the access's own line up to this cycle
+  wire r_stale = r_stale_reg | (r_seen_reg & (r_seen_tag_reg == r_ppn)) |
+                 (fill_line_done & (mq_fill_line == {r_ppn, r_set}));
+
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
-    r_slot_next  = r_slot_reg;
-    r_par_next   = r_par_reg;
+    r_slot_next = r_slot_reg;
+    r_par_next = r_par_reg;
     r_vsnap_next = r_vsnap_reg;
-    r_stale_next = r_stale_reg | (fill_line_done & (fill_set == r_set));
+    r_stale_next = r_stale;
+    r_seen_next = r_seen_reg;
+    r_seen_tag_next = r_seen_tag_reg;
     if (r_free) begin
-      r_valid_next = a_read;
-      r_slot_next  = a_slot;
-      r_par_next   = a_par;
-      r_vsnap_next = a_vsnap;
-      r_stale_next = fill_line_done & (fill_set == a_set);
+      r_valid_next    = a_read;
+      r_slot_next     = a_slot;
+      r_par_next      = a_par;
+      r_vsnap_next    = a_vsnap;
+      r_stale_next    = 1'b0;
+      r_seen_next     = fill_line_done & (fill_set == a_set);
+      r_seen_tag_next = fill_tag;
     end
     if (rs_valid || s3_stuck) begin
       r_valid_next = 1'b0;
@@ -696,7 +712,7 @@ module af_icache #(
     s3_ppn_next    = s3_ppn_reg;
     s3_id_next     = s3_id_reg;
     s3_data_next   = s3_data_reg;
-    s3_stale_next  = s3_stale_reg | (fill_line_done & (fill_set == s3_set));
+    s3_stale_next  = s3_stale_reg | (fill_line_done & (mq_fill_line == {s3_ppn_reg, s3_set}));
 
     // Track the MSHR of a demand miss
     if (s3_req_fire) begin
@@ -721,7 +737,7 @@ module af_icache #(
       s3_status_next = r_status;
       s3_ppn_next    = r_ppn;
       s3_data_next   = r_data;
-      s3_stale_next  = r_stale_reg | (fill_line_done & (fill_set == r_set));
+      s3_stale_next  = r_stale;
     end
   end
 
@@ -861,6 +877,7 @@ module af_icache #(
       r_par_reg        <= 1'b0;
       r_vsnap_reg      <= {WAYS{1'b0}};
       r_stale_reg      <= 1'b0;
+      r_seen_reg       <= 1'b0;
       s3_valid_reg     <= 1'b0;
       s3_mode_reg      <= S3_LOOKUP;
       s3_slot_reg      <= {AQ_PTR_W{1'b0}};
@@ -881,6 +898,7 @@ module af_icache #(
       r_par_reg        <= r_par_next;
       r_vsnap_reg      <= r_vsnap_next;
       r_stale_reg      <= r_stale_next;
+      r_seen_reg       <= r_seen_next;
       s3_valid_reg     <= s3_valid_next;
       s3_mode_reg      <= s3_mode_next;
       s3_slot_reg      <= s3_slot_next;
@@ -895,7 +913,8 @@ module af_icache #(
 
   // Datapath registers without reset
   always @(posedge clk) begin
-    s3_ppn_reg  <= s3_ppn_next;
+    s3_ppn_reg <= s3_ppn_next;
+    r_seen_tag_reg <= r_seen_tag_next;
     s3_data_reg <= s3_data_next;
   end
 

@@ -1303,6 +1303,44 @@ module tb_af_icache;
                     ));
       end
     end
+
+    // A demand request that waits for a free MSHR while another line of its
+    // set finishes its refill keeps asking until it is accepted, which the
+    // cache checker asserts. The other line's burst is the first to end, so
+    // every MSHR stays busy until then.
+    set_knobs(100, 100, 100, 80, 80, 100, 100, 0);
+    do_reset(4, 0, 0);
+    for (int round = 0; round < 4 && !wd_fired; round++) begin
+      longint other_line;
+      set = 5 + 11 * round;
+      line = pa_line_of(PAGE_DIRECTED + 24, set);
+      other_line = pa_line_of(PAGE_DIRECTED + 25, set);
+      u_l2.clear_stats();
+      u_l2.lat_min = 80;
+      u_l2.lat_max = 80;
+      push_prefetch(make_pc(PAGE_DIRECTED + 25, set, 0, 0));
+      wait_ar(other_line, 1);
+      u_l2.lat_min = 600;
+      u_l2.lat_max = 600;
+      for (int k = 1; k < 8; k++) push_prefetch(make_pc(PAGE_DIRECTED + 26, set + k, 0, 0));
+      for (int i = 0; i < 300 && u_l2.ar_total < 8 && !wd_fired; i++) step();
+      expect_true(u_l2.ar_total == 8, $sformatf(
+                  "waiting request round %0d: %0d ARs, expected eight", round, u_l2.ar_total));
+      push_demand(make_pc(PAGE_DIRECTED + 24, set, round % 2, 0), 0, 0);
+      wait_delivered(2000);
+      drain();
+      expect_true(u_l2.ar_count_of(line) == 1 && u_l2.ar_count_of(other_line) == 1, $sformatf(
+                  "waiting request round %0d: %0d and %0d ARs for the two lines of set %0d",
+                  round,
+                  u_l2.ar_count_of(
+                      line
+                  ),
+                  u_l2.ar_count_of(
+                      other_line
+                  ),
+                  set
+                  ));
+    end
   endtask
 
   // Random traffic on the seed
