@@ -7,7 +7,7 @@ COV_WAIVERS := dv/coverage_waivers.txt
 COV_FLAGS   := --coverage-line --assert --x-assign unique --x-initial unique -Wno-fatal
 COV_SUMMARY := ^[0-9]+ passed, 0 failed
 
-.PHONY: coverage coverage-top coverage-decode
+.PHONY: coverage coverage-top coverage-decode coverage-l0
 
 # Unit testbench runs: name, file list, top, parameters, seeds, pass line
 COV_UNITS :=
@@ -65,15 +65,43 @@ coverage-decode: $(COV_DEC)/obj/tb_decode
 	  cp $(COV_DEC)/run$$seed/build/decode_tb/coverage.dat $(COV_DEC)/seed$$seed.dat; \
 	done
 
+# L0 unit testbench, with and without the second read port
+COV_L0 := $(COV_DIR)/l0_btb
+COV_L0_DUAL_dual := 1
+COV_L0_DUAL_no_dual := 0
+
+$(COV_L0)/%/obj/tb_l0_btb: dv/tb/l0_btb/tb_l0_btb.cpp dv/model/ref_pred.cpp dv/model/ref_pred.h rtl/af_l0_btb.v \
+                           $(wildcard rtl/checkers/af_l0_btb_chk.sv)
+	@echo "== coverage build l0_btb $*"
+	@mkdir -p $(dir $@)
+	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) $(INC) --top-module af_l0_btb -GDUAL_TAKEN_EN=$(COV_L0_DUAL_$*) \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -DTB_DUAL_TAKEN_EN=$(COV_L0_DUAL_$*)" \
+	  rtl/af_l0_btb.v $(wildcard rtl/checkers/af_l0_btb_chk.sv) $(CURDIR)/dv/tb/l0_btb/tb_l0_btb.cpp \
+	  $(CURDIR)/dv/model/ref_pred.cpp --Mdir $(dir $@) -o tb_l0_btb > $(COV_L0)/$*/build.log 2>&1 \
+	  || { tail -30 $(COV_L0)/$*/build.log; exit 1; }
+
+coverage-l0: $(COV_L0)/dual/obj/tb_l0_btb $(COV_L0)/no_dual/obj/tb_l0_btb
+	@set -e; for build in dual no_dual; do for seed in 1 2 3; do \
+	  echo "== coverage l0_btb $$build seed $$seed"; \
+	  rm -f $(COV_L0)/$$build/seed$$seed.dat; \
+	  $(COV_L0)/$$build/obj/tb_l0_btb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +coverage=$(COV_L0)/$$build/seed$$seed.dat $(addprefix --known ,$(L0_KNOWN)) \
+	    > $(COV_L0)/$$build/seed$$seed.log 2>&1 || { tail -20 $(COV_L0)/$$build/seed$$seed.log; exit 1; }; \
+	  grep -qE "$(COV_SUMMARY)" $(COV_L0)/$$build/seed$$seed.log || { echo "l0_btb $$build seed $$seed: no pass line"; exit 1; }; \
+	  test -s $(COV_L0)/$$build/seed$$seed.dat || { echo "l0_btb $$build seed $$seed: no coverage file"; exit 1; }; \
+	done; done
+
 # Top-level suite, default build, one coverage file per run
 COV_TOP := $(COV_DIR)/top
 
-$(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h \
-                        dv/model/ref_decode.h $(TOP_CHECKERS) $(shell grep -v '^+' $(TOP_RTL_F))
+$(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h) $(TOP_CHECKERS) $(TOP_MONITORS) \
+                        $(shell grep -v '^+' $(TOP_RTL_F))
 	@echo "== coverage build top (default)"
 	@mkdir -p $(dir $@)
 	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
 	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) \
+	  $(TOP_MONITORS) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_default)" \
 	  $(addprefix $(CURDIR)/,$(TOP_SOURCES)) \
 	  --Mdir $(dir $@) -o Vaf_ifu > $(COV_TOP)/build.log 2>&1 || { tail -30 $(COV_TOP)/build.log; exit 1; }
@@ -89,7 +117,7 @@ coverage-top: $(COV_TOP)/obj/Vaf_ifu
 	@test -n "$$(ls $(COV_TOP)/dat)" || { echo "top suite wrote no coverage file"; exit 1; }
 
 # Merge, annotate and check
-coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-top
+coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-l0 coverage-top
 	@echo "== coverage source check"
 	@status=0; for sums in $(COV_DIR)/*/obj/rtl.md5; do \
 	  md5sum -c --quiet $$sums > /dev/null 2>&1 && continue; \
@@ -98,7 +126,7 @@ coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode c
 	done; \
 	test $$status = 0 || { echo "run make coverage again"; exit 1; }
 	@echo "== coverage merge"
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TOP)/dat/*.dat $(COV_DEC)/seed*.dat \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TOP)/dat/*.dat $(COV_DEC)/seed*.dat $(COV_L0)/*/seed*.dat \
 	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/seed*.dat)
 	@rm -rf $(COV_DIR)/annotate
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
