@@ -14,6 +14,9 @@
 #include "Vaf_l0_btb.h"
 #include "ref_pred.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_DUAL_TAKEN_EN
 #define TB_DUAL_TAKEN_EN 1
@@ -618,6 +621,11 @@ int main(int argc, char **argv) {
     }
     fflush(stdout);
   }
+  // Write line and branch coverage when built for it
+#if VM_COVERAGE
+  const char *coverage = context->commandArgsPlusMatch("coverage=");
+  if (coverage && *coverage) context->coveragep()->write(coverage + strlen("+coverage="));
+#endif
   printf("%u passed, %u failed", passed, failed);
   if (known_failed) printf(", %u known issues", known_failed);
   printf("\n");
