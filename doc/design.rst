@@ -50,6 +50,10 @@ Rule for the units not built yet
 * When P2 lands, its decision is written into the L0 through the second
   write port, which wins over an update write to the same block in the
   same cycle.
+* P2 overrides an entry before the back end can redirect it. An override in
+  the cycle of a restart therefore names an entry that the restart discards
+  (asserted), and the FTQ writes the override's fields without looking at
+  the restart.
 
 Micro-op format
 ---------------
@@ -256,6 +260,13 @@ new tail plus one, because fetch control starts the first entry itself (see
 Latency plan). Fetch reads an entry only below the verified pointer. An
 override of entry j sets the tail and the verified pointer to j+1.
 
+Only the slots from the head up to the tail hold defined entries. P1's pair
+is written into the two slots at the tail in every cycle in which they are
+free, whether or not P1 writes, a restart or an override comes. Only the
+pointers follow ``bpu_wr_valid`` and the restart, so the late restart
+signals stay off the entry write enables. A slot becomes live only when a
+P1 write moves the tail over it in the same cycle.
+
 Global history
 ~~~~~~~~~~~~~~
 
@@ -343,10 +354,7 @@ The next P1 PC is the target of the last entry written. Both blocks of a pair
 are predicted with the history at the pair's start, and the FTQ checkpoint
 of the second entry is that history shifted by the first entry's exit when
 it is taken. The exit PC of an L0 entry is its block plus end_off + 1 -
-hw_len halfwords. For an exit that straddles into the next block this is
-below the exit's own offset, because end_off is capped at 15, so the
-history then differs from the one that a redirect on that exit restores.
-The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
+hw_len halfwords. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
 or CTRL bit 1 is set, which takes effect at the next P1 lookup.
 
 The FTQ metadata of each written entry holds the L0 hit bit
@@ -425,8 +433,12 @@ second       1       This way holds micro-ops 6 to 11 of its entry.
 ============ ======= ==============================================================
 
 The key is the block address and start_off. Tags sit in sixteen 32 x 46
-register files (one per way and bank), data in RAMs behind wrappers, and
-valid bits, ic_way and line_hi in flops.
+register files (one per way and bank), and valid bits, ic_way and line_hi in
+flops. The data of each way and bank sits in three 64 x 256 single-port RAMs
+(``af_ram_sp_64x256``), of which 32 rows are used. A row holds the way's six
+micro-ops and, in a first way, two tables indexed by the requested end that
+are built when the fill is written: whether a fused micro-op is cut there,
+and how many micro-ops have pc_off at or below it.
 
 Lookup
 ~~~~~~
@@ -512,7 +524,8 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   the way with rank 7. With coarse-grain replacement off (not built, or CTRL
   bit 2 set) the second step is skipped, which is plain LRU.
 * A two-way fill chooses its first way, then chooses its second by the same
-  rule with the first way excluded.
+  rule with the first way excluded. When the first way has rank 7, the last
+  step of the second choice takes the way with rank 6.
 * Evicting a way of a two-way entry also invalidates the entry's other way.
   Ways freed by the fill itself (the other way of an evicted two-way entry,
   or the ways of a present entry with the same key) count as invalid for the
@@ -521,9 +534,23 @@ clear at reset. A clear or an invalidation leaves all three unchanged.
   first). Two lookups of the same block hit the same set twice.
 
 The hits of the lookups of one cycle are applied before the fill written in
-that cycle. Updates pass through an in-order read-modify-write pipeline per
-bank, behind the lookup compare, with forwarding, so every victim is chosen
-from the state that all earlier operations left.
+that cycle. Each bank updates its state in order, behind the lookup compare,
+so every victim is chosen from the state that all earlier operations left.
+Hits are registered in their result cycle and written into their set's row
+in the next cycle. A fill takes four cycles in which its bank takes no
+lookup: it reads the tags of its set, compares them (to find a present entry
+of its key and the other ways of two-way entries), chooses its ways, and is
+written. The set's replacement row is copied in the compare cycle, with a
+hit written in that same cycle forwarded into the copy, and no later hit of
+the bank can land before the write. So the choice sees every earlier hit.
+
+In its write cycle a fill holds its bank against every lookup but the first
+lookup after a restart. A fill starts again when a lookup takes its bank in
+one of the four cycles, when an invalidation of its set takes effect at the
+end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
+the value that its choice used (the value of the cycle before the choice). A
+written fill therefore always follows CTRL bit 2 as it is in its write
+cycle.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -736,8 +763,18 @@ data in cycle 2, compare and way select in cycle 3, predecode in 4, decode in
 15 issues its tail access in cycle 2 and reaches the lanes in cycle 8. The
 first access waits only while the FTQ has fewer than two free entries.
 
+These cycles hold for ``ITLB_LATENCY`` 1. Each further cycle of ITLB latency
+moves the tag compare, and everything after it, one cycle later. A tail
+access in the page of its entry takes the entry's translation and makes no
+lookup, but predecode still takes its block one cycle after the entry's, so
+the tail does not catch up. A restart on an instruction cache hit therefore
+reaches the lanes in cycle 6 + ``ITLB_LATENCY``, and one cycle later for a
+target at offset 15 (9 and 10 cycles with ``ITLB_LATENCY`` 3).
+
 After a restart, demand reads win over refill writes until the first entry,
-tail included, has been read.
+tail included, has been read, or until ``fetch_ic_kill`` ends the window.
+The window closes when an access of a later entry passes the tag compare, so
+an ITLB miss or a replay of the first entry keeps it open.
 
 On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
 data are read, compared and selected in cycle 2 and registered, the queue
@@ -962,8 +999,9 @@ fetch_uc_first      1       fetch  Lookup 0 is the first entry after a restart.
 uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previous
                                    cycle hit.
 uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
-fetch_ic_kill       1       fetch  Drop every demand access in the instruction
-                                   cache, and the one presented in this cycle.
+fetch_ic_kill       1       fetch  Drop the first entry's demand accesses in the
+                                   instruction cache, the one presented in this
+                                   cycle included.
 =================== ======= ====== =================================================
 
 ``uc_fetch_ready`` is low while the output toward the queue cannot take two
@@ -990,7 +1028,13 @@ uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 The micro-op cache offers a pair only when both entries' micro-ops fit in
 sixteen lanes and the second entry's index is the first's plus one (a miss
 between them goes to the decode path, so the queue must take it in between);
-otherwise it offers the first alone.
+otherwise it offers the first alone. Two hits of one result cycle are never
+paired with each other, so that no lane shift waits for a hit's micro-op
+count: with nothing waiting, the first is offered alone and the second waits
+behind the offer to pair with the next hit. Up to five hit entries wait
+behind the offer, and ``uc_fetch_ready`` stays high while the waiting
+entries, the lookups in their result cycle and two more fit in those five.
+An entry whose requested end is below its key start hits with no micro-op.
 
 Queue, FTQ and the fill buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1068,10 +1112,31 @@ an error, and the offer is held until ``mq_fill_ready`` or until a FENCE.I
 withdraws it. ``mq_fill_wait4`` counts from the first cycle of the offer. A
 request that joins an MSHR in the cycle of its done pulse gets a second done
 pulse in the next cycle. A prefetch request may be withdrawn before it is
-accepted; a demand request is held until accepted, except that a restart or
-an override of its access withdraws it. ``ic_uc_inv_valid`` reports
+accepted; a demand request is held until accepted, except that a restart, a
+kill or an override of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
+
+In a cycle with ``fetch_ic_kill`` the cache drops every demand access of the
+first entry (``fetch_ic_first`` set, its tail included) that it holds, in the
+queue, in a waiting ITLB lookup or replay, in the pipeline stages or in the
+output and skid registers, and such an access presented in that cycle. A
+waiting demand MSHR request of such an access is withdrawn. Every other
+access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
+effect and opens no demand-priority window, but it ends the window of the
+current restart. The kill is asserted only in cycle 2 of a restart.
+
+A tail access whose block lies in the page of its entry's access makes no
+ITLB lookup. It takes that access's translation, or its fault. A tail in the
+next page makes its own lookup.
+
+A line is never held in two ways of its set (asserted). A miss that asks for
+an MSHR joins the MSHR that holds its line, which stays busy until the done
+pulse after the line's last write. A lookup or prefetch probe whose snapshot
+of the valid bits was taken before a refill of its set finished may miss on
+a line that has just become valid, and by the time it asks, that MSHR can be
+gone. Such a demand miss is read again instead of asking, and such a prefetch
+probe or request of the same line is dropped.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of
