@@ -173,7 +173,7 @@ class PredCheck : public TbCheck {
   }
 
   void train(const Sample &sample) {
-    // Take rule: record 0 always, record 1 only when record 0 makes no write
+    // Take rule: record 0 always, record 1 only when record 0 changes nothing
     L0Request offered[3];
     for (unsigned i = 0; i < 2; i++)
       if ((sample.upd_valid >> i) & 1)
