@@ -95,13 +95,12 @@ coverage-l0: $(COV_L0)/dual/obj/tb_l0_btb $(COV_L0)/no_dual/obj/tb_l0_btb
 # Top-level suite, default build, one coverage file per run
 COV_TOP := $(COV_DIR)/top
 
-$(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h) $(TOP_CHECKERS) $(TOP_MONITORS) \
-                        $(shell grep -v '^+' $(TOP_RTL_F))
+$(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h \
+                        $(wildcard dv/model/*.h) $(TOP_CHECKERS) $(TOP_MONITORS) $(shell grep -v '^+' $(TOP_RTL_F))
 	@echo "== coverage build top (default)"
 	@mkdir -p $(dir $@)
 	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
-	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) \
-	  $(TOP_MONITORS) \
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_default)" \
 	  $(addprefix $(CURDIR)/,$(TOP_SOURCES)) \
 	  --Mdir $(dir $@) -o Vaf_ifu > $(COV_TOP)/build.log 2>&1 || { tail -30 $(COV_TOP)/build.log; exit 1; }

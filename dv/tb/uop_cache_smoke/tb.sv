@@ -92,6 +92,8 @@ module tb;
   // Send one decode-path group of consecutive 16-bit instructions
   task automatic group(input int idx, input logic [P-1:0] pc, input int count, input int first_off,
                        input int end_off, input bit entry_done, input int base_id);
+    logic [7:0] lanes_valid;
+    logic [8*U-1:0] lanes;
     dec_uq_valid      <= 1'b1;
     dec_uq_ftq_idx    <= idx[I-1:0];
     dec_uq_pc         <= pc;
@@ -99,12 +101,14 @@ module tb;
     dec_uq_entry_done <= entry_done;
     dec_uq_done       <= entry_done;
     ftq_align_end_off <= {8'd0, end_off[3:0]};
-    dec_uq_uop_valid  <= '0;
-    dec_uq_uop        <= '0;
+    lanes_valid = '0;
+    lanes = '0;
     for (int lane = 0; lane < count; lane++) begin
-      dec_uq_uop_valid[lane] <= 1'b1;
-      dec_uq_uop[lane*U+:U]  <= uop(base_id + lane, first_off + lane, 1, 1'b0);
+      lanes_valid[lane] = 1'b1;
+      lanes[lane*U+:U]  = uop(base_id + lane, first_off + lane, 1, 1'b0);
     end
+    dec_uq_uop_valid <= lanes_valid;
+    dec_uq_uop       <= lanes;
     @(posedge clk);
     dec_uq_valid <= 1'b0;
   endtask
@@ -227,9 +231,7 @@ module tb;
     dec_uq_entry_done <= 1'b1;
     ftq_align_end_off <= 12'd15;
     dec_uq_uop_valid  <= 8'h03;
-    dec_uq_uop        <= '0;
-    dec_uq_uop[0+:U]  <= uop(300, 13, 2, 1'b0);
-    dec_uq_uop[U+:U]  <= uop(301, 15, 2, 1'b0);
+    dec_uq_uop        <= {{6 * U{1'b0}}, uop(301, 15, 2, 1'b0), uop(300, 13, 2, 1'b0)};
     @(posedge clk);
     dec_uq_valid <= 1'b0;
     group(11, 39'h2020, 2, 1, 3, 1'b1, 400);
@@ -332,6 +334,29 @@ module tb;
           break;
         end
       end
+    end
+
+    $display("== a fill is written while a one-block loop keeps its bank busy");
+    begin
+      int fills_before;
+      int held;
+      fills_before = fills;
+      held = 0;
+      fetch_uc_pc      <= {39'h2022, 39'h2022};
+      fetch_uc_end_off <= {4'd3, 4'd3};
+      fetch_uc_valid   <= 2'b11;
+      fork
+        group(30, 39'h1060, 4, 0, 3, 1'b1, 500);
+        for (int step = 0; step < 40; step++) begin
+          fetch_uc_ftq_idx <= {6'(40 + 2 * step + 1), 6'(40 + 2 * step)};
+          @(posedge clk);
+          if (!uc_fetch_ready) held++;
+        end
+      join
+      check(fills == fills_before + 1, "fill of the busy bank written while the loop runs");
+      fetch_uc_valid <= '0;
+      repeat (10) @(posedge clk);
+      check(held > 0, "lookups held while the fill takes its bank");
     end
 
     $display("== eviction notice of the line of block 0x1000");
