@@ -602,6 +602,7 @@ bool UcFollower::step(const UcCycle &c) {
       counts.dropped_full++;
     } else {
       it->tentative = false;
+      if (buffer_.size() > 4) counts.over_capacity++;
       ++it;
     }
   }
@@ -637,7 +638,14 @@ bool UcFollower::step(const UcCycle &c) {
       }
     const std::string what = "fill of " + uc_hex(c.fill_pc) + " end " + std::to_string(c.fill_end) + " count " +
                              std::to_string(c.fill_count);
-    if (match == buffer_.end()) return fail(what + " written, but the model holds no complete fill of that key");
+    if (match == buffer_.end()) {
+      std::string held;
+      for (const Pending &pending : buffer_)
+        held += " " + uc_hex(pending.fill.pc) + "/" + std::to_string(pending.fill.end_off) + "/" +
+                std::to_string(pending.fill.count());
+      return fail(what + " written, but the model holds no complete fill of that key (it holds" +
+                  (held.empty() ? std::string(" none") : held) + ")");
+    }
     const UcFill &fill = match->fill;
     if (fill.end_off != c.fill_end || fill.count() != c.fill_count || fill.ic_way != c.fill_ic_way)
       return fail(what + " ic_way " + std::to_string(c.fill_ic_way) + ": model end " + std::to_string(fill.end_off) +
@@ -697,14 +705,10 @@ bool UcFollower::step(const UcCycle &c) {
       } else if (c.rs_valid || c.ovr_valid) {
         // Whether a fill completing in the cycle of a restart counts as dropped is left open
         drop_allowed = true;
-      } else if (buffer_.size() >= 4) {
-        // The fill never enters the buffer, so whether uc_fill_drop reports it, and
-        // in which cycle, is left open: this cycle or the next is accepted
-        drop_allowed = true;
-        drop_allowed_next_ = true;
-        counts.dropped_full++;
-      } else if (buffer_.size() == 3 && waiting == 4) {
-        // The slot freed by this cycle's write may or may not take the fill
+      } else if (buffer_.size() >= 4 || (buffer_.size() == 3 && waiting == 4)) {
+        // A fill that meets a full buffer, or one whose slot is freed by this
+        // cycle's write, is dropped when uc_fill_drop reports it in this cycle
+        // or the next, and kept otherwise
         counts.ambiguous_full++;
         if (c.fill_drop && !drop_expected) {
           counts.dropped_full++;

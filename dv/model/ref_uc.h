@@ -250,7 +250,7 @@ class UcFollower {
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0, status_lags = 0;
+    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0, status_lags = 0, over_capacity = 0;
   } counts;
 
  private:
