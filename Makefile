@@ -222,6 +222,30 @@ test-uc:
 	done; exit $$status
 
 
+# Line and branch coverage of the micro-op cache unit test, merged by make coverage
+COV_UC := $(COV_DIR)/uop_cache
+
+coverage-uc:
+	@status=0; for build in $(UC_BUILDS); do \
+	  echo "== coverage build uop_cache $$build"; \
+	  case $$build in coarse) params="$(UC_PARAMS_coarse)"; defs="$(UC_DEFS_coarse)"; known="$(UC_KNOWN_coarse)";; \
+	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
+	  mkdir -p $(COV_UC)/$$build; rm -f $(COV_UC)/$$build/seed*.dat; \
+	  $(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) $(INC) --top-module af_uop_cache -f $(RTL_F) $(UC_CHECKERS) \
+	    $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
+	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
+	    --Mdir $(COV_UC)/$$build/obj -o tb_uop_cache > $(COV_UC)/$$build/build.log 2>&1 \
+	    || { tail -30 $(COV_UC)/$$build/build.log; exit 1; }; \
+	  for seed in $(UC_SEEDS); do \
+	    echo "== coverage uop_cache $$build seed $$seed"; \
+	    log=$(COV_UC)/$$build/seed$$seed.log; \
+	    $(COV_UC)/$$build/obj/tb_uop_cache +seed=$$seed +coverage=$(COV_UC)/$$build/seed$$seed.dat \
+	      $$(for id in $$known; do echo "+known=$$id"; done) > $$log 2>&1; \
+	    grep -qE "$(COV_SUMMARY)" $$log || { echo "uop_cache $$build seed $$seed: no clean summary line"; status=1; }; \
+	    test -s $(COV_UC)/$$build/seed$$seed.dat || { echo "uop_cache $$build seed $$seed: no coverage file"; status=1; }; \
+	  done; \
+	done; exit $$status
+
 # Build check of a mutated copy
 mutant-build:
 	verilator --lint-only -Wno-fatal -Wno-lint -Wno-style $(INC) -f $(RTL_F) --top-module af_ifu

@@ -7,7 +7,7 @@ COV_WAIVERS := dv/coverage_waivers.txt
 COV_FLAGS   := --coverage-line --assert --x-assign unique --x-initial unique -Wno-fatal
 COV_SUMMARY := ^[0-9]+ passed, 0 failed
 
-.PHONY: coverage coverage-top coverage-decode
+.PHONY: coverage coverage-top coverage-decode coverage-uc
 
 # Unit testbench runs: name, file list, top, parameters, seeds, pass line
 COV_UNITS :=
@@ -89,7 +89,7 @@ coverage-top: $(COV_TOP)/obj/Vaf_ifu
 	@test -n "$$(ls $(COV_TOP)/dat)" || { echo "top suite wrote no coverage file"; exit 1; }
 
 # Merge, annotate and check
-coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-top
+coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-uc coverage-top
 	@echo "== coverage source check"
 	@status=0; for sums in $(COV_DIR)/*/obj/rtl.md5; do \
 	  md5sum -c --quiet $$sums > /dev/null 2>&1 && continue; \
@@ -98,7 +98,7 @@ coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode c
 	done; \
 	test $$status = 0 || { echo "run make coverage again"; exit 1; }
 	@echo "== coverage merge"
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TOP)/dat/*.dat $(COV_DEC)/seed*.dat \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_TOP)/dat/*.dat $(COV_DEC)/seed*.dat $(COV_DIR)/uop_cache/*/seed*.dat \
 	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/seed*.dat)
 	@rm -rf $(COV_DIR)/annotate
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log

@@ -777,11 +777,13 @@ static void case_random(Bench &bench) {
 int main(int argc, char **argv) {
   uint64_t seed = 1;
   unsigned fill_wait = 0;
+  std::string coverage_path;
   std::vector<std::string> known;
   for (int i = 1; i < argc; i++) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 10);
     if (!std::strncmp(argv[i], "+known=", 7)) known.push_back(argv[i] + 7);
     if (!std::strncmp(argv[i], "+fill_wait=", 11)) fill_wait = unsigned(std::strtoul(argv[i] + 11, nullptr, 10));
+    if (!std::strncmp(argv[i], "+coverage=", 10)) coverage_path = argv[i] + 10;
   }
   auto listed = [&known](const std::string &id) {
     for (const std::string &item : known)
@@ -901,6 +903,9 @@ int main(int argc, char **argv) {
       failed++;
     }
   }
+#endif
+#if VM_COVERAGE
+  if (!coverage_path.empty()) bench.context->coveragep()->write(coverage_path.c_str());
 #endif
   if (known_seen) std::printf("%u known issues seen\n", known_seen);
   std::printf("%u passed, %u failed\n", passed, failed);
