@@ -387,7 +387,7 @@ void UcFollower::reset() {
   offers_.clear();
   prev_valid_ = false;
   prev_offer_ = false;
-  drop_allowed_next_ = false;
+  staged_valid_ = false;
   message_.clear();
 }
 
@@ -477,19 +477,20 @@ bool UcFollower::step(const UcCycle &c) {
     return true;
   }
 
-  // Status shows the controller as all earlier cycles left it, or as it was a
-  // cycle before that, because the specification gives STATUS no latency
+  // STATUS shows the controller as it was a cycle earlier: a fill's effect
+  // appears in the second cycle after its write
   const UcEscapeController &control = arrays.controller;
   const bool built = arrays.config_.coarse_built;
   const unsigned status = built ? (control.escape() | (control.training() ? 8u : 0u) | (control.epoch() << 8)) : 0;
   const unsigned seen_status = c.st_escape | (c.st_train ? 8u : 0u) | (c.st_epoch << 8);
-  if (seen_status != status && !(prev_valid_ && seen_status == prev_status_)) {
+  const unsigned expected_status = prev_valid_ ? prev_status_ : status;
+  if (seen_status != expected_status) {
     char text[160];
     std::snprintf(text, sizeof text, "STATUS escape %u train %u epoch %u, expected %u %u %u", c.st_escape,
-                  unsigned(c.st_train), c.st_epoch, status & 7, status >> 3 & 1, status >> 8);
+                  unsigned(c.st_train), c.st_epoch, expected_status & 7, expected_status >> 3 & 1,
+                  expected_status >> 8);
     return fail(text);
   }
-  if (seen_status != status) counts.status_lags++;
   prev_status_ = status;
 
   // Lookups taken in the previous cycle reach their compare now. Lookup 1 of
@@ -586,26 +587,6 @@ bool UcFollower::step(const UcCycle &c) {
 
   // Eviction notice of the previous cycle invalidates its line's entries
   bool drop_expected = false, drop_allowed = false;
-  bool late_drop_allowed = drop_allowed_next_;
-  drop_allowed_next_ = false;
-
-  // A fill that completed while four waited and one was written is dropped
-  // when the design reports a drop in the next cycle
-  for (auto it = buffer_.begin(); it != buffer_.end();) {
-    if (!it->tentative) {
-      ++it;
-      continue;
-    }
-    if (c.fill_drop) {
-      it = buffer_.erase(it);
-      late_drop_allowed = true;
-      counts.dropped_full++;
-    } else {
-      it->tentative = false;
-      if (buffer_.size() > 4) counts.over_capacity++;
-      ++it;
-    }
-  }
   if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
 
   // A notice drops its line's fills in the cycle in which it is presented
@@ -627,7 +608,6 @@ bool UcFollower::step(const UcCycle &c) {
   }
 
   // Fill written at the end of this cycle
-  const size_t waiting = buffer_.size();
   if (c.fill_valid) {
     if (c.rs_valid) return fail("fill written in a cycle with rs_valid");
     auto match = buffer_.end();
@@ -677,6 +657,22 @@ bool UcFollower::step(const UcCycle &c) {
     buffer_.erase(match);
   }
 
+  // A fill completes in the cycle after its last group and finds room when a
+  // slot is free after the fills that leave the buffer in this cycle
+  bool staged_now = false;
+  if (staged_valid_) {
+    staged_valid_ = false;
+    if (c.inv_valid && on_line(staged_, c.inv_set, c.inv_way)) {
+      drop_expected = true;
+      counts.dropped_inval++;
+    } else if (buffer_.size() >= 4) {
+      drop_expected = true;
+      counts.dropped_full++;
+    } else {
+      buffer_.push_back(Pending{staged_, cycle});
+    }
+  }
+
   // Decode-path group into the fill buffer
   if (c.dec_valid && c.dec_take) {
     UcFillBuilder::Group group;
@@ -703,28 +699,22 @@ bool UcFollower::step(const UcCycle &c) {
         drop_allowed = true;
         counts.dropped_inval++;
       } else if (c.rs_valid || c.ovr_valid) {
-        // Whether a fill completing in the cycle of a restart counts as dropped is left open
+        // A restart or override in the cycle of the last group discards the
+        // fill before it is complete
         drop_allowed = true;
-      } else if (buffer_.size() >= 4 || (buffer_.size() == 3 && waiting == 4)) {
-        // A fill that meets a full buffer, or one whose slot is freed by this
-        // cycle's write, is dropped when uc_fill_drop reports it in this cycle
-        // or the next, and kept otherwise
-        counts.ambiguous_full++;
-        if (c.fill_drop && !drop_expected) {
-          counts.dropped_full++;
-          drop_allowed = true;
-        } else {
-          Pending pending{fill, cycle};
-          pending.tentative = true;
-          buffer_.push_back(pending);
-        }
       } else {
-        buffer_.push_back(Pending{fill, cycle});
+        staged_ = fill;
+        staged_valid_ = true;
+        staged_now = true;
       }
     }
   }
 
   // Restart and override drop every fill not yet written
+  if ((c.rs_valid || c.ovr_valid) && staged_now) {
+    staged_valid_ = false;
+    drop_allowed = true;
+  }
   if (c.rs_valid) {
     counts.restarts++;
     if (!buffer_.empty()) drop_expected = true;
@@ -749,7 +739,7 @@ bool UcFollower::step(const UcCycle &c) {
     for (Expected &expected : offers_) expected.optional = true;
   }
   if (drop_expected && !c.fill_drop) return fail("a complete fill was dropped, but uc_fill_drop is low");
-  if (c.fill_drop && !drop_expected && !drop_allowed && !late_drop_allowed)
+  if (c.fill_drop && !drop_expected && !drop_allowed)
     return fail("uc_fill_drop high, but the model dropped no fill");
 
   // Every waiting fill is written within the bound

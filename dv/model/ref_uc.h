@@ -238,9 +238,10 @@ class UcFollower {
   // Entries offered in this cycle for the first time, each with its micro-ops
   std::vector<UcOffer> new_offers;
 
-  // Bound on the cycles a complete fill may wait (Fills: four cycles of waiting
-  // plus one write per cycle for the fills ahead of it)
-  unsigned fill_wait_limit = 8;
+  // Bound on the cycles from a fill's completion to its write: four cycles of
+  // waiting, four in which it holds its bank, and two for each of up to three
+  // fills ahead of it (Fills and Replacement)
+  unsigned fill_wait_limit = 14;
 
   struct Counts {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
@@ -250,14 +251,13 @@ class UcFollower {
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0, status_lags = 0, over_capacity = 0;
+    uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0;
   } counts;
 
  private:
   struct Pending {
     UcFill fill;
     uint64_t done_cycle;
-    bool tentative = false;
   };
   struct Expected {
     UcOffer offer;
@@ -273,7 +273,8 @@ class UcFollower {
   UcCycle prev_;
   bool prev_offer_ = false;
   unsigned prev_status_ = 0;
-  bool drop_allowed_next_ = false;
+  UcFill staged_;
+  bool staged_valid_ = false;
   std::string message_;
 
   bool fail(const std::string &text);
