@@ -184,11 +184,10 @@ UC_PARAMS_lru    := -GCOARSE_REPLACE_EN=0 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
 UC_DEFS_coarse   := -DTB_COARSE_REPLACE_EN=1 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
 UC_DEFS_lru      := -DTB_COARSE_REPLACE_EN=0 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
 # Known issues, reported but not counted, each in the README's known issues:
-#   every case but two_way meets one of two design differences. Complete fills
-#   are written at most one every four cycles, also with both banks idle, so a
-#   fill waits past the four-cycle rule and the buffer overflows. The bound
-#   checker's FTQ-order assertion fires when more than 31 decode-path entries
-#   pass between two taken cache entries (hits).
+#   complete fills are written at most one every four cycles, so a fill waits
+#   past the bound that the Fills section gives and the buffer overflows, and
+#   the bound checker's FTQ-order assertion fires when more than 31
+#   decode-path entries pass between two taken cache entries (hits, replace)
 UC_KNOWN_coarse  := hits dual conflict inval clear full replace backpressure reset random controller
 UC_KNOWN_lru     := hits dual conflict inval clear full replace backpressure reset random
 UC_MONITOR       := dv/tb/uop_cache/af_uop_cache_mon.sv
