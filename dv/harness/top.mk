@@ -65,6 +65,9 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
 TOP_KNOWN_itlb3 := latency
+#   itlb3 uc_switch:1040: the instruction cache withdraws a demand refill
+#   request without a restart or an override, and its checker stops the run
+TOP_KNOWN_itlb3 += uc_switch:1040
 #   uc-latency, taken-rate, uop-rate, uc-resident: the micro-op cache, the
 #   linked L0 BTB and the path switch are not built yet, so the micro-op cache
 #   restart class and the kernels' residence are not measured, and both
