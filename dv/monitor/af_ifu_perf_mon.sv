@@ -10,7 +10,14 @@ module af_ifu_perf_mon (
     input wire        rst_n,
     input wire [1:0]  bpu_wr_valid,
     input wire [1:0]  bpu_wr_taken,
-    input wire [63:0] bpu_wr_meta
+    input wire [63:0] bpu_wr_meta,
+    input wire [1:0]  fetch_uc_valid,
+    input wire        uc_fetch_ready,
+    input wire        fetch_uc_first,
+    input wire [1:0]  uc_fetch_hit,
+    input wire [1:0]  uc_uq_valid,
+    input wire        uq_uc_take,
+    input wire [15:0] uc_uq_uop_valid
 );
 
   import "DPI-C" function void af_perf_bpu(
@@ -19,21 +26,40 @@ module af_ifu_perf_mon (
     input int l0_hit
   );
 
+  import "DPI-C" function void af_perf_uc(
+    input int lookup,
+    input int first,
+    input int hit,
+    input int offer,
+    input int take,
+    input int uops
+  );
+
   // Report every cycle out of reset
   always @(posedge clk) begin
-    if (rst_n)
+    if (rst_n) begin
       af_perf_bpu({30'd0, bpu_wr_valid}, {30'd0, bpu_wr_taken},
                   {30'd0, bpu_wr_meta[32+`AF_META_L0_HIT], bpu_wr_meta[`AF_META_L0_HIT]});
+      af_perf_uc({30'd0, fetch_uc_valid & {2{uc_fetch_ready}}}, {31'd0, fetch_uc_first}, {30'd0, uc_fetch_hit},
+                 {30'd0, uc_uq_valid}, {31'd0, uq_uc_take}, {16'd0, uc_uq_uop_valid});
+    end
   end
 
 endmodule
 
 bind af_ifu af_ifu_perf_mon perf_mon (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .bpu_wr_valid(bpu_wr_valid),
-    .bpu_wr_taken(bpu_wr_taken),
-    .bpu_wr_meta (bpu_wr_meta)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bpu_wr_valid   (bpu_wr_valid),
+    .bpu_wr_taken   (bpu_wr_taken),
+    .bpu_wr_meta    (bpu_wr_meta),
+    .fetch_uc_valid (fetch_uc_valid),
+    .uc_fetch_ready (uc_fetch_ready),
+    .fetch_uc_first (fetch_uc_first),
+    .uc_fetch_hit   (uc_fetch_hit),
+    .uc_uq_valid    (uc_uq_valid),
+    .uq_uc_take     (uq_uc_take),
+    .uc_uq_uop_valid(uc_uq_uop_valid)
 );
 
 `default_nettype wire
