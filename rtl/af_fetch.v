@@ -228,7 +228,7 @@ module af_fetch #(
   wire c0_forced = c0_seq && !last_pending_reg && !last_hit_reg;
   wire c0_blocked = c0_seq && last_pending_reg && !new_hit;
   wire c0_from_second = c0_seq && (c0_pc[BLOCK_LSB-1:1] == FIRST_OFF) &&
-                        (last_pending_reg ? new_spill : last_spill_reg);
+                        (last_pending_reg ? new_hit && new_spill : last_hit_reg && last_spill_reg);
   wire [PC_W-1:0] c0_key = c0_from_second ? {c0_block, SECOND_OFF, 1'b0} : c0_pc;
 
   // Look two entries up together only in different banks or the same block,
@@ -275,10 +275,12 @@ module af_fetch #(
   wire push_second = res_miss[0] && res_miss[1];
 
   // A candidate is sent only while no lookup is in its result cycle, so the
-  // ring takes at most two entries in a cycle, at its tail
+  // ring takes at most two entries in a cycle, at its tail. It keeps the key
+  // start of a lookup, because the entry before it may have been a spilling
+  // hit just before CTRL bit 0 was set.
   always @(posedge clk) begin
     if (push_first) begin
-      dq_pc_reg[dq_tail]   <= send_decode ? c0_pc : res_miss[0] ? res_pc_reg[0] : res_pc_reg[1];
+      dq_pc_reg[dq_tail]   <= send_decode ? c0_key : res_miss[0] ? res_pc_reg[0] : res_pc_reg[1];
       dq_end_reg[dq_tail]  <= send_decode ? c0_end : res_miss[0] ? res_end_reg[0] : res_end_reg[1];
       dq_idx_reg[dq_tail]  <= send_decode ? c0_idx : res_miss[0] ? res_idx_reg[0] : res_idx_reg[1];
       dq_succ_reg[dq_tail] <= send_decode ? c0_succ : res_miss[0] ? res_succ_reg[0] : res_succ_reg[1];
@@ -414,12 +416,14 @@ module af_fetch #(
       last_end15_next = (bpu_wr_end_off[OFF_W-1:0] == LAST_OFF);
       last_pending_next = uc_on;
       last_hit_next = 1'b0;
+      last_spill_next = 1'b0;
       last_succ_next = target_succ;
     end else if (use_count != 2'd0) begin
       last_valid_next = 1'b1;
       last_end15_next = use_count[1] ? (c1_end == LAST_OFF) : c0_end15;
       last_pending_next = !send_decode;
       last_hit_next = 1'b0;
+      last_spill_next = 1'b0;
       last_succ_next = use_count[1] ? c1_succ : c0_succ;
     end else if (last_pending_reg) begin
       last_pending_next = 1'b0;

@@ -729,6 +729,12 @@ module tb;
                 want_idx = want_idx + 1'b1;
             end
             want_pc = q_looked[want_idx] ? q_key[want_idx] : q_start[5'(want_idx)];
+            // The successor of a spilling hit starts at halfword 1 on either path
+            if (!q_looked[want_idx] && q_start[5'(want_idx)][4:1] == 4'd0 &&
+                q_end[5'(want_idx-1'b1)] == 4'd15 && q_looked[want_idx-1'b1] && q_hit[want_idx-1'b1] &&
+                q_spill[want_idx-1'b1] &&
+                block_of(q_start[5'(want_idx)]) == block_of(q_start[5'(want_idx-1'b1)]) + 1'b1)
+              want_pc[4:0] = 5'b00010;
             if (fetch_ic_ftq_idx !== want_idx)
               fail($sformatf("access of entry %0d, expected %0d (looked %0d hit %0d)", fetch_ic_ftq_idx,
                              want_idx, q_looked[want_idx], q_hit[want_idx]));
