@@ -610,25 +610,76 @@ module af_ifu #(
       .m_grp_target     (m_grp_target)
   );
 
-  // Micro-op cache. It is not in the tree yet, so its outputs are tied to a
-  // cache that never hits and never offers an entry, and every lookup takes
-  // the decode path.
-  assign uc_fetch_ready   = 1'b1;
-  assign uc_fetch_hit     = 2'b00;
-  assign uc_fetch_spill   = 2'b00;
-  assign uc_uq_valid      = 2'b00;
-  assign uc_uq_ftq_idx    = {2 * PTR_W{1'b0}};
-  assign uc_uq_pc         = {2 * PC_W{1'b0}};
-  assign uc_uq_uop_valid  = {WIDE{1'b0}};
-  assign uc_uq_uop_ent    = {WIDE{1'b0}};
-  assign uc_uq_uop        = {WIDE * UOP_W{1'b0}};
-  assign uc_status_escape = 3'd0;
-  assign uc_status_train  = 1'b0;
-  assign uc_status_epoch  = 8'd0;
+  // Micro-op cache, or the outputs of one that never hits and never offers
+  generate
+    if (UOP_CACHE_EN != 0) begin : g_uop_cache
+      af_uop_cache #(
+          .COARSE_REPLACE_EN(COARSE_REPLACE_EN),
+          .EPOCH_FILLS      (EPOCH_FILLS),
+          .HOLD_EPOCHS      (HOLD_EPOCHS)
+      ) u_uop_cache (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .rs_valid         (rs_valid),
+          .rs_flush         (rs_flush),
+          .rs_flush_kind    (rs_flush_kind),
+          .bpu_ovr_valid    (bpu_ovr_valid),
+          .bpu_ovr_idx      (bpu_ovr_idx),
+          .cur_priv         (cur_priv),
+          .ctrl_uc_dis      (ctrl_uc_dis),
+          .ctrl_coarse_dis  (ctrl_coarse_dis),
+          .fetch_uc_valid   (fetch_uc_valid),
+          .uc_fetch_ready   (uc_fetch_ready),
+          .fetch_uc_pc      (fetch_uc_pc),
+          .fetch_uc_end_off (fetch_uc_end_off),
+          .fetch_uc_ftq_idx (fetch_uc_ftq_idx),
+          .fetch_uc_first   (fetch_uc_first),
+          .uc_fetch_hit     (uc_fetch_hit),
+          .uc_fetch_spill   (uc_fetch_spill),
+          .uc_uq_valid      (uc_uq_valid),
+          .uq_uc_take       (uq_uc_take),
+          .uc_uq_ftq_idx    (uc_uq_ftq_idx),
+          .uc_uq_pc         (uc_uq_pc),
+          .uc_uq_uop_valid  (uc_uq_uop_valid),
+          .uc_uq_uop_ent    (uc_uq_uop_ent),
+          .uc_uq_uop        (uc_uq_uop),
+          .dec_uq_valid     (dec_uq_valid),
+          .dec_uq_uop_valid (dec_uq_uop_valid),
+          .dec_uq_uop       (dec_uq_uop),
+          .dec_uq_ftq_idx   (dec_uq_ftq_idx),
+          .dec_uq_pc        (dec_uq_pc),
+          .dec_uq_done      (dec_uq_done),
+          .dec_uq_entry_done(dec_uq_entry_done),
+          .dec_uq_way       (dec_uq_way),
+          .dec_uq_first     (dec_uq_first),
+          .uq_dec_take      (uq_dec_take),
+          .ftq_align_end_off(ftq_align_end_off),
+          .ic_uc_inv_valid  (ic_uc_inv_valid),
+          .ic_uc_inv_set    (ic_uc_inv_set),
+          .ic_uc_inv_way    (ic_uc_inv_way),
+          .uc_status_escape (uc_status_escape),
+          .uc_status_train  (uc_status_train),
+          .uc_status_epoch  (uc_status_epoch)
+      );
+    end else begin : g_no_uop_cache
+      assign uc_fetch_ready   = 1'b1;
+      assign uc_fetch_hit     = 2'b00;
+      assign uc_fetch_spill   = 2'b00;
+      assign uc_uq_valid      = 2'b00;
+      assign uc_uq_ftq_idx    = {2 * PTR_W{1'b0}};
+      assign uc_uq_pc         = {2 * PC_W{1'b0}};
+      assign uc_uq_uop_valid  = {WIDE{1'b0}};
+      assign uc_uq_uop_ent    = {WIDE{1'b0}};
+      assign uc_uq_uop        = {WIDE * UOP_W{1'b0}};
+      assign uc_status_escape = 3'd0;
+      assign uc_status_train  = 1'b0;
+      assign uc_status_epoch  = 8'd0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire uc_unused = ^{fetch_uc_valid, fetch_uc_pc, fetch_uc_end_off, fetch_uc_ftq_idx, fetch_uc_first,
-                     uq_uc_take, uq_dec_take};
-  /* verilator lint_on UNUSEDSIGNAL */
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire uc_unused = ^{fetch_uc_valid, fetch_uc_pc, fetch_uc_end_off, fetch_uc_ftq_idx, fetch_uc_first,
+                         uq_uc_take, uq_dec_take};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
 endmodule
