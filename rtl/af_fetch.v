@@ -271,8 +271,15 @@ module af_fetch #(
 
   wire [SLOT_W-1:0] dq_tail = dq_head_reg + dq_count_reg[SLOT_W-1:0];
   wire [SLOT_W-1:0] dq_tail1 = dq_tail + 1'b1;
-  wire push_first = res_miss[0] || res_miss[1] || send_decode;
-  wire push_second = res_miss[0] && res_miss[1];
+  wire dq_any = (dq_count_reg != 3'd0);
+
+  // An empty ring hands the first miss of the result cycle straight to the
+  // access register, so a miss costs no cycle in steady state. Only the miss
+  // after it, if any, is pushed.
+  wire bypass_take;
+  wire push_first = send_decode || (bypass_take ? (res_miss[0] && res_miss[1]) : (res_miss[0] || res_miss[1]));
+  wire push_second = !bypass_take && res_miss[0] && res_miss[1];
+  wire push_one = !bypass_take && res_miss[0];
 
   // A candidate is sent only while no lookup is in its result cycle, so the
   // ring takes at most two entries in a cycle, at its tail. It keeps the key
@@ -280,10 +287,10 @@ module af_fetch #(
   // hit just before CTRL bit 0 was set.
   always @(posedge clk) begin
     if (push_first) begin
-      dq_pc_reg[dq_tail]   <= send_decode ? c0_key : res_miss[0] ? res_pc_reg[0] : res_pc_reg[1];
-      dq_end_reg[dq_tail]  <= send_decode ? c0_end : res_miss[0] ? res_end_reg[0] : res_end_reg[1];
-      dq_idx_reg[dq_tail]  <= send_decode ? c0_idx : res_miss[0] ? res_idx_reg[0] : res_idx_reg[1];
-      dq_succ_reg[dq_tail] <= send_decode ? c0_succ : res_miss[0] ? res_succ_reg[0] : res_succ_reg[1];
+      dq_pc_reg[dq_tail]   <= send_decode ? c0_key : push_one ? res_pc_reg[0] : res_pc_reg[1];
+      dq_end_reg[dq_tail]  <= send_decode ? c0_end : push_one ? res_end_reg[0] : res_end_reg[1];
+      dq_idx_reg[dq_tail]  <= send_decode ? c0_idx : push_one ? res_idx_reg[0] : res_idx_reg[1];
+      dq_succ_reg[dq_tail] <= send_decode ? c0_succ : push_one ? res_succ_reg[0] : res_succ_reg[1];
     end
     if (push_second) begin
       dq_pc_reg[dq_tail1]   <= res_pc_reg[1];
@@ -293,11 +300,15 @@ module af_fetch #(
     end
   end
 
-  wire src_valid = (dq_count_reg != 3'd0);
-  wire [PC_W-1:0] src_pc = dq_pc_reg[dq_head_reg];
-  wire [OFF_W-1:0] src_end = dq_end_reg[dq_head_reg];
-  wire [PTR_W-1:0] src_idx = dq_idx_reg[dq_head_reg];
-  wire [BLOCK_W-1:0] src_succ = dq_succ_reg[dq_head_reg];
+  // Pick the next decode-path entry: the ring's oldest, else a miss. A miss
+  // that ends at offset 15 waits in the ring, so that its successor in the
+  // next block can be there when it is accepted and no tail is needed.
+  wire res_pick = !res_miss[0];
+  wire src_valid = dq_any || ((res_miss != 2'b00) && (res_end_reg[res_pick] != LAST_OFF));
+  wire [PC_W-1:0] src_pc = dq_any ? dq_pc_reg[dq_head_reg] : res_pc_reg[res_pick];
+  wire [OFF_W-1:0] src_end = dq_any ? dq_end_reg[dq_head_reg] : res_end_reg[res_pick];
+  wire [PTR_W-1:0] src_idx = dq_any ? dq_idx_reg[dq_head_reg] : res_idx_reg[res_pick];
+  wire [BLOCK_W-1:0] src_succ = dq_any ? dq_succ_reg[dq_head_reg] : res_succ_reg[res_pick];
 
   // Present the access
   wire cur_valid = direct || out_valid_reg;
@@ -320,10 +331,15 @@ module af_fetch #(
   // access unless the next entry is here now and starts in the next block. The
   // ring is empty in the cycle of a first access, so the compare reads the
   // access register alone.
-  wire [BLOCK_W-1:0] src_block = src_pc[PC_W-1:BLOCK_LSB];
-  wire src_seq = (src_idx == out_idx_reg + 1'b1) && (src_block == out_succ_reg);
+  wire [PTR_W-1:0] dq_head_idx = dq_idx_reg[dq_head_reg];
+  wire [BLOCK_W-1:0] dq_head_block = dq_pc_reg[dq_head_reg][PC_W-1:BLOCK_LSB];
+  wire src_seq = (dq_head_idx == out_idx_reg + 1'b1) && (dq_head_block == out_succ_reg);
   wire need_tail = accept && !cur_tail && (cur_end == LAST_OFF);
-  wire take_entry = slot_free && src_valid && !restart_reg && (!need_tail || src_seq);
+
+  // A miss is handed on straight only when no tail is due, which keeps the
+  // late result off the successor compare
+  assign bypass_take = !dq_any && src_valid && slot_free && !restart_reg && !need_tail;
+  wire take_entry = (dq_any && slot_free && !restart_reg && (!need_tail || src_seq)) || bypass_take;
   wire take_tail = need_tail && !take_entry && !ovr_drop;
 
   // Compute the next state
@@ -398,9 +414,8 @@ module af_fetch #(
   always @* begin
     cand_head_next = cand_head_reg + use_count;
     cand_count_next = cand_count_reg + (load_ok ? {1'b0, load_count} : 3'd0) - {1'b0, use_count};
-    dq_head_next = take_entry ? dq_head_reg + 1'b1 : dq_head_reg;
-    dq_count_next = dq_count_reg + {2'd0, res_miss[0]} + {2'd0, res_miss[1]} + {2'd0, send_decode}
-                  - {2'd0, take_entry};
+    dq_head_next = (take_entry && dq_any) ? dq_head_reg + 1'b1 : dq_head_reg;
+    dq_count_next = dq_count_reg + {2'd0, push_first} + {2'd0, push_second} - {2'd0, take_entry && dq_any};
     res_valid_next = look_taken ? look_valid : 2'b00;
     res_first_next = direct;
 

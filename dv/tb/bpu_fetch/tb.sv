@@ -214,6 +214,7 @@ module tb;
   int commit_pct;
   int ready_pct;
   int jumble_pct;
+  bit pair_mode;
 
   function automatic int live(input logic [PTR_W-1:0] a, input logic [PTR_W-1:0] b);
     return int'(PTR_W'(a - b));
@@ -267,8 +268,15 @@ module tb;
           if ($urandom_range(99) < jumble_pct && !(e == 0 && fetch_uc_first_cycle)) begin
             logic [P-1:0] pc;
             pc = rand_pc();
+            // Taken exits in blocks of alternating parity, which are looked
+            // up in pairs
+            if (pair_mode) begin
+              pc[5] = ftq_tail[0] ^ e[0];
+              if (pc[4:1] == 4'd15) pc[4:1] = 4'd14;
+            end
             q_start[5'(ftq_tail+e)] <= pc;
-            q_end[5'(ftq_tail+e)]   <= $urandom_range(1) ? 4'd15 : 4'($urandom_range(pc[4:1], 15));
+            q_end[5'(ftq_tail+e)]   <= ($urandom_range(1) && !pair_mode) ? 4'd15 :
+                                       4'($urandom_range(pc[4:1], pair_mode ? 14 : 15));
           end else begin
             q_start[5'(ftq_tail+e)] <= bpu_wr_start_pc[e*P+:P];
             q_end[5'(ftq_tail+e)]   <= bpu_wr_end_off[e*4+:4];
@@ -860,6 +868,7 @@ module tb;
     commit_pct = 100;
     ready_pct = 100;
     jumble_pct = 0;
+    pair_mode = 1'b0;
     writes = 0;
     hits = 0;
     pairs = 0;
@@ -895,6 +904,19 @@ module tb;
     if (accesses - steady_accesses != 200)
       fail($sformatf("%0d accesses in 200 cycles, expected 200", accesses - steady_accesses));
     if (tails != 0) fail($sformatf("%0d tail accesses in sequential fetch", tails));
+
+    $display("tb: taken-branch entries that miss the micro-op cache, one access per cycle");
+    jumble_pct = 100;
+    pair_mode = 1'b1;
+    wait_cycles(60);
+    steady_accesses = accesses;
+    wait_cycles(200);
+    $display("tb: %0d accesses in 200 cycles", accesses - steady_accesses);
+    if (accesses - steady_accesses < 190)
+      fail($sformatf("%0d accesses in 200 cycles of missing lookups, at least 190 expected",
+                     accesses - steady_accesses));
+    jumble_pct = 0;
+    pair_mode = 1'b0;
 
     $display("tb: restarts to offsets 0, 7 and 15");
     foreach (offsets[i]) begin
