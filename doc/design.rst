@@ -502,7 +502,10 @@ Timing is stated against a lookup's result cycle (``uc_lk_valid``). A fill
 takes effect at the end of the cycle in which it is written, a clear at the
 end of the cycle in which its flush is presented, and an invalidation at the
 end of the cycle after its notice. A lookup sees exactly the effects that
-took place before its result cycle. No fill is written in a cycle in which a
+took place before its result cycle. A fill chooses its ways from the entries
+as they were before the cycle in which it is written, with the hits of that
+cycle applied, so an invalidation that takes effect at the end of the same
+cycle applies after the fill. No fill is written in a cycle in which a
 lookup of its bank is taken.
 
 Replacement
