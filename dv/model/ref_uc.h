@@ -238,10 +238,12 @@ class UcFollower {
   // Entries offered in this cycle for the first time, each with its micro-ops
   std::vector<UcOffer> new_offers;
 
-  // Bound on the cycles from a fill's completion to its write: four cycles of
-  // waiting, four in which it holds its bank, and two for each of up to three
-  // fills ahead of it (Fills and Replacement)
-  unsigned fill_wait_limit = 14;
+  // Bound on the cycles from a fill's completion to its write: a fill whose
+  // bank is held is written seven cycles after it became complete, a fill of
+  // the set and bank of an older one in flight follows it four cycles later
+  // (up to three are ahead), and a choice waits up to two cycles while the
+  // escape point changes (Replacement)
+  unsigned fill_wait_limit = 21;
 
   struct Counts {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
