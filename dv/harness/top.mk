@@ -10,6 +10,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4
 TOP_L0_PROGS := l0_loops l0_chain l0_stale
+TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
 TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
@@ -20,12 +21,14 @@ TOP_VFLAGS   ?=
 RISCV_CC     ?= riscv64-unknown-elf-gcc
 SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(riscv.__file__))" 2>/dev/null)/data/bin/spike
 
-# Builds of the suite. The three reduced builds run every program and every
-# fast run, because each must pass the suite. The ITLB_LATENCY=2 and 3 builds
-# run every program but the L0 ones, because their longer lookups move every
-# restart but change nothing in prediction. With all six builds running every
-# program, make top-test took 363 s of runs on two cores, above the five-minute
-# budget, so the L0 programs were taken out of those two builds first.
+# Builds of the suite. Every build runs the programs that do not aim at the
+# L0 BTB or the micro-op cache, and every fast run, because each reduced build
+# must pass the suite. The L0 programs run where the L0 differs (default,
+# no_dual) and the micro-op cache programs where the cache is built and the
+# ITLB latency moves its restarts (default, itlb2, itlb3, no_coarse). With all
+# six builds running every program, make top-test took 363 s to 417 s of runs
+# on two cores, above the five-minute budget, so each build was trimmed to the
+# programs that its option changes.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -42,9 +45,9 @@ TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
 TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
 TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
-TOP_RUN_no_uc      := $(TOP_PROGS)
-TOP_RUN_no_dual    := $(TOP_PROGS)
-TOP_RUN_no_coarse  := $(TOP_PROGS)
+TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS),$(TOP_PROGS))
+TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS),$(TOP_PROGS))
+TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
 TOP_RUNFAST_default   := $(TOP_FAST)
 TOP_RUNFAST_itlb2     := $(TOP_FAST)
 TOP_RUNFAST_itlb3     := $(TOP_FAST)
@@ -65,9 +68,6 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
 TOP_KNOWN_itlb3 := latency
-#   itlb3 uc_switch:1040: the instruction cache withdraws a demand refill
-#   request without a restart or an override, and its checker stops the run
-TOP_KNOWN_itlb3 += uc_switch:1040
 #   uc-latency, taken-rate, uop-rate, uc-resident: the micro-op cache, the
 #   linked L0 BTB and the path switch are not built yet, so the micro-op cache
 #   restart class and the kernels' residence are not measured, and both
