@@ -405,6 +405,10 @@ than P2's, else the pointer, or the pointer plus one when the pointer names
 P2's entry, or P2's victim plus one when P2 took the pointer. The pointer
 ends one past the last victim that it supplied. Links that name either
 victim are cleared, and a new link that names either victim is none.
+Whether a request changes the L0 is judged on the entries as they are,
+before the cycle's victims, as ``l0_upd_change`` reports it. A write whose
+only change was a link to the other port's victim is therefore still made,
+and leaves its entry as it was.
 
 Micro-op cache
 --------------
@@ -476,7 +480,11 @@ A complete fill waits in the buffer and is written, tag and data in one
 cycle, in a cycle in which no lookup reads its bank. A fill that has waited
 four cycles takes its bank ahead of the lookups, except the first lookup
 after a restart, which is never delayed. The buffer holds four fills; a fill
-that finds it full is dropped. A fill of a key that is already present first
+that finds it full is dropped. A fill is complete in the cycle after the
+queue takes its entry's last group, and it finds room when a slot is free
+after the fills that leave the buffer in that cycle (written or dropped).
+``uc_fill_drop`` is raised in the cycle in which a complete fill is dropped,
+also for a fill that finds the buffer full. A fill of a key that is already present first
 invalidates the present entry. Every restart (``rs_valid``) and every
 override drops every fill not yet written, and no fill is written in a cycle
 with ``rs_valid``.
@@ -544,13 +552,25 @@ written. The set's replacement row is copied in the compare cycle, with a
 hit written in that same cycle forwarded into the copy, and no later hit of
 the bank can land before the write. So the choice sees every earlier hit.
 
+Fills move through these four cycles in order, one behind the other, so
+with their banks free one fill can be written in every cycle. A fill of the
+set and bank of an older fill still in flight reads its tags in the cycle
+after that fill's write. With its bank free of lookups, a fill is written in
+the fourth cycle after it becomes complete. The choice of a fill waits while
+the escape point changes (up to two cycles after the write of a fill that
+closes an epoch), so that it sees the new escape point. A fill waits
+counting the cycle in which it became complete as its first, so the bank of
+a fill that is not written by then is held from the fourth cycle after it
+became complete, and the fill is written three cycles later.
+
 In its write cycle a fill holds its bank against every lookup but the first
 lookup after a restart. A fill starts again when a lookup takes its bank in
 one of the four cycles, when an invalidation of its set takes effect at the
 end of its choice cycle, or when CTRL bit 2 in its write cycle differs from
 the value that its choice used (the value of the cycle before the choice). A
 written fill therefore always follows CTRL bit 2 as it is in its write
-cycle.
+cycle. When a fill starts again, so does every fill behind it, so fills are
+written in the order in which they became complete.
 
 Escape-point controller
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -567,7 +587,11 @@ training starts, and the best position is then 0. The escape point is the
 position under training, or the winner while holding. The controller runs
 whatever CTRL bit 2 says. STATUS shows the escape point (bits 2:0), the
 training phase (bit 3) and the epoch within the phase (bits 15:8). STATUS
-reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0.
+reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0. The
+controller takes the hits and the fill of a cycle in the next cycle, so the
+escape point, phase and epoch that a fill leaves appear on
+``uc_status_*`` in the second cycle after its write. A fill's choice always
+sees the escape point that every earlier fill left.
 
 Path switch
 -----------
@@ -1157,7 +1181,9 @@ output and skid registers, and such an access presented in that cycle. A
 waiting demand MSHR request of such an access is withdrawn. Every other
 access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
 effect and opens no demand-priority window, but it ends the window of the
-current restart. The kill is asserted only in cycle 2 of a restart.
+current restart. Fetch asserts the kill in cycle 2 of a restart, and never
+in cycle 1, where it would drop the new first access before its lookup
+(asserted).
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the
@@ -1166,10 +1192,13 @@ next page makes its own lookup.
 A line is never held in two ways of its set (asserted). A miss that asks for
 an MSHR joins the MSHR that holds its line, which stays busy until the done
 pulse after the line's last write. A lookup or prefetch probe whose snapshot
-of the valid bits was taken before a refill of its set finished may miss on
-a line that has just become valid, and by the time it asks, that MSHR can be
-gone. Such a demand miss is read again instead of asking, and such a prefetch
-probe or request of the same line is dropped.
+of the valid bits was taken before a refill finished may miss on a line that
+has just become valid, and by the time it asks, that MSHR can be gone. So a
+demand miss whose own line finished its refill after the snapshot is read
+again instead of asking, and a prefetch probe or request whose line finished
+before its request was accepted is dropped. A demand request that is already
+waiting is never withdrawn this way, because an MSHR that held its line
+would have accepted it.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of
