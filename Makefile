@@ -183,13 +183,9 @@ UC_PARAMS_coarse := -GCOARSE_REPLACE_EN=1 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
 UC_PARAMS_lru    := -GCOARSE_REPLACE_EN=0 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
 UC_DEFS_coarse   := -DTB_COARSE_REPLACE_EN=1 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
 UC_DEFS_lru      := -DTB_COARSE_REPLACE_EN=0 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
-# Known issues, reported but not counted, each in the README's known issues:
-#   complete fills are written at most one every four cycles, so a fill waits
-#   past the bound that the Fills section gives and the buffer overflows, and
-#   the bound checker's FTQ-order assertion fires when more than 31
-#   decode-path entries pass between two taken cache entries (hits, replace)
-UC_KNOWN_coarse  := hits dual conflict inval clear full replace backpressure reset random controller
-UC_KNOWN_lru     := hits dual conflict inval clear full replace backpressure reset random
+# Known issues, reported but not counted, each in the README's known issues
+UC_KNOWN_coarse  :=
+UC_KNOWN_lru     :=
 UC_MONITOR       := dv/tb/uop_cache/af_uop_cache_mon.sv
 UC_CHECKERS      := $(wildcard rtl/checkers/af_uop_cache_chk.sv rtl/checkers/af_uc_replace_chk.sv)
 UC_MODEL_SRC     := dv/model/ref_uc.cpp dv/model/ref_uc_monitor.cpp dv/model/ref_decode.cpp

@@ -585,9 +585,7 @@ bool UcFollower::step(const UcCycle &c) {
   counts.hits += hits;
   arrays.controller.hits(hits);
 
-  // Eviction notice of the previous cycle invalidates its line's entries
   bool drop_expected = false, drop_allowed = false;
-  if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
 
   // A notice drops its line's fills in the cycle in which it is presented
   if (c.inv_valid) {
@@ -656,6 +654,10 @@ bool UcFollower::step(const UcCycle &c) {
     if (wait > counts.max_fill_wait) counts.max_fill_wait = wait;
     buffer_.erase(match);
   }
+
+  // The notice of the previous cycle takes effect after this cycle's fill,
+  // whose ways were chosen from the entries as they were before this cycle
+  if (prev_valid_ && prev_.inv_valid) counts.inval_ways += arrays.invalidate_line(prev_.inv_set, prev_.inv_way);
 
   // A fill completes in the cycle after its last group and finds room when a
   // slot is free after the fills that leave the buffer in this cycle
