@@ -464,6 +464,13 @@ bool UcFollower::check_offers(const UcCycle &c) {
 bool UcFollower::step(const UcCycle &c) {
   new_offers.clear();
   cycle++;
+  if (trace)
+    std::printf("  uc %llu: rst_n %d rs %d/%d/%u ovr %d lk %u/%u hit %u offer %u take %d dec %d/%d idx %u done %d "
+                "fill %d %s drop %d inv %d waiting %zu staged %d\n",
+                (unsigned long long)cycle, c.rst_n, c.rs_valid, c.rs_flush, c.rs_flush_kind, c.ovr_valid,
+                c.fetch_valid, c.fetch_ready, c.lk_hit & c.lk_valid, c.uq_valid, c.uq_take, c.dec_valid, c.dec_take,
+                c.dec_idx, c.dec_entry_done, c.fill_valid, uc_hex(c.fill_pc).c_str(), c.fill_drop, c.inv_valid,
+                buffer_.size(), staged_valid_);
   if (!message_.empty()) return false;
 
   // Reset: no lookup is accepted, and the state returns to its reset values.

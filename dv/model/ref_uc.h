@@ -235,6 +235,9 @@ class UcFollower {
   UcArrays arrays;
   uint64_t cycle = 0;
 
+  // Print one line per cycle
+  bool trace = false;
+
   // Entries offered in this cycle for the first time, each with its micro-ops
   std::vector<UcOffer> new_offers;
 

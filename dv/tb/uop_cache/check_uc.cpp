@@ -1,6 +1,7 @@
 // Micro-op cache check
 
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 
 #include "ref_uc.h"
@@ -92,7 +93,10 @@ class UopCacheCheck : public TbCheck {
 
   void step(const UcCycle &cycle) {
     if (!error_.empty()) return;
-    if (!follower_) follower_.reset(new UcFollower(afref::uc_monitor_link().config));
+    if (!follower_) {
+      follower_.reset(new UcFollower(afref::uc_monitor_link().config));
+      follower_->trace = std::getenv("UC_TRACE") != nullptr;
+    }
     if (!follower_->step(cycle)) {
       error_ = follower_->message();
       return;
