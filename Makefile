@@ -186,7 +186,7 @@ UC_DEFS_lru      := -DTB_COARSE_REPLACE_EN=0 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCH
 # Known issues, reported but not counted, each in the README's known issues
 UC_KNOWN_coarse  :=
 UC_KNOWN_lru     :=
-UC_MONITOR       := dv/tb/uop_cache/af_uop_cache_mon.sv
+UC_MONITOR       := dv/monitor/af_uop_cache_mon.sv
 UC_CHECKERS      := $(wildcard rtl/checkers/af_uop_cache_chk.sv rtl/checkers/af_uc_replace_chk.sv)
 UC_MODEL_SRC     := dv/model/ref_uc.cpp dv/model/ref_uc_monitor.cpp dv/model/ref_decode.cpp
 
