@@ -131,7 +131,10 @@ does not exist yet says so.
      - Invalidation drops matching waiting fills. A lookup in the cycle of a
        write sees the old row. An override write beats an update write. One L0
        entry per block, asserted. The model follows a monitored trace.
-     - Not built yet (transaction-level predictor and micro-op cache model).
+     - The prediction and micro-op cache models follow monitored traces in
+       every top-level run (``make test``). The micro-op cache unit testbench
+       (``make test-uc``, case inval) presents a notice for the line of a
+       waiting fill.
    * - R12
      - Instruction cache and micro-op cache tags in flops break the rule that
        arrays over 4,096 bits are macros.
@@ -188,7 +191,9 @@ does not exist yet says so.
        except the first lookup after a restart.
      - Micro-op cache smoke test (``make test-uc-smoke``): a fill of the bank
        that a one-block loop reads every cycle is written while the loop
-       runs. Not yet run at the top level.
+       runs. The micro-op cache unit testbench (``make test-uc``, case
+       conflict) bounds the wait of every fill under such a loop. Not yet
+       run at the top level.
 
 Review of the L0, micro-op cache and path switch
 ------------------------------------------------
