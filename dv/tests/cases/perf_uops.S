@@ -21,9 +21,13 @@ main:
   fld fs4, 32(s1)
   fld fs5, 40(s1)
 
-  // Render: transform a vertex, two stores cracked into four micro-ops
+  // Render: transform a vertex, two stores cracked into four micro-ops. The
+  // body is assembled without compressed loads, which would put the first
+  // store across the end of the line, where no fill is made.
   li a2, KERNEL_ITERS
   j af_perf_uops_render
+  .option push
+  .option norvc
   .balign 32
   .globl af_perf_uops_render
 af_perf_uops_render:
@@ -40,6 +44,7 @@ af_perf_uops_render:
   fsd ft1, 56(s1)
   addi a2, a2, -1
   bnez a2, af_perf_uops_render
+  .option pop
 
   // Physics: integrate a particle, with a taken branch inside the body
   la s2, particle
