@@ -1,7 +1,7 @@
 // FENCE.I over code that is still in flight
 
-// The micro-op cache is not built yet, so the stale copies here are held only
-// by the instruction cache and the decode path.
+// Stale copies can sit in the instruction cache, on the decode path and in
+// the micro-op cache. uc_fencei aims at hits in flight behind the FENCE.I.
 
 #include "common.h"
 

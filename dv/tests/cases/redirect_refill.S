@@ -1,6 +1,6 @@
 // Redirects while refills are in flight
 
-// The micro-op cache is not built yet, so no fill meets these redirects.
+// uc_redirect_fill adds micro-op cache fills to these redirects.
 // The testbench holds restarts of this program until a burst's last beat.
 
 #include "common.h"
