@@ -68,16 +68,10 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
 TOP_KNOWN_itlb3 := latency
-#   uc-latency, taken-rate, uop-rate, uc-resident: the micro-op cache, the
-#   linked L0 BTB and the path switch are not built yet, so the micro-op cache
-#   restart class and the kernels' residence are not measured, and both
-#   throughput figures are below their limits
-TOP_KNOWN_UNITS     := uc-latency
-TOP_KNOWN_default   := $(TOP_KNOWN_UNITS) taken-rate uop-rate uc-resident
-TOP_KNOWN_itlb2     += $(TOP_KNOWN_UNITS)
-TOP_KNOWN_itlb3     += $(TOP_KNOWN_UNITS)
-TOP_KNOWN_no_dual   := $(TOP_KNOWN_UNITS)
-TOP_KNOWN_no_coarse := $(TOP_KNOWN_UNITS)
+#   default uop-rate:physics: the kernel's taken branch and the fall-through
+#   exit of the same block need two L0 entries and the L0 holds one per block,
+#   so every pass is redirected
+TOP_KNOWN_default   := uop-rate:physics
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
