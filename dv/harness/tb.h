@@ -194,8 +194,11 @@ struct LatencyStats {
 struct PerfSample {
   bool bpu_seen = false, uc_seen = false;
   unsigned wr_valid = 0, wr_taken = 0, wr_l0_hit = 0;
-  unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0;
-  void clear_cycle() { wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0; }
+  unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0, uc_spill = 0, ic_inv = 0;
+  void clear_cycle() {
+    wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0;
+    uc_spill = ic_inv = 0;
+  }
 };
 PerfSample &perf_sample();
 
@@ -245,6 +248,10 @@ class BackEnd {
   PerfRun *perf = nullptr;
   unsigned uc_lookups = 0, uc_hits = 0, uc_entries = 0;
   uint64_t uc_uops = 0;
+
+  // Cover points of the micro-op cache programs
+  unsigned cover_spill_hits = 0, cover_inv_reads = 0, cover_fencei_hits = 0;
+  uint64_t last_uc_offer = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);
   void reset(uint64_t cycle);

@@ -397,6 +397,10 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
     pending_.valid = false;
     mode_ = ON_PATH;
     if (pending_.flush && pending_.kind == FLUSH_FENCEI) l2_.fence(cycle);
+
+    // Cover point: micro-op cache entries offered in the cycle before a FENCE.I flush
+    if (pending_.flush && pending_.kind == FLUSH_FENCEI && last_uc_offer + 1 >= cycle && last_uc_offer)
+      cover_fencei_hits++;
     start_latency(cycle);
   }
 }
@@ -572,6 +576,9 @@ void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
     uc_entries += (sample.uc_offer & 2) ? 2 : 1;
     uc_uops += __builtin_popcount(sample.uc_uops & 0xffff);
   }
+  if (sample.uc_offer & 1) last_uc_offer = cycle;
+  cover_spill_hits += __builtin_popcount(sample.uc_spill & 3);
+  if (sample.ic_inv && (sample.uc_hit || (sample.uc_offer & 1))) cover_inv_reads++;
   if (!lat_active_ || lat_boot_ || cycle <= lat_start_) return;
   if (lat_uc_ == UC_NONE && (sample.uc_lookup & 1) && sample.uc_first) {
     lat_uc_ = UC_LOOKUP;

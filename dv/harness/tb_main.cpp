@@ -3,6 +3,7 @@
 #include <chrono>
 #include <cstdio>
 #include <cstring>
+#include <map>
 #include <memory>
 
 #include "Vaf_ifu.h"
@@ -59,7 +60,7 @@ extern "C" void af_perf_bpu(int valid, int taken, int l0_hit) {
   sample.wr_l0_hit = unsigned(l0_hit);
 }
 
-extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, int uops) {
+extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, int uops, int spill, int inv) {
   PerfSample &sample = perf_sample();
   sample.uc_seen = true;
   sample.uc_lookup = unsigned(lookup);
@@ -68,6 +69,8 @@ extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, 
   sample.uc_offer = unsigned(offer);
   sample.uc_take = unsigned(take);
   sample.uc_uops = unsigned(uops);
+  sample.uc_spill = unsigned(spill);
+  sample.ic_inv = unsigned(inv);
 }
 
 struct RunResult {
@@ -75,6 +78,7 @@ struct RunResult {
   std::string message;
   unsigned on_last_beat = 0;
   std::vector<Figure> figures;
+  std::map<std::string, unsigned> covers;
 };
 
 // Turn the measurement state of a run into figures against their limits
@@ -331,6 +335,13 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                       std::to_string(backend.uc_lookups) + " lookups, " + std::to_string(backend.uc_entries) +
                       " entries delivered";
   if (sample.uc_seen) latency.uc_monitored = true;
+
+  // Cover points that the program asks for through af_cover_NAME symbols
+  const std::map<std::string, unsigned> counts = {{"spill_hit", backend.cover_spill_hits},
+                                                   {"evict_read", backend.cover_inv_reads},
+                                                   {"fencei_hits", backend.cover_fencei_hits}};
+  for (const auto &count : counts)
+    if (program.symbols.count("af_cover_" + count.first)) result.covers[count.first] = count.second;
   if (config.measure) measure_figures(config, perf, sample, result.figures);
   for (TbCheck *check : tb_checks()) {
     const std::string line = check->summary();
@@ -456,6 +467,7 @@ int main(int argc, char **argv) {
 
   LatencyStats latency;
   std::vector<Figure> figures;
+  std::map<std::string, unsigned> covers;
   unsigned passed = 0, failed = 0, on_last_beat = 0, known_seen = 0;
   bool aligned_runs = false;
   const auto start = std::chrono::steady_clock::now();
@@ -483,6 +495,7 @@ int main(int argc, char **argv) {
       figures.push_back(figure);
     }
     figures.insert(figures.end(), result.figures.begin(), result.figures.end());
+    for (const auto &cover : result.covers) covers[cover.first] += cover.second;
   }
 
   // Restart latency against the instruction-cache hit limit
@@ -559,6 +572,18 @@ int main(int argc, char **argv) {
       known_seen++;
     } else {
       printf("FAIL %s: %s, limit %s\n", figure.key.c_str(), value, limit);
+      failed++;
+    }
+  }
+
+  // Micro-op cache cover points, summed over the runs of the programs that ask for them
+  for (const auto &cover : covers) {
+    printf("cover %s: %u\n", cover.first.c_str(), cover.second);
+    if (!TB_UOP_CACHE_EN) continue;
+    if (cover.second) {
+      passed++;
+    } else {
+      printf("FAIL cover: %s never seen\n", cover.first.c_str());
       failed++;
     }
   }

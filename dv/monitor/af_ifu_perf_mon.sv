@@ -15,6 +15,8 @@ module af_ifu_perf_mon (
     input wire        uc_fetch_ready,
     input wire        fetch_uc_first,
     input wire [1:0]  uc_fetch_hit,
+    input wire [1:0]  uc_fetch_spill,
+    input wire        ic_uc_inv_valid,
     input wire [1:0]  uc_uq_valid,
     input wire        uq_uc_take,
     input wire [15:0] uc_uq_uop_valid
@@ -32,7 +34,9 @@ module af_ifu_perf_mon (
     input int hit,
     input int offer,
     input int take,
-    input int uops
+    input int uops,
+    input int spill,
+    input int inv
   );
 
   // Report every cycle out of reset
@@ -41,7 +45,8 @@ module af_ifu_perf_mon (
       af_perf_bpu({30'd0, bpu_wr_valid}, {30'd0, bpu_wr_taken},
                   {30'd0, bpu_wr_meta[32+`AF_META_L0_HIT], bpu_wr_meta[`AF_META_L0_HIT]});
       af_perf_uc({30'd0, fetch_uc_valid & {2{uc_fetch_ready}}}, {31'd0, fetch_uc_first}, {30'd0, uc_fetch_hit},
-                 {30'd0, uc_uq_valid}, {31'd0, uq_uc_take}, {16'd0, uc_uq_uop_valid});
+                 {30'd0, uc_uq_valid}, {31'd0, uq_uc_take}, {16'd0, uc_uq_uop_valid},
+                 {30'd0, uc_fetch_hit & uc_fetch_spill}, {31'd0, ic_uc_inv_valid});
     end
   end
 
@@ -57,6 +62,8 @@ bind af_ifu af_ifu_perf_mon perf_mon (
     .uc_fetch_ready (uc_fetch_ready),
     .fetch_uc_first (fetch_uc_first),
     .uc_fetch_hit   (uc_fetch_hit),
+    .uc_fetch_spill (uc_fetch_spill),
+    .ic_uc_inv_valid(ic_uc_inv_valid),
     .uc_uq_valid    (uc_uq_valid),
     .uq_uc_take     (uq_uc_take),
     .uc_uq_uop_valid(uc_uq_uop_valid)
