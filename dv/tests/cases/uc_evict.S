@@ -22,6 +22,9 @@
 TEST_BEGIN
 
   .text
+  // Ask the testbench for the cover point of this program
+  .globl af_cover_evict_read
+  .set af_cover_evict_read, 1
 main:
   li s1, ITERS
   li s3, 0

@@ -16,6 +16,9 @@
 TEST_BEGIN
 
   .text
+  // Ask the testbench for the cover point of this program
+  .globl af_cover_fencei_hits
+  .set af_cover_fencei_hits, 1
 main:
   li s1, 1
   la s2, patch_near

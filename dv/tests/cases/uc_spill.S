@@ -18,6 +18,9 @@
 TEST_BEGIN
 
   .text
+  // Ask the testbench for the cover point of this program
+  .globl af_cover_spill_hit
+  .set af_cover_spill_hit, 1
 main:
   la s2, scratch
 
