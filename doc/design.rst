@@ -487,7 +487,9 @@ after the fills that leave the buffer in that cycle (written or dropped).
 also for a fill that finds the buffer full. A fill of a key that is already present first
 invalidates the present entry. Every restart (``rs_valid``) and every
 override drops every fill not yet written, and no fill is written in a cycle
-with ``rs_valid``.
+with ``rs_valid``. A decode group that the queue takes in a cycle with
+``rs_valid`` neither starts, extends nor completes a fill, so nothing
+collected up to a FENCE.I or translation-change flush is written after it.
 
 Invalidation and clear
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -582,8 +584,8 @@ One controller serves both banks. An epoch is ``EPOCH_FILLS`` written fills
 of either bank. The controller trains positions 0 to 7, one epoch each, then
 holds the winner for ``HOLD_EPOCHS`` epochs, then trains again. In a training
 epoch it counts the lookup hits (each hitting lookup counts one) of the
-cycles in which the epoch has already seen at least three quarters of its
-fills. The current and best counts are 16 bits and saturate. At the end of a
+cycles in which the fills written before that cycle already make up at least
+three quarters of the epoch. The current and best counts are 16 bits and saturate. At the end of a
 training epoch, a count strictly above the best count so far makes that
 position the best. The best count is cleared when
 training starts, and the best position is then 0. The escape point is the
@@ -593,7 +595,8 @@ training phase (bit 3) and the epoch within the phase (bits 15:8). STATUS
 reads zero when ``COARSE_REPLACE_EN`` or ``UOP_CACHE_EN`` is 0. The
 controller takes the hits and the fill of a cycle in the next cycle, so the
 escape point, phase and epoch that a fill leaves appear on
-``uc_status_*`` in the second cycle after its write. A fill's choice always
+``uc_status_*`` in the second cycle after its write. A register read returns
+STATUS as it stands in the cycle in which the read is accepted. A fill's choice always
 sees the escape point that every earlier fill left.
 
 Path switch
