@@ -71,7 +71,7 @@ TOP_KNOWN_itlb3 := latency
 #   default uop-rate:physics: the kernel's taken branch and the fall-through
 #   exit of the same block need two L0 entries and the L0 holds one per block,
 #   so every pass is redirected
-TOP_KNOWN_default   := uop-rate:physics
+TOP_KNOWN_default   := uop-rate:physics uop-rate:render uc-resident:render
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \

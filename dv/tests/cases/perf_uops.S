@@ -22,12 +22,10 @@ main:
   fld fs5, 40(s1)
 
   // Render: transform a vertex, two stores cracked into four micro-ops. The
-  // body is assembled without compressed loads, which would put the first
-  // store across the end of the line, where no fill is made.
+  // compressed loads put the first store across the end of the line, so the
+  // first block is never filled.
   li a2, KERNEL_ITERS
   j af_perf_uops_render
-  .option push
-  .option norvc
   .balign 32
   .globl af_perf_uops_render
 af_perf_uops_render:
@@ -44,6 +42,59 @@ af_perf_uops_render:
   fsd ft1, 56(s1)
   addi a2, a2, -1
   bnez a2, af_perf_uops_render
+
+  // Render again, assembled without compression, so that no instruction
+  // crosses a line
+  li a2, KERNEL_ITERS
+  j af_perf_uops_render_norvc
+  .option push
+  .option norvc
+  .balign 32
+  .globl af_perf_uops_render_norvc
+af_perf_uops_render_norvc:
+  fld fa0, 0(s0)
+  fld fa1, 8(s0)
+  fld fa2, 16(s0)
+  fmul.d ft0, fa0, fs0
+  fmadd.d ft0, fa1, fs1, ft0
+  fmadd.d ft0, fa2, fs2, ft0
+  fmul.d ft1, fa0, fs3
+  fmadd.d ft1, fa1, fs4, ft1
+  fmadd.d ft1, fa2, fs5, ft1
+  fsd ft0, 48(s1)
+  fsd ft1, 56(s1)
+  addi a2, a2, -1
+  bnez a2, af_perf_uops_render_norvc
+  .option pop
+
+  // Three blocks from a block of even parity: 8, 8 and 4 instructions
+  li a2, KERNEL_ITERS
+  j af_perf_uops_threeblock
+  .option push
+  .option norvc
+  .balign 64
+  .globl af_perf_uops_threeblock
+af_perf_uops_threeblock:
+  addi a3, a3, 1
+  addi a4, a4, 2
+  xor a5, a3, a4
+  add a6, a6, a5
+  slli a7, a3, 2
+  or t1, t1, a7
+  sub t2, a4, a3
+  and t3, t1, t2
+  addi a3, a3, 3
+  addi a4, a4, 4
+  xor a5, a5, a4
+  add a6, a6, a3
+  srli a7, a4, 1
+  or t1, t1, a5
+  sub t2, t2, a6
+  and t3, t3, a7
+  addi a4, a4, -1
+  xor a5, a5, a3
+  addi a2, a2, -1
+  bnez a2, af_perf_uops_threeblock
   .option pop
 
   // Physics: integrate a particle, with a taken branch inside the body
