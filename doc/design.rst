@@ -646,7 +646,10 @@ to exactly one path, in FTQ order.
   ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
   accesses (those with ``fetch_ic_first``, its tail included), and the entry
   goes to the micro-op cache path. On a miss the instruction cache access
-  goes on.
+  goes on. Fetch never asserts ``fetch_ic_kill`` in a cycle with
+  ``rs_valid``, because the kill would end the refill priority window that
+  the new restart opens (see Latency plan), and the new restart drops the
+  old first entry's accesses anyway.
 * Fetch registers the end offset that P1 writes for entry 0 by the end of
   cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
   instead of 15 as the end of the first entry's access. The first entry's

@@ -33,7 +33,11 @@ module af_fetch_chk #(
     input logic [`AF_FTQ_PTR_W-1:0] fetch_ic_ftq_idx,
     input logic                     fetch_ic_tail,
     input logic                     fetch_ic_first,
-    input logic [   `AF_PRIV_W-1:0] cur_priv
+    input logic [   `AF_PRIV_W-1:0] cur_priv,
+    input logic [              2:0] dq_count_reg,
+    input logic [              1:0] res_valid_reg,
+    input logic                     push_first,
+    input logic                     push_second
 );
 
   localparam int PC_W = `AF_PC_W;
@@ -317,7 +321,23 @@ module af_fetch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rs_valid |-> !access_hit)
   else $error("af_fetch_chk: entry accessed after a hit, or accessed twice");
 
+  // Bound the decode-path ring. Every entry that waits in the ring or is in
+  // its result cycle may still need a place, so together they never exceed
+  // the four places, and no entry is pushed without a free one.
+  wire [3:0] dq_held = {1'b0, dq_count_reg} + {3'd0, res_valid_reg[0]} + {3'd0, res_valid_reg[1]};
+  wire [3:0] dq_after_push = {1'b0, dq_count_reg} + {3'd0, push_first} + {3'd0, push_second};
+
+  a_dq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> dq_held <= 4'd4)
+  else $error("af_fetch_chk: decode-path ring and result cycle hold more than four entries");
+
+  a_dq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !rs_valid && (push_first || push_second) |-> dq_after_push <= 4'd4 && (push_first || !push_second))
+  else $error("af_fetch_chk: entry pushed into a full decode-path ring");
+
   // Exercise
+  c_dq_full : cover property (@(posedge clk) disable iff (!rst_n) dq_count_reg == 3'd4);
   c_pair : cover property (@(posedge clk) disable iff (!rst_n) look_taken == 2'b11);
   c_kill : cover property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill);
   c_second_key :
@@ -357,5 +377,9 @@ bind af_fetch af_fetch_chk #(
     .fetch_ic_ftq_idx    (fetch_ic_ftq_idx),
     .fetch_ic_tail       (fetch_ic_tail),
     .fetch_ic_first      (fetch_ic_first),
-    .cur_priv            (cur_priv)
+    .cur_priv            (cur_priv),
+    .dq_count_reg        (dq_count_reg),
+    .res_valid_reg       (res_valid_reg),
+    .push_first          (push_first),
+    .push_second         (push_second)
 );
