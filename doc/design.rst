@@ -686,7 +686,21 @@ exception. Nor is the entry after one that an override changed once its
 micro-ops were written, because that entry's end and taken bit are then no
 longer those the queue saw. Entry 1 of a micro-op cache pair is checked
 against entry 0 of the pair. An entry that fails is an entry that starts inside an instruction,
-or one that skips halfwords. The queue then accepts nothing more, and in the
+or one that skips halfwords.
+
+An entry that passes this compare still fails when its current end offset is
+below its first halfword, which is its start offset, or halfword 1 when it
+is the successor of a straddler. Such an entry delivers no micro-op, so it
+would never get a last micro-op and could never be freed at commit. A stale
+L0 prediction can make one: an entry of the block after a straddler that
+ends at offset 0 and exits taken. The decode path then delivers an empty
+group with ``entry_done``, and the micro-op cache a hit with no micro-op. The
+first entry after a restart is not checked for this either. It starts at the
+restart target, which the interface defines as the address of an
+instruction, and an FTQ entry never ends below its start offset, so it
+always delivers at least that instruction.
+
+When an entry fails either check, the queue accepts nothing more, and in the
 next cycle raises an internal restart for the failing entry, which is still
 live because none of its micro-ops has been delivered. It acts as a trap
 flush of that entry with target b and the current privilege level: the entry

@@ -181,6 +181,21 @@ module af_uop_queue #(
     end
   endfunction
 
+  // An entry delivers no micro-op when its end offset is below its first
+  // halfword, which is halfword 1 for the successor of a straddler. Such an
+  // entry can never get a last micro-op, so it fails the boundary check.
+  function empty_range;
+    input [HW_W-1:0] after;
+    input [HW_W-1:0] start;
+    input [OFF_W-1:0] end_off;
+    reg straddle_next;
+    begin
+      straddle_next = (after[OFF_W-1:0] == 4'd1) && (start[OFF_W-1:0] == 4'd0) &&
+                      (start[HW_W-1:OFF_W] == after[HW_W-1:OFF_W]);
+      empty_range   = straddle_next ? (end_off == 4'd0) : (end_off < start[OFF_W-1:0]);
+    end
+  endfunction
+
   // State
   reg  [    POS_W-1:0] head_reg;
   reg  [    POS_W-1:0] head_next;
@@ -259,8 +274,10 @@ module af_uop_queue #(
   wire uc_start = (uc_idx0 != last_write_reg);
 
   // Check the first group or entry that continues the previous entry
-  wire dec_bnd_fail = check_reg && start_entry && !continues(after_reg, dec_start_hw);
-  wire uc_bnd_fail = check_reg && uc_start && !continues(after_reg, uc_start_hw0);
+  wire dec_bnd_fail = check_reg && start_entry &&
+                      (!continues(after_reg, dec_start_hw) || empty_range(after_reg, dec_start_hw, dec_end));
+  wire uc_bnd_fail = check_reg && uc_start &&
+                     (!continues(after_reg, uc_start_hw0) || empty_range(after_reg, uc_start_hw0, uc_end0));
 
   wire dec_offer = dec_uq_valid && ready_reg && dec_in_order && !stop_reg && !dec_ovr_drop;
   wire uc_offer = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg &&
@@ -377,10 +394,10 @@ module af_uop_queue #(
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       if (lane == WIDE - 1) begin
         last_lane[lane]  = keep[lane];
-        last_lane0[lane] = 1'b0;
+        last_lane0[lane] = in_valid[lane] && !in_ent[lane];
       end else begin
         last_lane[lane]  = keep[lane] && !keep[lane+1];
-        last_lane0[lane] = in_valid[lane] && !in_ent[lane] && in_ent[lane+1];
+        last_lane0[lane] = in_valid[lane] && !in_ent[lane] && (in_ent[lane+1] || !in_valid[lane+1]);
       end
     end
   end
@@ -427,9 +444,11 @@ module af_uop_queue #(
   // Check entry 1 of a pair against entry 0. A failing entry 1 is taken with
   // its pair but never reaches the lanes, and the restart in the next cycle
   // discards it. So is entry 1 behind a trimmed entry 0, which would leave a
-  // gap in the lanes written.
+  // gap in the lanes written. Entry 0's last lane is also found when entry 1
+  // has no micro-op.
   wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
-  wire pair_fail = uc_uq_valid[1] && !uc_taken0 && !continues(pair_after, uc_start_hw1);
+  wire pair_fail = uc_uq_valid[1] && !uc_taken0 &&
+                   (!continues(pair_after, uc_start_hw1) || empty_range(pair_after, uc_start_hw1, uc_end1));
   wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep) != {WIDE{1'b0}});
   wire pair_drop = pair_fail || pair_cut;
   wire [LANES-1:0] out_keep = keep[LANES-1:0] & ~(in_ent[LANES-1:0] & {LANES{pair_drop}});

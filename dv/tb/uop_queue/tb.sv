@@ -234,6 +234,8 @@ module tb;
   int                  pairs_taken = 0;
   int                  waits = 0;
   int                  bnd_redirects = 0;
+  logic    [IDX_W-1:0] seen_bnd_idx;
+  logic    [PC_W-1:0]  seen_bnd_target;
 
   task automatic fail(string msg);
     errors++;
@@ -623,6 +625,15 @@ module tb;
                                  start_pc[PC_W-1:5] == after[PC_W-1:5]);
   endfunction
 
+  // An entry that continues the one before delivers no micro-op when its end
+  // offset is below its first halfword, halfword 1 after a straddler
+  function automatic bit empty_entry(logic [PC_W-1:0] start_pc, logic [PC_W-1:0] after, logic [3:0] end_off);
+    int first_off;
+    first_off = (after[4:1] == 4'd1 && start_pc[4:1] == 4'd0 && start_pc[PC_W-1:5] == after[PC_W-1:5]) ? 1 :
+        int'(start_pc[4:1]);
+    return int'(end_off) < first_off;
+  endfunction
+
   // Model the queue from its specification and check the lanes
   task automatic monitor();
     expect_t e;
@@ -660,7 +671,11 @@ module tb;
     if (uq_bnd_valid && bnd_due && (uq_bnd_ftq_idx !== bnd_idx || uq_bnd_target !== bnd_target))
       fail($sformatf("internal restart of %0d to %h, expected %0d to %h", uq_bnd_ftq_idx,
                      uq_bnd_target, bnd_idx, bnd_target));
-    if (uq_bnd_valid) bnd_redirects++;
+    if (uq_bnd_valid) begin
+      bnd_redirects++;
+      seen_bnd_idx    = uq_bnd_ftq_idx;
+      seen_bnd_target = uq_bnd_target;
+    end
     bnd_due = 1'b0;
 
     // Group at the lanes
@@ -710,9 +725,11 @@ module tb;
         !(bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx)) && !rs_valid;
     uc_able = uc_uq_valid[0] && dut.ready_wide_reg && uc_uq_ftq_idx[PTR_W-1:0] == model_expect &&
         !model_stopped && !bpu_ovr_valid && !rs_valid;
-    dec_pass = !(model_check && dec_uq_ftq_idx != model_last_idx) || passes(dec_uq_pc, model_after);
+    dec_pass = !(model_check && dec_uq_ftq_idx != model_last_idx) ||
+        (passes(dec_uq_pc, model_after) && !empty_entry(dec_uq_pc, model_after, ftq_end_off[dec_uq_ftq_idx]));
     uc_pass = !(model_check && uc_uq_ftq_idx[PTR_W-1:0] != model_last_idx) ||
-        passes(uc_uq_pc[PC_W-1:0], model_after);
+        (passes(uc_uq_pc[PC_W-1:0], model_after) &&
+         !empty_entry(uc_uq_pc[PC_W-1:0], model_after, ftq_end_off[uc_uq_ftq_idx[PTR_W-1:0]]));
 
     if (uq_dec_take !== (dec_able && dec_pass))
       fail($sformatf("decode take %0d, expected %0d (entry %0d, queue expects %0d)", uq_dec_take,
@@ -776,7 +793,9 @@ module tb;
       model_check       = !ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]];
       if (uc_uq_valid[1]) begin
         pairs_taken++;
-        pair_pass = ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]] || passes(uc_uq_pc[2*PC_W-1:PC_W], pair_after);
+        pair_pass = ftq_taken[uc_uq_ftq_idx[PTR_W-1:0]] ||
+            (passes(uc_uq_pc[2*PC_W-1:PC_W], pair_after) &&
+             !empty_entry(uc_uq_pc[2*PC_W-1:PC_W], pair_after, ftq_end_off[uc_uq_ftq_idx[2*PTR_W-1:PTR_W]]));
         // Entry 0 trimmed: entry 1 restarts from its own start
         if (count0 != $countones(uc_uq_uop_valid & ~uc_uq_uop_ent)) begin
           pair_cuts++;
@@ -907,6 +926,101 @@ module tb;
       grp.entry_done = (off > last_off);
       groups_q.push_back(grp);
     end
+  endtask
+
+  // Queue an entry that ends with a straddler at offset 15 and falls through,
+  // its successor in the next block with a stale end offset 0 and a taken
+  // exit, and the entry at the target. The successor takes the decode path
+  // (path 0), is a micro-op cache entry of its own looked up from halfword 1
+  // (path 1), or is entry 1 of a pair behind the straddling entry (path 2).
+  task automatic directed_straddle(int path, output logic [PTR_W-1:0] empty_ptr,
+                                   output logic [PC_W-1:0] after_pc);
+    logic [PTR_W-1:0] ptr;
+    logic [PTR_W-1:0] target_ptr;
+    logic [PC_W-1:0] block;
+    logic [UOP_W-1:0] uops[$];
+    group_t grp;
+    offer_t offer;
+
+    block = {$urandom(), $urandom()};
+    block[4:0] = '0;
+    after_pc = block + PC_W'(34);
+
+    // Make the three FTQ entries
+    ptr = next_ptr;
+    empty_ptr = ptr + 1'b1;
+    target_ptr = ptr + 2'd2;
+    next_ptr = ptr + 2'd3;
+    ftq_start_pc[ptr] = block + PC_W'(22);
+    ftq_end_off[ptr] = 4'd15;
+    ftq_taken[ptr] = 1'b0;
+    ftq_target[ptr] = {$urandom(), $urandom()};
+    ftq_start_pc[empty_ptr] = block + PC_W'(32);
+    ftq_end_off[empty_ptr] = 4'd0;
+    ftq_taken[empty_ptr] = 1'b1;
+    ftq_target[empty_ptr] = {$urandom(), $urandom()};
+    ftq_target[empty_ptr][4:0] = '0;
+    ftq_start_pc[target_ptr] = ftq_target[empty_ptr];
+    ftq_end_off[target_ptr] = 4'd3;
+    ftq_taken[target_ptr] = 1'b1;
+    ftq_target[target_ptr] = {$urandom(), $urandom()};
+    ftq_target[target_ptr][0] = 1'b0;
+
+    // Make the straddling entry's micro-ops
+    for (int off = 11; off <= 14; off++) uops.push_back(make_uop(off, 1, 1'b1, 1'b0, 0));
+    uops.push_back(make_uop(15, 2, 1'b1, 1'b0, 0));
+
+    // Hand the first two entries to their paths
+    if (path == 0) begin
+      grp.valid = '0;
+      grp.uops = '0;
+      grp.idx = ptr;
+      grp.pc = ftq_start_pc[ptr];
+      grp.first = 1'b1;
+      grp.entry_done = 1'b1;
+      foreach (uops[n]) begin
+        grp.valid[n] = 1'b1;
+        grp.uops[n*UOP_W+:UOP_W] = uops[n];
+      end
+      groups_q.push_back(grp);
+      grp.valid = '0;
+      grp.uops = '0;
+      grp.idx = empty_ptr;
+      grp.pc = ftq_start_pc[empty_ptr];
+      groups_q.push_back(grp);
+    end else begin
+      offer.valid = (path == 2) ? 2'b11 : 2'b01;
+      offer.idx = {empty_ptr, ptr};
+      offer.pc = {after_pc, ftq_start_pc[ptr]};
+      offer.uop_valid = '0;
+      offer.uop_ent = '0;
+      offer.uops = '0;
+      foreach (uops[n]) begin
+        offer.uop_valid[n] = 1'b1;
+        offer.uops[n*UOP_W+:UOP_W] = uops[n];
+      end
+      offer.count = uops.size();
+      offers_q.push_back(offer);
+      if (path == 1) begin
+        offer.valid = 2'b01;
+        offer.idx = {ptr + 2'd2, empty_ptr};
+        offer.pc = {{PC_W{1'b0}}, after_pc};
+        offer.uop_valid = '0;
+        offer.uops = '0;
+        offer.count = 0;
+        offers_q.push_back(offer);
+      end
+    end
+
+    // Hand the target's entry to the decode path
+    grp.valid = 8'h0f;
+    grp.uops = '0;
+    for (int n = 0; n < 4; n++) grp.uops[n*UOP_W+:UOP_W] = make_uop(n, 1, 1'b1, 1'b0, 0);
+    grp.idx = target_ptr;
+    grp.pc = ftq_start_pc[target_ptr];
+    grp.first = 1'b1;
+    grp.entry_done = 1'b1;
+    groups_q.push_back(grp);
   endtask
 
   int passed = 0;
@@ -1127,6 +1241,30 @@ module tb;
     $display("boundary_check: %0d internal restarts, %0d of them behind a trimmed entry 0", bnd_redirects,
              pair_cuts);
     finish_test("boundary_check", uops_out > 10000 && bnd_redirects > 50 && pair_cuts > 5);
+
+    // Test 10: an entry with no micro-op after a straddler fails the check
+    // and restarts after the straddler, on each path
+    for (int path = 0; path < 3; path++) begin
+      logic [PTR_W-1:0] empty_ptr;
+      logic [PC_W-1:0] after_pc;
+      $display("test empty_after_straddler path %0d: starting", path);
+      defaults();
+      quiet_restart();
+      reset_counts();
+      directed_only = 1'b1;
+      auto_flush = 1'b0;
+      traffic_on = 1'b1;
+      directed_straddle(path, empty_ptr, after_pc);
+      run(40);
+      $display("empty_after_straddler: %0d uops, 5 expected, %0d internal restarts of %0d to %h, expected 1 of %0d to %h",
+               uops_out, bnd_redirects, seen_bnd_idx, seen_bnd_target, empty_ptr[IDX_W-1:0], after_pc);
+      ok = (uops_out == 5) && (bnd_redirects == 1) && (seen_bnd_idx == empty_ptr[IDX_W-1:0]) &&
+          (seen_bnd_target == after_pc) && (expect_q.size() == 0);
+      directed_only = 1'b0;
+      auto_flush = 1'b1;
+      settle();
+      finish_test($sformatf("empty_after_straddler_%0d", path), ok);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "uop queue testbench failed");
