@@ -618,6 +618,10 @@ to exactly one path, in FTQ order.
   queue is full. They also stop while the entries that wait for their access
   and the lookups in their result cycle are more than two together, because
   every one of them may still take the decode path, whose queue holds four.
+  An entry sent to the decode path without a lookup counts toward this rule
+  from the next cycle on, as an entry that waits for its access. Entries that wait for their
+  access and lookups in their result cycle therefore never exceed four
+  together, and no entry enters the decode-path queue without a free place.
 * The lookup key start is the FTQ start offset, except that an entry whose
   FTQ start offset is 0, in the block after a spilling hit, is looked up, and
   on the decode path accessed, with start offset 1 (see the Lookup rule for
@@ -645,7 +649,10 @@ to exactly one path, in FTQ order.
   ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
   accesses (those with ``fetch_ic_first``, its tail included), and the entry
   goes to the micro-op cache path. On a miss the instruction cache access
-  goes on.
+  goes on. Fetch never asserts ``fetch_ic_kill`` in a cycle with
+  ``rs_valid``, because the kill would end the refill priority window that
+  the new restart opens (see Latency plan), and the new restart drops the
+  old first entry's accesses anyway.
 * Fetch registers the end offset that P1 writes for entry 0 by the end of
   cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
   instead of 15 as the end of the first entry's access. The first entry's
@@ -682,7 +689,21 @@ exception. Nor is the entry after one that an override changed once its
 micro-ops were written, because that entry's end and taken bit are then no
 longer those the queue saw. Entry 1 of a micro-op cache pair is checked
 against entry 0 of the pair. An entry that fails is an entry that starts inside an instruction,
-or one that skips halfwords. The queue then accepts nothing more, and in the
+or one that skips halfwords.
+
+An entry that passes this compare still fails when its current end offset is
+below its first halfword, which is its start offset, or halfword 1 when it
+is the successor of a straddler. Such an entry delivers no micro-op, so it
+would never get a last micro-op and could never be freed at commit. A stale
+L0 prediction can make one: an entry of the block after a straddler that
+ends at offset 0 and exits taken. The decode path then delivers an empty
+group with ``entry_done``, and the micro-op cache a hit with no micro-op. The
+first entry after a restart is not checked for this either. It starts at the
+restart target, which the interface defines as the address of an
+instruction, and an FTQ entry never ends below its start offset, so it
+always delivers at least that instruction.
+
+When an entry fails either check, the queue accepts nothing more, and in the
 next cycle raises an internal restart for the failing entry, which is still
 live because none of its micro-ops has been delivered. It acts as a trap
 flush of that entry with target b and the current privilege level: the entry
