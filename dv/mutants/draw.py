@@ -127,7 +127,7 @@ def main():
     # Append the rows
     if not rows:
         rows = ["id\tunit\tclass\tfile\tline\ttest\told\tnew"]
-    next_id = len(rows)
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]] + [0]) + 1
     for key in drawn:
         path, number, unit, old, new, text = keyed[key]
         kind = "control" if key in control else "data"
