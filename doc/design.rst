@@ -618,10 +618,6 @@ to exactly one path, in FTQ order.
   queue is full. They also stop while the entries that wait for their access
   and the lookups in their result cycle are more than two together, because
   every one of them may still take the decode path, whose queue holds four.
-  An entry sent to the decode path without a lookup counts toward this rule
-  from the next cycle on, as an entry that waits for its access. Entries that wait for their
-  access and lookups in their result cycle therefore never exceed four
-  together, and no entry enters the decode-path queue without a free place.
 * The lookup key start is the FTQ start offset, except that an entry whose
   FTQ start offset is 0, in the block after a spilling hit, is looked up, and
   on the decode path accessed, with start offset 1 (see the Lookup rule for

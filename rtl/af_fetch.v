@@ -257,11 +257,7 @@ module af_fetch #(
   // Resolve the result cycle. A miss goes to the decode path, except the
   // first entry of a restart, whose access was issued with its lookup.
   wire [1:0] res_miss = res_valid_reg & ~uc_fetch_hit & {1'b1, !res_first_reg};
-
-  // Hold the kill back in a restart cycle. The kill would end the refill
-  // priority window that the new restart needs, and the restart drops the
-  // first entry's accesses anyway.
-  assign fetch_ic_kill = rst_n && res_valid_reg[0] && res_first_reg && uc_fetch_hit[0] && !rs_valid;
+  assign fetch_ic_kill = rst_n && res_valid_reg[0] && res_first_reg && uc_fetch_hit[0];
   assign fetch_first_end_off = first_end_reg;
 
   // Decode-path ring. Pushes in FTQ order: the result cycle's misses, then a

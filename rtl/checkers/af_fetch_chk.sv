@@ -265,13 +265,8 @@ module af_fetch_chk #(
 
   a_kill_first_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> fetch_ic_kill == (first_result && uc_fetch_hit[0] && !rs_valid))
+      rst_n |-> fetch_ic_kill == (first_result && uc_fetch_hit[0]))
   else $error("af_fetch_chk: kill without a hit of the first lookup, or a first hit without kill");
-
-  // Keep the refill priority window open for a new restart
-  a_no_kill_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rs_valid |-> !fetch_ic_kill)
-  else $error("af_fetch_chk: kill in a restart cycle");
 
   // One path per entry: each entry is looked up at most once, and an entry
   // that hit is never accessed. The first entry of a restart is both.

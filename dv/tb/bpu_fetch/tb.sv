@@ -336,7 +336,6 @@ module tb;
   int lookups;
   int uc_hits;
   int kills;
-  int kills_held;
 
   int uc_on_cycles;
   logic q_dis[2*DEPTH];
@@ -393,12 +392,9 @@ module tb;
       end
     end else begin
       // Record the results of the cycle that ends
-      // A new restart in the result cycle holds the kill back, so that the
-      // refill priority window stays open for it
-      if (fetch_ic_kill !== (res_taken[0] && res_first && res_hit[0] && !rs_valid))
+      if (fetch_ic_kill !== (res_taken[0] && res_first && res_hit[0]))
         fail("kill differs from a hit of the first lookup of a restart");
       if (fetch_ic_kill) kills <= kills + 1;
-      if (res_taken[0] && res_first && res_hit[0] && rs_valid) kills_held <= kills_held + 1;
       for (int e = 0; e < 2; e++) begin
         if (res_taken[e]) begin
           q_hit[res_idx[e]] = res_hit[e];
@@ -868,7 +864,6 @@ module tb;
     lookups = 0;
     uc_hits = 0;
     kills = 0;
-    kills_held = 0;
     stall_pct = 0;
     commit_pct = 100;
     ready_pct = 100;
@@ -1010,12 +1005,12 @@ module tb;
 
     ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100 &&
         hits > 1000 && (DUAL_TAKEN_EN == 0 || pairs > 100) &&
-        (UOP_CACHE_EN == 0 || (uc_hits > 1000 && kills > 10 && kills_held > 0));
+        (UOP_CACHE_EN == 0 || (uc_hits > 1000 && kills > 10));
     $display(
         "tb: %0d writes, %0d L0 hits, %0d pairs, %0d accesses, %0d tails, %0d restarts, %0d errors",
         writes, hits, pairs, accesses, tails, restarts, errors);
-    $display("tb: %0d lookups, %0d micro-op cache hits, %0d first hits with kill, %0d held by a restart",
-             lookups, uc_hits, kills, kills_held);
+    $display("tb: %0d lookups, %0d micro-op cache hits, %0d first hits with kill", lookups, uc_hits,
+             kills);
     // Checker assertions report through $error and the exit status
     if (ok) $display("tb: testbench checks passed");
     else $fatal(1, "tb: testbench checks failed");
