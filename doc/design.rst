@@ -618,6 +618,11 @@ to exactly one path, in FTQ order.
   queue is full. They also stop while the entries that wait for their access
   and the lookups in their result cycle are more than two together, because
   every one of them may still take the decode path, whose queue holds four.
+  An entry sent to the decode path without a lookup counts toward this rule
+  from the next cycle on, as an entry that waits for its access. Entries that
+  wait for their access and lookups in their result cycle therefore never
+  exceed four together, and no entry enters the decode-path queue without a
+  free place.
 * The lookup key start is the FTQ start offset, except that an entry whose
   FTQ start offset is 0, in the block after a spilling hit, is looked up, and
   on the decode path accessed, with start offset 1 (see the Lookup rule for
@@ -645,10 +650,11 @@ to exactly one path, in FTQ order.
   ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
   accesses (those with ``fetch_ic_first``, its tail included), and the entry
   goes to the micro-op cache path. On a miss the instruction cache access
-  goes on. Fetch never asserts ``fetch_ic_kill`` in a cycle with
-  ``rs_valid``, because the kill would end the refill priority window that
-  the new restart opens (see Latency plan), and the new restart drops the
-  old first entry's accesses anyway.
+  goes on. A kill in the cycle of a new restart has no effect of its own:
+  the restart drops the old first entry's accesses anyway, and it opens the
+  refill priority window of the new restart, which wins over the kill's end
+  of the window. Fetch does not gate the kill with ``rs_valid``, to keep the
+  late restart input off the cache's drop logic.
 * Fetch registers the end offset that P1 writes for entry 0 by the end of
   cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
   instead of 15 as the end of the first entry's access. The first entry's

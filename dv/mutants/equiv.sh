@@ -38,6 +38,20 @@ gate_files="$gate_files $work/gate/$(basename "$file")"
 # through it to the registers and ports that read it
 net=$(sed -E 's/^(assign|wire|reg)[[:space:]]+(\[[^]]*\][[:space:]]*)?//; s/[[:space:]]*(\[[^]]*\])?[[:space:]]*<?=.*//' <<< "$new")
 
+# Try identical netlists first. Both sides are optimized the same way and
+# their source attributes dropped; if the netlists then match, the mutant is
+# equivalent without a partitioned proof, which the larger units need hours for.
+echo "== equivalence $id ($file:$line), netlist compare"
+for side in gold gate; do
+  if [ "$side" = gold ]; then files=$gold_files; else files=$gate_files; fi
+  yosys -q -p "read_slang -I $root/rtl/include --top $top $files; prep -top $top; flatten; opt -full; opt_clean -purge; attrmap -remove src; write_rtlil $work/$side.il" \
+    > "$work/$side.yosys.log" 2>&1 || { tail -5 "$work/$side.yosys.log"; echo "$id NOT PROVED"; exit 1; }
+done
+if cmp -s <(grep -v '^#' "$work/gold.il") <(grep -v '^#' "$work/gate.il"); then
+  echo "$id EQUIVALENT (identical netlists after optimization)"
+  exit 0
+fi
+
 cat > "$work/$id.eqy" <<EQY
 [gold]
 read_slang -I $root/rtl/include --top $top $gold_files
