@@ -44,7 +44,7 @@ net=$(sed -E 's/^(assign|wire|reg)[[:space:]]+(\[[^]]*\][[:space:]]*)?//; s/[[:s
 echo "== equivalence $id ($file:$line), netlist compare"
 for side in gold gate; do
   if [ "$side" = gold ]; then files=$gold_files; else files=$gate_files; fi
-  yosys -q -p "read_slang -I $root/rtl/include --top $top $files; prep -top $top; flatten; opt -full; opt_clean -purge; attrmap -remove src; write_rtlil $work/$side.il" \
+  yosys -q -p "read_slang -I $root/rtl/include --top $top $files; prep -top $top; flatten; opt -full; opt_clean -purge; attrmap -remove src; attrmap -modattr -remove src; write_rtlil $work/$side.il" \
     > "$work/$side.yosys.log" 2>&1 || { tail -5 "$work/$side.yosys.log"; echo "$id NOT PROVED"; exit 1; }
 done
 if cmp -s <(grep -v '^#' "$work/gold.il") <(grep -v '^#' "$work/gate.il"); then
