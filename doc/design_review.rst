@@ -310,3 +310,111 @@ specification.
      - low
      - Hit bits reset to 0. HOLD_EPOCHS is at most 256.
      - Specification only.
+
+Review of the changes made during design
+----------------------------------------
+
+The rules that the unit designs added or changed (fetch control's rings and
+stop rule, the queue's decode handshake and pair rule, the cache's fill
+pipeline, the instruction cache's tail translation, kill and refill window,
+and the L0's two writes in a cycle) were reviewed again in the same way. The
+rows below keep the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - M1
+     - An override of the first entry after a restart that shortens it below
+       offset 15 leaves fetch and predecode treating it as a spilling entry,
+       so the next block starts at halfword 1 and its first instruction is
+       lost.
+     - high
+     - None yet. Only P2 overrides, and P2 is not built. When it lands, an
+       override of the first entry must also update fetch's end for it and
+       ``fetch_first_end_off`` and drop its spill state and carry.
+     - Not reachable until P2 is built (listed in the README).
+   * - M2
+     - An entry with no micro-op after a straddler (a stale L0 exit at
+       offset 0) passes the boundary check, hides its taken exit and is never
+       freed at commit, so the FTQ hangs.
+     - high
+     - The boundary check fails an entry whose end offset is below its first
+       halfword, and restarts it at the address after the previous entry.
+     - Queue unit testbench (``make test-uq``, case
+       ``empty_after_straddler``).
+   * - M3
+     - An override of an entry whose micro-ops the queue has already written
+       changes its exit after the back end has seen the old one, and no
+       redirect follows.
+     - high
+     - None yet. Only P2 overrides, and P2 is not built. When it lands, the
+       queue must write no micro-op of an entry that P2 has not passed, or P2
+       must decide the first entry before the queue takes it.
+     - Not reachable until P2 is built (listed in the README).
+   * - M4
+     - The order in which the queue advances its expected entry against a
+       same-cycle offer is not stated. No failing case was found.
+     - none
+     - None.
+     - None.
+   * - M5
+     - Fetch never looks an entry up together with an entry that ends at
+       offset 15 in the block before it, so a resident three-block loop runs
+       at 6.67 micro-ops per cycle.
+     - high
+     - None yet. The fix needs the cache to withhold lookup 1's hit when
+       lookup 0 misses, and was not made in this release.
+     - Kernel ``threeblock`` of the ``perf_uops`` measurement, listed as a
+       known issue.
+   * - M6
+     - With a two- or three-cycle ITLB, a restart on an instruction cache hit
+       reaches rename in cycle 9 or 10.
+     - high
+     - None yet. Sending the first access's ITLB request in cycle 0 from the
+       restart target would gain one cycle, at the cost of a late input on
+       the ITLB port.
+     - itlb2 and itlb3 builds of the top-level suite, listed as a known
+       issue.
+   * - M7
+     - A decode group taken in the cycle of a FENCE.I flush could complete a
+       fill after the flush, so old code could hit later.
+     - high
+     - The fill buffer takes no group in a cycle with ``rs_valid`` (the RTL
+       already did so); the specification now states it.
+     - Top-level program ``uc_fencei`` and the micro-op cache reference
+       model.
+   * - M8
+     - A kill in the cycle of a new restart could end the new restart's
+       refill priority window.
+     - high
+     - The instruction cache opens the window on the restart after any kill
+       of the same cycle, so the restart wins; the specification now states
+       it.
+     - Top-level suite (every harsh run holds restarts for a refill).
+   * - M9
+     - Entries sent to the decode path without a lookup were not counted by
+       the stop rule, so the decode path's queue of four could overflow.
+     - medium
+     - Reading the design showed that they are counted from the next cycle.
+       The rule is now stated and asserted in the fetch checker.
+     - Fetch checker in every run.
+   * - M10
+     - Whether the hits of the cycle of an epoch's three-quarter fill count,
+       and when a register read samples STATUS, were not stated.
+     - medium
+     - Hits count when the fills written before their cycle make up three
+       quarters of the epoch. A read returns STATUS of the cycle in which it
+       is accepted.
+     - Micro-op cache reference model and unit testbench.
+   * - M11
+     - The stated fill wait bound was wrong when older fills of the same set
+       or an epoch change delay the choice.
+     - low
+     - The fill sequence text in Replacement was rewritten with the waits.
+     - Micro-op cache unit testbench (fill cases).
