@@ -396,7 +396,8 @@ rows below keep the findings.
      - The instruction cache opens the window on the restart after any kill
        of the same cycle, so the restart wins; the specification now states
        it.
-     - Top-level suite (every harsh run holds restarts for a refill).
+     - No test aims at the coincidence. The prediction and fetch testbench
+       saw ten or more such cycles per seed before the rule changed.
    * - M9
      - Entries sent to the decode path without a lookup were not counted by
        the stop rule, so the decode path's queue of four could overflow.
