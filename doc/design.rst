@@ -44,12 +44,20 @@ The main BTB, TAGE, the return stack and the indirect table are not built
 yet. Until they are, P2 passes every entry that P1 writes, and the L0 is
 trained from committed update records alone.
 
-Rule for the units not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rules for the units not built yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * When P2 lands, its decision is written into the L0 through the second
   write port, which wins over an update write to the same block in the
   same cycle.
+* An override of the first entry after a restart must also update fetch's
+  end for that entry and ``fetch_first_end_off``, and drop the entry's spill
+  state and predecode's carry when its end falls below 15, so that the next
+  block starts at its own start offset.
+* The queue must write no micro-op of an entry that P2 has not passed, or P2
+  must decide the first entry after a restart before the queue takes it,
+  because an override after the back end has seen an entry's exit is never
+  redirected.
 * P2 overrides an entry before the back end can redirect it. An override in
   the cycle of a restart therefore names an entry that the restart discards
   (asserted), and the FTQ writes the override's fields without looking at
