@@ -42,13 +42,27 @@ net=$(sed -E 's/^(assign|wire|reg)[[:space:]]+(\[[^]]*\][[:space:]]*)?//; s/[[:s
 # their source attributes dropped; if the netlists then match, the mutant is
 # equivalent without a partitioned proof, which the larger units need hours for.
 echo "== equivalence $id ($file:$line), netlist compare"
+# Some units do not elaborate through read_slang in this flow; those are read
+# by the built-in Verilog front end instead, for both sides alike.
+optimize="prep -top $top; flatten; opt -full; opt_clean -purge; attrmap -remove src; attrmap -modattr -remove src"
 for side in gold gate; do
   if [ "$side" = gold ]; then files=$gold_files; else files=$gate_files; fi
-  yosys -q -p "read_slang -I $root/rtl/include --top $top $files; prep -top $top; flatten; opt -full; opt_clean -purge; attrmap -remove src; attrmap -modattr -remove src; write_rtlil $work/$side.il" \
-    > "$work/$side.yosys.log" 2>&1 || { tail -5 "$work/$side.yosys.log"; echo "$id NOT PROVED"; exit 1; }
+  yosys -q -p "read_slang -I $root/rtl/include --top $top $files; $optimize; write_rtlil $work/$side.il" \
+    > "$work/$side.yosys.log" 2>&1 ||
+    yosys -q -p "read_verilog -sv -I $root/rtl/include $files; $optimize; write_rtlil $work/$side.il" \
+      > "$work/$side.yosys.log" 2>&1 || { tail -5 "$work/$side.yosys.log"; echo "$id NOT PROVED"; exit 1; }
 done
 if cmp -s <(grep -v '^#' "$work/gold.il") <(grep -v '^#' "$work/gate.il"); then
   echo "$id EQUIVALENT (identical netlists after optimization)"
+  exit 0
+fi
+
+# Match the registers by name and prove every output and next state equal by
+# induction
+echo "== equivalence $id, induction over matched registers"
+if yosys -p "read_rtlil $work/gold.il; rename $top gold; read_rtlil $work/gate.il; rename $top gate; equiv_make gold gate equiv; hierarchy -top equiv; equiv_simple; equiv_induct; equiv_status -assert" \
+  > "$work/induct.log" 2>&1; then
+  echo "$id EQUIVALENT (induction over matched registers)"
   exit 0
 fi
 
