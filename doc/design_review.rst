@@ -27,8 +27,8 @@ does not exist yet says so.
        queue and frees its entry at once. Predictor writes only on change and
        in idle bank cycles. Two entries are kept free for a restart.
      - FTQ unit testbench (``make test-ftq``: full FTQ, redirect on the
-       youngest entry). The 1.8 taken-per-cycle test needs the micro-op cache
-       path, not built yet.
+       youngest entry) and the ``perf_taken`` measurement (2.00 taken
+       predictions per cycle, ``make test``).
    * - R2
      - A loop of one block makes pairs of equal parity, so a split rule gives
        only one taken prediction and six micro-ops per cycle.
@@ -36,17 +36,17 @@ does not exist yet says so.
      - A pair of the same block twice is kept. Both blocks use the history at
        the pair's start, so every banked table serves both with one read.
      - The prediction checker asserts the pair rule, one-block loops
-       included, in every run of ``make test``. The throughput test needs the
-       micro-op cache, not built yet.
+       included, in every run of ``make test``, programs ``l0_loops`` and
+       ``uc_bank_busy``, and kernel ``oneblock`` of the ``perf_uops``
+       measurement.
    * - R3
      - Output groups limited to two FTQ entries give 6.75 micro-ops per cycle
        on a nine-instruction loop that starts at byte 24.
      - high
      - An output group spans up to four FTQ entries, each with its own entry
        fields.
-     - Queue unit testbench (``make test-uq``, four-entry drain) and the
-       top-level suite. The 7.0 micro-ops-per-cycle test needs the micro-op
-       cache, not built yet.
+     - Queue unit testbench (``make test-uq``, four-entry drain) and kernel
+       ``nine24`` of the ``perf_uops`` measurement (``make test``).
    * - R4
      - A redirect to a 4-byte instruction at halfword 15 while a refill waits:
        the tail read loses to the refill and reaches rename in cycle 9 or
@@ -94,7 +94,8 @@ does not exist yet says so.
        successor starts at halfword 1 on either path. A fault on the tail is
        reported on the straddler with the second-half flag.
      - Top-level programs ``straddle`` and ``straddle_fault`` (page fault
-       and SLVERR on the tail). The micro-op cache half is not built yet.
+       and SLVERR on the tail) and ``uc_spill`` (successor on the other path,
+       both ways).
    * - R8
      - FENCE.I as the last instruction of entry k: a commit record and the
        flush for k corrupt the FTQ.
@@ -120,9 +121,9 @@ does not exist yet says so.
      - A translation-change flush for SFENCE.VMA and every satp or PMP
        write clears the micro-op cache. Traps and xRET are flushes that carry
        the new privilege, and entries are tagged with it.
-     - Top-level program ``satp`` (two address spaces at one virtual address,
-       user and supervisor code at one address). The micro-op cache half is
-       not built yet.
+     - Top-level programs ``satp`` and ``uc_priv`` (two address spaces at
+       one virtual address, machine, supervisor and user code at one address,
+       with the micro-op cache on).
    * - R11
      - Reference-model sequences are not exact: an eviction while a fill of
        that line waits, same-cycle read and write of a predictor row, override
@@ -131,10 +132,10 @@ does not exist yet says so.
      - Invalidation drops matching waiting fills. A lookup in the cycle of a
        write sees the old row. An override write beats an update write. One L0
        entry per block, asserted. The model follows a monitored trace.
-     - The prediction and micro-op cache models follow monitored traces in
-       every top-level run (``make test``). The micro-op cache unit testbench
-       (``make test-uc``, case inval) presents a notice for the line of a
-       waiting fill.
+     - Prediction and micro-op cache reference models, which follow every
+       top-level run; L0 unit testbench (``make test-l0``); micro-op cache
+       unit testbench (``make test-uc``, invalidation racing a waiting
+       fill).
    * - R12
      - Instruction cache and micro-op cache tags in flops break the rule that
        arrays over 4,096 bits are macros.
@@ -142,19 +143,23 @@ does not exist yet says so.
      - Instruction cache tags in eight 64 x 64 register files. Micro-op cache
        tags in sixteen 32 x 46 register files. Valid bits stay in flops.
      - ``make synth`` lists eight 64 x 64 register files and sixteen
-       64 x 256 RAMs in the instruction cache. Micro-op cache not built yet.
+       64 x 256 RAMs in the instruction cache, and sixteen 32 x 46 register
+       files and forty-eight 64 x 256 RAMs in the micro-op cache.
    * - S1
      - A linked L0 entry followed without a tag compare gives a block the
        exit of another, ending an entry inside a 4-byte instruction. The
        second half is decoded as an instruction and nothing corrects it.
      - high
-     - Port 2 compares the linked entry's block with the target. Predecode
-       checks entry starts against instruction boundaries and restarts after
-       the last whole instruction on a mismatch (design specification, rules
-       for the units not built yet).
+     - Port 2 compares the linked entry's block with the target. The queue
+       checks every continuing entry's start against the end of the previous
+       entry's last micro-op, on both paths, and restarts a failing entry at
+       that address (design specification, Entry boundary check). The check
+       sits in the queue rather than in predecode because only the queue
+       sees both paths in FTQ order.
      - The L0 checker asserts port 2's compare and the block of every link
-       in every run of ``make test``. The entry boundary check is the
-       queue's.
+       in every run of ``make test``; the L0 unit testbench (``make
+       test-l0``, link tag mismatch); the queue unit testbench (``make
+       test-uq``, boundary cases); top-level program ``l0_stale``.
    * - S2
      - An illegal instruction beyond an overridden block end stops the decode
        path although the queue trims it away. The back end sees no exception

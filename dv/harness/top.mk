@@ -71,12 +71,10 @@ TOP_KNOWN_itlb3 := latency
 #   default uop-rate:physics: the kernel's taken branch and the fall-through
 #   exit of the same block need two L0 entries and the L0 holds one per block,
 #   so every pass is redirected
-#   default uop-rate:render and uc-resident:render: the compressed loads put a
-#   store across the end of a line, and such an entry is never filled
 #   default uop-rate:threeblock: fetch never looks an entry up together with
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
-TOP_KNOWN_default   := uop-rate:physics uop-rate:render uc-resident:render uop-rate:threeblock
+TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \

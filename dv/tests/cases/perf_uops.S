@@ -21,9 +21,7 @@ main:
   fld fs4, 32(s1)
   fld fs5, 40(s1)
 
-  // Render: transform a vertex, two stores cracked into four micro-ops. The
-  // compressed loads put the first store across the end of the line, so the
-  // first block is never filled.
+  // Render: transform a vertex, two stores cracked into four micro-ops
   li a2, KERNEL_ITERS
   j af_perf_uops_render
   .balign 32
