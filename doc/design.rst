@@ -15,9 +15,16 @@ Unit            Job
 =============== =============================================================
 af_ifu          Top level. Ports, restart bus, unit wiring.
 af_regs         Register port with the CTRL, STATUS, CONFIG and ID registers.
-af_bpu          Prediction pipeline, pair formation, L0 training,
-                speculative history and checkpoints.
+af_bpu          Prediction pipeline: P1 pair formation, P2 verify and
+                override, table training, clear walk, speculative history
+                and checkpoints.
 af_l0_btb       Linked L0 BTB, 64 entries, two read ports (inside af_bpu).
+af_btb          Main BTB, 4,096 branches in two parity banks (inside
+                af_bpu).
+af_tage         Direction predictor with a bimodal base and four tagged
+                tables (inside af_bpu).
+af_itt          Indirect target table, 256 entries (inside af_bpu).
+af_ras          Return stack with per-entry checkpoints (inside af_bpu).
 af_ftq          Fetch target queue, update queue, delivery read ports.
 af_fetch        Reads two FTQ entries per cycle, looks them up in the
                 micro-op cache, sends each entry down one path, tail
@@ -39,29 +46,6 @@ af_uop_queue    48-entry micro-op queue, merge of both paths in FTQ order,
                 alignment, entry boundary check and the rename lanes.
 af_ram_*        RAM wrappers with behavioural models.
 =============== =============================================================
-
-The main BTB, TAGE, the return stack and the indirect table are not built
-yet. Until they are, P2 passes every entry that P1 writes, and the L0 is
-trained from committed update records alone.
-
-Rules for the units not built yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-* When P2 lands, its decision is written into the L0 through the second
-  write port, which wins over an update write to the same block in the
-  same cycle.
-* An override of the first entry after a restart must also update fetch's
-  end for that entry and ``fetch_first_end_off``, and drop the entry's spill
-  state and predecode's carry when its end falls below 15, so that the next
-  block starts at its own start offset.
-* The queue must write no micro-op of an entry that P2 has not passed, or P2
-  must decide the first entry after a restart before the queue takes it,
-  because an override after the back end has seen an entry's exit is never
-  redirected.
-* P2 overrides an entry before the back end can redirect it. An override in
-  the cycle of a restart therefore names an entry that the restart discards
-  (asserted), and the FTQ writes the override's fields without looking at
-  the restart.
 
 Micro-op format
 ---------------
@@ -239,7 +223,7 @@ target            39      Predicted next address after the entry (the next block
                           for a fall-through entry ending at offset 15).
 meta              32      Prediction metadata for training, opaque to the FTQ.
 hist              64      Global history before the block.
-ras               18      Return-stack checkpoint before the block.
+ras               19      Return-stack checkpoint before the block.
 ================= ======= =========================================================
 
 The FTQ keeps head (oldest live), verified (passed by P2), fetch, prefetch
@@ -266,11 +250,14 @@ k+1. A flush for entry k sets the tail to k. In both cases the verified
 pointer is set to the new tail, and the fetch and prefetch pointers to the
 new tail plus one, because fetch control starts the first entry itself (see
 Latency plan). Fetch reads an entry only below the verified pointer. An
-override of entry j sets the tail and the verified pointer to j+1.
+override of entry j rewrites j's end offset, taken, kind, target and
+metadata, sets the verified pointer to j+1, and writes P1's pair of the same
+cycle at j+1, so the tail becomes j+1 plus the entries written.
 
 Only the slots from the head up to the tail hold defined entries. P1's pair
-is written into the two slots at the tail in every cycle in which they are
-free, whether or not P1 writes, a restart or an override comes. Only the
+is written into the two slots at the tail (at j+1 in an override's cycle,
+a registered signal) in every cycle in which they are free, whether or not
+P1 writes or a restart comes. Only the
 pointers follow ``bpu_wr_valid`` and the restart, so the late restart
 signals stay off the entry write enables. A slot becomes live only when a
 P1 write moves the tail over it in the same cycle.
@@ -319,8 +306,8 @@ link_valid   1       The link names an entry.
 link         6       Index of the entry whose block is the target's block.
 ============ ======= ==============================================================
 
-Return exits take their target from the last target written, because the
-return stack is not built yet. This is a temporary rule.
+A return exit's target is the last one written. P1 uses it only to check
+port 2's link, and takes the target from the return stack.
 
 Lookup
 ~~~~~~
@@ -366,8 +353,9 @@ hw_len halfwords. The second port is off when ``DUAL_TAKEN_EN`` is 0 (not built)
 or CTRL bit 1 is set, which takes effect at the next P1 lookup.
 
 The FTQ metadata of each written entry holds the L0 hit bit
-(``AF_META_L0_HIT``) and the index of the L0 entry that predicted it
-(``AF_META_L0_IDX``, zero on a miss). Every other metadata bit is zero.
+(``AF_META_L0_HIT``), the index of the L0 entry that predicted it
+(``AF_META_L0_IDX``, zero on a miss) and the fields listed under P2
+decision.
 
 Training
 ~~~~~~~~
@@ -417,6 +405,302 @@ Whether a request changes the L0 is judged on the entries as they are,
 before the cycle's victims, as ``l0_upd_change`` reports it. A write whose
 only change was a link to the other port's victim is therefore still made,
 and leaves its entry as it was.
+
+Main predictors
+~~~~~~~~~~~~~~~
+
+The main BTB, the direction predictor (TAGE) and the indirect target table
+are looked up in P1 for the blocks that P1 writes and read in P2. Every
+table is split into an even and an odd bank by block bit 0 (PC bit 5), and
+each bank has one single-port RAM per array, so a bank does one read or one
+write per cycle. Both blocks of a pair use the history at the start of the
+pair. A pair of the same block twice reads each row once and uses it for
+both entries. In the formulas below ``B`` is the 34-bit block address,
+``b = B[33:1]`` its address inside the bank, and ``H`` the 64-bit lookup
+history. ``fold(H, L, n)`` is the exclusive OR of the n-bit chunks of
+``H[L-1:0]``, starting at bit 0, with the last chunk padded with zeros.
+
+=================== ============ ========= ==================================
+Table               Rows a bank  Row       Index and tag
+=================== ============ ========= ==================================
+BTB                 512          4 ways    set ``b[8:0]``, tag ``b[32:9]``
+Bimodal             512          32 bits   row ``b[8:0]``
+Tagged table t      256          2 slots   see below
+Indirect table      128          49 bits   see below
+=================== ============ ========= ==================================
+
+A BTB way holds one branch of any block that maps to its set.
+
+========= ====== ============================================================
+Field     Bits   Meaning
+========= ====== ============================================================
+valid     0      The way holds a branch.
+tag       24:1   ``b[32:9]`` of the branch's block.
+off       28:25  Offset of the branch's first halfword.
+kind      31:29  As ``redir_kind`` (1 to 5).
+len       33:32  Length in halfwords minus one (1 to 4 halfwords).
+target    71:34  Target bits 38:1. Not used for a return.
+========= ====== ============================================================
+
+Way w sits in bits 72w+71:72w of the 288-bit set row. Bits 255:0 of a row
+are kept in a 256 x 256 RAM and bits 287:256 in a 256 x 32 RAM, and sets
+256 to 511 in a second pair of RAMs.
+
+The bimodal row of a block holds sixteen 2-bit counters, the one for offset
+o in bits 2o+1:2o. A counter predicts taken at 2 or 3. The rows of a bank
+are kept in two 256 x 32 RAMs.
+
+The four tagged tables use history lengths L = 8, 16, 32 and 64 bits (t = 1
+to 4). The row index of table t is ``b[7:0] ^ b[15:8] ^ fold(H, L, 8)`` and
+its tag is ``b[15:8] ^ b[23:16] ^ {fold(H, L, 7), 1'b0}``. A row holds two
+slots, slot s in bits 16s+15:16s of a 256 x 32 RAM, and a useful bit per slot
+in flip-flops.
+
+========= ====== ============================================================
+Field     Bits   Meaning
+========= ====== ============================================================
+valid     0      The slot holds a branch.
+tag       8:1    Tag of the block and history.
+off       12:9   Offset of the branch's first halfword.
+ctr       15:13  Counter. Predicts taken at 4 to 7.
+========= ====== ============================================================
+
+A slot of table t hits for offset o when it is valid, its tag equals the
+lookup's tag of table t and its off equals o. When both slots hit, slot 0 is
+used. The provider of offset o is the hitting table with the highest t, and
+the alternate is the next lower hitting table, or the bimodal counter when
+there is none. A block with no tagged hit at o is predicted by its bimodal
+counter. The prediction at o is the provider's.
+
+The indirect table row index is ``b[6:0] ^ fold(H, 32, 7)`` and its tag
+``b[14:7] ^ fold(H, 32, 8)``. A row holds valid (bit 0), tag (8:1), target
+bits 38:1 (46:9) and a 2-bit confidence counter (48:47), in one 128 x 64 RAM
+per bank. It hits when valid and the tag matches.
+
+P2 decision
+~~~~~~~~~~~
+
+P2 decides each entry that P1 wrote in the cycle before, from the start
+offset s of the entry, the rows of its block, and the return-stack top that
+P1 passed for it. A branch of the block is a BTB way that is valid, whose tag
+is the block's and whose off is at or above s. It is predicted taken when its
+kind is not conditional, or when the tagged tables or the bimodal counter
+predict taken at its off. The exit is the predicted-taken branch with the
+lowest off. With an exit of length n halfwords at off o, the decision is
+end_off ``min(15, o + n - 1)``, taken, the exit's kind, and as target the
+return-stack top for a return, the indirect table's target for a jump, call
+or indirect jump when the indirect table hits, and the BTB target otherwise.
+With no exit, the decision is end_off 15, not taken, kind 0 and the next
+block at offset 0.
+
+The decision is compared with the entry as P1 wrote it, with every candidate
+target compared in parallel with the selection. Let e be the entry's
+end_off and d the decision's.
+
+================================= =========================================
+Case                              Result
+================================= =========================================
+Equal end_off, taken, kind and    The entry is passed.
+target (a not-taken entry and a
+not-taken decision compare on
+end_off alone)
+d below e                         Override: the entry takes the decision.
+d equals e, any field differs     Override: the entry takes the decision.
+d above e (the entry exits taken  Override: the entry keeps end_off e, is
+at e and the decision has no exit marked not taken with kind 0, and its
+up to e)                          target is the address of halfword e + 1 of
+                                  the block. P1 continues there with a new
+                                  entry.
+================================= =========================================
+
+An override is registered at the end of P2 and presented on
+``bpu_ovr_valid`` in the next cycle. In that cycle P1 runs from the
+override's target with the history and return stack that the entry's
+checkpoints give after its new exit, looks the L0 up with the all-tags
+compare, and its pair is written at the overridden index plus one. The pair
+that P1 made during P2 and the second entry of an overridden first entry are
+discarded, so an override costs one cycle. The overridden entry is
+verified. A passed entry is counted on ``bpu_verify`` in the cycle after P2,
+so fetch can read an entry written at the end of cycle t from cycle t + 3.
+The first entry after a restart is read earlier (see Restart), and an
+override of it is handled as described under First entry after a restart.
+
+Every override also writes the L0 through request 2 with the decision: the
+block, end_off d, kind, taken and target, and as hw_len the exit's length
+(1 for a decision without exit). P1 takes a return entry's target from the
+return stack, not from the L0 entry. It then uses port 2 only when the L0
+entry's stored target equals the return-stack top, because the link was
+made for the stored target.
+
+The metadata that P1 and P2 write into the FTQ:
+
+================== ====== ===================================================
+Field              Bits   Meaning
+================== ====== ===================================================
+AF_META_L0_HIT     0      Port 1 or port 2 hit for this entry.
+AF_META_L0_IDX     6:1    The L0 entry that predicted it, zero on a miss.
+AF_META_HIST_ADJ   7      The entry was the second of a pair whose first entry
+                          exits taken, so its lookup history is its
+                          checkpoint shifted right by two.
+AF_META_HIST_TOP   9:8    Bits 63:62 of the lookup history when HIST_ADJ is
+                          set, else zero.
+AF_META_QUIET      10     Training the decision as resolved would change no
+                          main table. Set by P2 for every entry it passes or
+                          overrides.
+================== ====== ===================================================
+
+QUIET is set for a decision without exit. For a decision with exit it is set
+when all of these hold: the exit's BTB way already has the kind, length and
+(except for a return) the decision's target; for a conditional exit, the
+provider's counter is 7 (tagged) or 3 (bimodal) and the useful bit would not
+change (the provider is the bimodal counter, or the alternate also predicts
+taken, or the useful bit is set); for a jump, call or indirect jump, the
+indirect table misses and its BTB target is the decision's target, or the
+indirect table hits with the decision's target and confidence 3. The other
+metadata bits are zero.
+
+First entry after a restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fetch control starts the first entry after a restart before P2 decides it,
+so its override arrives when the entry may already be in fetch, in
+predecode or at the queue's alignment stage (the override is presented in
+cycle 3 of the latency plan). An override of that entry can only keep or
+lower its end_off. The units then do the following.
+
+* Fetch control takes the new end_off for the entry and for
+  ``fetch_first_end_off``. When the new end_off is below 15, the entry has no
+  straddler: a tail access for it is not issued, or dropped, and its spill
+  state is cleared, so that the next block starts at its own start offset.
+* Predecode drops a carry of the entry when its new end_off is below 15.
+* The queue writes no micro-op of that entry whose offset lies above the new
+  end_off, also when it arrives in the override's cycle. A trimmed micro-op
+  with an exception tag therefore does not stop the path. The queue writes
+  no micro-op of any other entry before P2 passed it, which fetch control
+  ensures by reading only passed entries.
+* A micro-op cache fill of that entry is dropped.
+
+An override names an entry younger than any that the back end can redirect,
+because the back end sees no micro-op of an entry before it is passed or,
+for the first entry, before cycle 4. An override in the cycle of a restart
+therefore names an entry that the restart discards (asserted), the restart
+wins, and the FTQ writes the override's fields without looking at the
+restart.
+
+Return stack
+~~~~~~~~~~~~
+
+The return stack has a committed stack of 32 addresses, written in
+update-record order by committed calls (push) and returns (pop), and a
+speculative pool of 64 slots. A push allocates the slot at the write pointer
+and records the address and a link to the previous top, with a link-valid
+bit. The state that P1 works on is a checkpoint of three fields:
+
+========= ====== ============================================================
+Field     Bits   Meaning
+========= ====== ============================================================
+top       6:0    Slot of the top (pointer with wrap bit).
+wptr      13:7   Next slot to allocate (pointer with wrap bit).
+sp        18:14  Stack position of the top, modulo 32.
+========= ====== ============================================================
+
+A slot is live from its push until the committed stack takes its push, and
+slots are freed in allocation order (pointer ``bos``), one for each committed
+call. ``top`` names a live slot when ``top - bos`` is below ``wptr - bos``
+(seven-bit differences). The top address is the slot's address when top
+names a live slot, and the committed stack's entry at sp otherwise. A push
+writes slot wptr with link ``top`` and link-valid set when top names a live
+slot, then sets top to wptr and increments wptr and sp. A pop decrements sp
+and follows top's link when top names a live slot with its link valid, else
+sets top to wptr. When a slot is freed, every link that names it is cleared
+and a top that names it is set to wptr. The committed stack is circular, so
+a 33rd push overwrites the oldest address and a pop below the bottom reads
+whatever the position holds (zero after reset).
+
+P1 reads the top and the entry below it (``ras_second``) from the current
+state. An entry exiting with a call pushes the address after the call
+(exit PC plus twice the exit's hw_len); an entry exiting with a return pops.
+P1 applies the operations of both entries of its pair in order, and the
+checkpoint of entry 1 is the state after entry 0's operation. A return in
+entry 1 after a call in entry 0 takes entry 0's pushed address, and one after
+a return in entry 0 takes ``ras_second``. The restore of a redirect loads the
+checkpoint of entry k and applies the resolving instruction's operation when
+it is taken; a flush loads the checkpoint alone; an override loads the
+entry's checkpoint and applies the decision's operation. A restore wins over
+P1's operations of the same cycle. The pool cannot overflow, because at most
+40 entries are live in the FTQ and the update queue together.
+
+Training of the main tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L0 takes every record as described under Training. For the main tables a
+record is skipped when its metadata has QUIET set and its resolved exit
+equals the predicted one: both not taken, or both taken with the same kind
+and target and ``min(15, off + hw_len - 1)`` equal to the predicted end_off.
+Any other record trains the main tables in three steps, one record at a time
+and in order.
+
+1. A training lookup reads the bank of the record's block with its lookup
+   history (the checkpoint, adjusted by HIST_ADJ and HIST_TOP).
+2. In the next cycle each table computes its new rows from the rows read and
+   the record, as below, and holds them with a flag that says they differ
+   from the rows read.
+3. In a later cycle the changed rows are written, in one write cycle of the
+   bank. When no table changed, nothing is written.
+
+The BTB, with the exit of the record at off o with length n, kind k,
+direction and target T:
+
+* Taken: a way with the block's tag and off o is rewritten with kind k,
+  length n and target T (the old target for a return). Without such a way,
+  the lowest invalid way is written, else the way named by the bank's 2-bit
+  round-robin pointer, which then advances.
+* Not taken and k not conditional: a way with the block's tag and off o is
+  cleared.
+* Not taken and k conditional: nothing.
+
+The tagged tables and the bimodal counters train conditional exits alone,
+with outcome d:
+
+* The provider's counter moves one step toward d, saturating.
+* When the provider is tagged and the alternate predicts otherwise, the
+  provider's useful bit is set when the provider was right and cleared when
+  it was wrong.
+* When the provider was wrong, a slot is allocated in the lowest table above
+  the provider whose row has a slot with a clear useful bit (an invalid slot
+  first, then the lower slot), written valid with the row's tag, off o and
+  counter 4 for taken or 3 for not taken, useful bit clear. When no table
+  above the provider has such a slot, the useful bits of both slots of the
+  rows above the provider are cleared.
+* A conditional exit that has no BTB way in the training lookup trains its
+  bimodal counter alone: the counter is set to 2 when d is taken (the BTB
+  then allocates a way) and left as it is otherwise.
+* Every ``2**TAGE_U_RESET_LOG`` conditional trainings (default 2**14) clear
+  every useful bit in one cycle, together with that training's write.
+
+The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
+target equal to T increments the confidence (saturating at 3), another
+target decrements it, and at confidence 0 the target is replaced by T. On a
+miss, when T differs from the BTB target read by the training lookup (or the
+branch was not in the BTB), the row is written valid with the tag, T and
+confidence 0.
+
+A bank is free for training in a cycle when P1 reads nothing in it. A
+training lookup or write that has waited four cycles takes its bank, and P1
+writes nothing in that cycle. A lookup never meets a write of the same bank,
+because each bank has one port. The committed return stack takes every call
+and return record when the record is taken. A record is taken (``bpu_upd_take``)
+when the L0 takes it and, when it needs training of the main tables, when
+the trainer is free to start it. Record 1 is taken with record 0 only when
+both are skipped by the main tables and record 0 changes nothing in the L0.
+
+Clear walk
+~~~~~~~~~~
+
+After reset every RAM of the main tables is written with zeros, one row of
+every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. A flush
+during the walk only changes the address at which P1 starts. The useful bits
+and the round-robin pointers are reset with the other control state.
 
 Micro-op cache
 --------------
@@ -920,6 +1204,86 @@ l0_wr_alloc         2       l0     The write allocates a victim.
 Update request 1 is written only when request 0 makes no change. A
 lookup on either port sees the entries as they were before the cycle's write.
 
+Main tables
+~~~~~~~~~~~
+
+These signals are internal to ``af_bpu`` and connect it to ``af_btb``,
+``af_tage`` and ``af_itt``. Vectors per bank pack bank 0 in the lowest bits;
+per-way and per-table fields pack way or table 0 lowest inside each bank.
+Outputs named ``*_rd_*`` are valid in the cycle after the read and hold
+until the bank's next read. ``H`` is ``AF_HIST_W`` (64).
+
+=================== =========== ====== ==========================================
+Signal              Width       From   Meaning
+=================== =========== ====== ==========================================
+tbl_rd_en           2           bpu    Read bank b this cycle (a P1 or training
+                                       lookup).
+tbl_rd_block        2 x 34      bpu    Block read in bank b (its bit 0 is b).
+tbl_rd_hist         2 x H       bpu    Lookup history for bank b.
+walk_valid          1           bpu    Clear walk: write zero into row
+                                       ``walk_row`` of every RAM.
+walk_row            8           bpu
+btb_rd_hit          2 x 4       btb    Way is valid and its tag is the block's.
+btb_rd_off          2 x 4 x 4   btb
+btb_rd_kind         2 x 4 x 3   btb
+btb_rd_len          2 x 4 x 3   btb    Length in halfwords (1 to 4).
+btb_rd_target       2 x 4 x P   btb    Target (bit 0 zero).
+tage_rd_taken       2 x 16      tage   Prediction at each offset.
+tage_rd_quiet       2 x 16      tage   Training the predicted direction at this
+                                       offset would change nothing (QUIET rule).
+itt_rd_hit          2           itt
+itt_rd_target       2 x P       itt
+itt_rd_conf         2 x 2       itt
+trn_valid           1           bpu    The read data of this cycle is a training
+                                       lookup's; the tables compute and hold
+                                       their new rows.
+trn_bank            1           bpu    Bank of the training lookup.
+trn_off             4           bpu    Record exit: first halfword offset,
+trn_len             3           bpu    length, kind, direction and target.
+trn_kind            3           bpu
+trn_taken           1           bpu
+trn_target          P           bpu
+btb_wr_need         1           btb    The held BTB row differs from the one read.
+tage_wr_need        1           tage   A held bimodal or tagged row, or a useful
+                                       bit, differs.
+itt_wr_need         1           itt    The held indirect-table row differs.
+trn_wr              1           bpu    Write the held rows that differ in bank
+                                       trn_bank this cycle. Clears the need flags.
+=================== =========== ====== ==========================================
+
+The tables' RAM writes are visible as ``btb_wr_en`` (2), ``btb_wr_set`` (9)
+and ``btb_wr_data`` (288); ``bim_wr_en`` (2), ``bim_wr_row`` (9) and
+``bim_wr_data`` (32); ``tag_wr_en`` (2 x 4), ``tag_wr_row`` (4 x 8) and
+``tag_wr_data`` (4 x 32); ``useful_wr_en`` (2 x 4), ``useful_wr_row`` (4 x 8)
+and ``useful_wr_data`` (4 x 2), ``useful_clear`` (1); ``itt_wr_en`` (2),
+``itt_wr_row`` (7) and ``itt_wr_data`` (49). They are outputs of the table
+units, wired in ``af_bpu`` under these names, and carry the clear walk too.
+
+Return stack
+~~~~~~~~~~~~
+
+These signals connect ``af_bpu`` and ``af_ras``. Operations are 0 none,
+1 push and 2 pop. ``R`` is ``AF_RAS_CKPT_W`` (19).
+
+=================== ======= ====== ==================================================
+Signal              Width   From   Meaning
+=================== ======= ====== ==================================================
+ras_top             P       ras    Top address of the current state.
+ras_second          P       ras    The address below it.
+ras_ckpt            R       ras    Current state (checkpoint of P1's entry 0).
+ras_p1_valid        1       bpu    Apply ras_p1_op at the end of the cycle.
+ras_p1_op           2 x 2   bpu    Operations of P1's entries 0 and 1, in order.
+ras_p1_addr         2 x P   bpu    Addresses pushed.
+ras_ckpt1           R       ras    State after ras_p1_op of entry 0 (checkpoint
+                                   of entry 1).
+ras_fix_valid       1       bpu    Restore: load ras_fix_ckpt, apply ras_fix_op,
+ras_fix_ckpt        R       bpu    and ignore P1's operations this cycle.
+ras_fix_op          2       bpu
+ras_fix_addr        P       bpu
+ras_cmt_op          2 x 2   bpu    Committed operations of the records taken this
+ras_cmt_addr        2 x P   bpu    cycle, record 0 first.
+=================== ======= ====== ==================================================
+
 BPU to FTQ
 ~~~~~~~~~~
 
@@ -934,7 +1298,7 @@ bpu_wr_kind         2 x 3   bpu
 bpu_wr_target       2 x P   bpu
 bpu_wr_meta         2 x 32  bpu
 bpu_wr_hist         2 x 64  bpu
-bpu_wr_ras          2 x 18  bpu
+bpu_wr_ras          2 x 19  bpu
 bpu_verify          2       bpu    P2 passes this many entries (0 to 2) at the
                                    verified pointer.
 bpu_ovr_valid       1       bpu    P2 overrides entry bpu_ovr_idx: its fields are
@@ -950,10 +1314,10 @@ ftq_alloc_ok        1       ftq    An ordinary pair may be written this cycle.
 ftq_restart_ok      1       ftq    The first pair after a restart may be written.
 ftq_rs_start_pc     P       ftq    Fields of the entry named by rs_ftq_idx, read
 ftq_rs_hist         64      ftq    in cycle 0 for the restart.
-ftq_rs_ras          18      ftq
+ftq_rs_ras          19      ftq
 ftq_upd_valid       2       ftq    Update records at the update queue head (bit 1
                                    only with 0), oldest first.
-ftq_upd_rec         2 x 250 ftq    Update records (fields in af_defines.vh).
+ftq_upd_rec         2 x 251 ftq    Update records (fields in af_defines.vh).
 bpu_upd_take        2       bpu    Records taken this cycle (0 to 2).
 =================== ======= ====== =================================================
 

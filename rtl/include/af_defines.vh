@@ -26,7 +26,7 @@
 `define AF_UPDQ_DEPTH 40
 `define AF_UPDQ_CNT_W 6
 `define AF_HIST_W 64
-`define AF_RAS_CKPT_W 18
+`define AF_RAS_CKPT_W 19
 `define AF_META_W 32
 
 // Exit kinds
@@ -124,13 +124,13 @@
 `define AF_UPD_PRED_TARGET 85:47
 `define AF_UPD_META 117:86
 `define AF_UPD_HIST 181:118
-`define AF_UPD_RAS 199:182
-`define AF_UPD_TAKEN 200
-`define AF_UPD_OFF 204:201
-`define AF_UPD_HWLEN 207:205
-`define AF_UPD_KIND 210:208
-`define AF_UPD_TARGET 249:211
-`define AF_UPD_W 250
+`define AF_UPD_RAS 200:182
+`define AF_UPD_TAKEN 201
+`define AF_UPD_OFF 205:202
+`define AF_UPD_HWLEN 208:206
+`define AF_UPD_KIND 211:209
+`define AF_UPD_TARGET 250:212
+`define AF_UPD_W 251
 
 // Instruction cache geometry
 `define AF_IC_SETS 64
@@ -153,6 +153,62 @@
 // Prediction metadata fields, the rest of the field reads zero
 `define AF_META_L0_HIT 0
 `define AF_META_L0_IDX 6:1
+`define AF_META_HIST_ADJ 7
+`define AF_META_HIST_TOP 9:8
+`define AF_META_QUIET 10
+
+// Main BTB
+`define AF_BTB_SETS 512
+`define AF_BTB_SET_W 9
+`define AF_BTB_WAYS 4
+`define AF_BTB_TAG_W 24
+`define AF_BTB_WAY_BITS 72
+`define AF_BTB_ROW_W 288
+`define AF_BTB_VALID 0
+`define AF_BTB_TAG 24:1
+`define AF_BTB_OFF 28:25
+`define AF_BTB_KIND 31:29
+`define AF_BTB_LEN 33:32
+`define AF_BTB_TARGET 71:34
+
+// Direction predictor
+`define AF_BIM_ROWS 512
+`define AF_BIM_ROW_W 9
+`define AF_TAGE_TABLES 4
+`define AF_TAGE_ROWS 256
+`define AF_TAGE_IDX_W 8
+`define AF_TAGE_TAG_W 8
+`define AF_TAGE_SLOT_BITS 16
+`define AF_TAGE_VALID 0
+`define AF_TAGE_TAG 8:1
+`define AF_TAGE_OFF 12:9
+`define AF_TAGE_CTR 15:13
+
+// Indirect target table
+`define AF_ITT_ROWS 128
+`define AF_ITT_IDX_W 7
+`define AF_ITT_TAG_W 8
+`define AF_ITT_ROW_BITS 49
+`define AF_ITT_VALID 0
+`define AF_ITT_TAG 8:1
+`define AF_ITT_TARGET 46:9
+`define AF_ITT_CONF 48:47
+
+// Return stack
+`define AF_RAS_DEPTH 32
+`define AF_RAS_SP_W 5
+`define AF_RAS_SLOTS 64
+`define AF_RAS_PTR_W 7
+`define AF_RAS_TOP 6:0
+`define AF_RAS_WPTR 13:7
+`define AF_RAS_SP 18:14
+`define AF_RAS_NONE 2'd0
+`define AF_RAS_PUSH 2'd1
+`define AF_RAS_POP 2'd2
+
+// Clear walk
+`define AF_WALK_ROWS 256
+`define AF_WALK_ROW_W 8
 
 // Micro-op cache geometry
 `define AF_UC_SETS 32
