@@ -31,3 +31,12 @@ set_load 2.0 [all_outputs]
 # reset_pc is tied at the core boundary and only changes while rst_n is
 # asserted and the clock has run for many cycles, so paths from it are false.
 set_false_path -from [get_ports reset_pc*]
+
+# Reset before placement
+# The reset net reaches every register and is buffered only by placement, so
+# before placement its paths carry an unbuffered fan-out of tens of thousands
+# of loads and say nothing about the design. Synthesis sets pre_layout and
+# leaves them out; the layout times them.
+if {[info exists pre_layout] && $pre_layout} {
+  set_false_path -from [get_ports rst_n]
+}
