@@ -67,6 +67,7 @@ read_rtl -top $top -include $root/rtl/include -define AF_ASAP7_MACROS \
 
 # Constrain and build
 progress "reading constraints"
+set pre_layout 1
 read_sdc $sdc
 progress "synthesizing"
 synthesize -effort medium
