@@ -667,16 +667,32 @@ with outcome d:
   provider's useful bit is set when the provider was right and cleared when
   it was wrong.
 * When the provider was wrong, a slot is allocated in the lowest table above
-  the provider whose row has a slot with a clear useful bit (an invalid slot
-  first, then the lower slot), written valid with the row's tag, off o and
-  counter 4 for taken or 3 for not taken, useful bit clear. When no table
-  above the provider has such a slot, the useful bits of both slots of the
-  rows above the provider are cleared.
+  the provider whose row has a slot with a clear useful bit. Of the slots
+  with a clear useful bit, the lower invalid one is taken, else the lower
+  one. It is written valid with the row's tag, off o and counter 4 for taken
+  or 3 for not taken, useful bit clear. When no table above the provider has
+  such a slot, the useful bits of both slots of the rows above the provider
+  are cleared.
 * A conditional exit that has no BTB way in the training lookup trains its
   bimodal counter alone: the counter is set to 2 when d is taken (the BTB
   then allocates a way) and left as it is otherwise.
 * Every ``2**TAGE_U_RESET_LOG`` conditional trainings (default 2**14) clear
   every useful bit in one cycle, together with that training's write.
+
+A conditional training is a training lookup of a record whose kind is
+conditional (``trn_valid`` with ``trn_kind`` 1), whatever it changes and
+whether or not its exit has a BTB way. Skipped records are not counted. The
+count starts at zero after reset, and the training that brings it to
+``2**TAGE_U_RESET_LOG``, and to every multiple of it, raises
+``tage_wr_need`` even when its rows are unchanged. Its write asserts
+``useful_clear``, and every useful bit of both banks is zero after that
+cycle, including the bits that the same write changes.
+
+The rows and useful bits that a training or P2 uses are those of its lookup.
+The useful bits are taken in the cycle after the read, so a useful-bit clear
+made in the read cycle is already seen. The bimodal row, the tagged rows and
+the useful bits of both slots are computed once, from the rows read, and
+each is written only when it differs from what was read.
 
 The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
 target equal to T increments the confidence (saturating at 3), another
@@ -1243,6 +1259,8 @@ trn_len             3           bpu    length, kind, direction and target.
 trn_kind            3           bpu
 trn_taken           1           bpu
 trn_target          P           bpu
+btb_trn_hit         1           btb    In the trn_valid cycle, the training lookup
+                                       found the exit's BTB way.
 btb_wr_need         1           btb    The held BTB row differs from the one read.
 tage_wr_need        1           tage   A held bimodal or tagged row, or a useful
                                        bit, differs.
@@ -1258,6 +1276,29 @@ and ``btb_wr_data`` (288); ``bim_wr_en`` (2), ``bim_wr_row`` (9) and
 and ``useful_wr_data`` (4 x 2), ``useful_clear`` (1); ``itt_wr_en`` (2),
 ``itt_wr_row`` (7) and ``itt_wr_data`` (49). They are outputs of the table
 units, wired in ``af_bpu`` under these names, and carry the clear walk too.
+
+The direction predictor shows a training write in the cycle of ``trn_wr``.
+``bim_wr_en`` has the written bank's bit set, ``bim_wr_row`` is the block's
+``b[8:0]`` and ``bim_wr_data`` the whole new row. ``tag_wr_en`` and
+``useful_wr_en`` have bit 4b + t - 1 set for table t of bank b, and the row of
+table t is in bits 8t - 1 to 8t - 8 of ``tag_wr_row`` and ``useful_wr_row``,
+which are equal. ``useful_wr_data`` holds the two bits of a row, slot 0 in
+the lower bit. In a walk cycle every bit of ``bim_wr_en`` and ``tag_wr_en``
+is set, ``bim_wr_row`` is ``walk_row`` with bit 8 clear, every
+``tag_wr_row`` field is ``walk_row``, and the data is zero. The walk writes
+row ``walk_row`` of both bimodal RAMs of a bank, that is rows ``walk_row``
+and ``walk_row + 256``. The walk writes no useful bit.
+
+``tage_rd_quiet`` applies the QUIET rule with the predicted direction of its
+offset. For a taken prediction it is the rule of P2 decision. For a
+not-taken prediction the provider's counter, tagged or bimodal, must be 0,
+and the useful bit must not change (the provider is the bimodal
+counter, or the alternate also predicts not taken, or the useful bit is
+set). The BTB way is not part of it.
+
+The direction predictor also has the parameter ``TAGE_U_RESET_LOG``
+(default 14), the number of conditional trainings between useful-bit clears
+as a power of two.
 
 Return stack
 ~~~~~~~~~~~~
