@@ -654,10 +654,14 @@ direction and target T:
 * Taken: a way with the block's tag and off o is rewritten with kind k,
   length n and target T (the old target for a return). Without such a way,
   the lowest invalid way is written, else the way named by the bank's 2-bit
-  round-robin pointer, which then advances.
+  round-robin pointer, which then advances. A newly written way takes T also
+  for a return.
 * Not taken and k not conditional: a way with the block's tag and off o is
-  cleared.
+  cleared, which writes all 72 bits of the way with zeros.
 * Not taken and k conditional: nothing.
+
+The pointer advances when the write that used it is made, not when the row
+is held.
 
 The tagged tables and the bimodal counters train conditional exits alone,
 with outcome d:
@@ -679,11 +683,12 @@ with outcome d:
   every useful bit in one cycle, together with that training's write.
 
 The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
-target equal to T increments the confidence (saturating at 3), another
-target decrements it, and at confidence 0 the target is replaced by T. On a
-miss, when T differs from the BTB target read by the training lookup (or the
-branch was not in the BTB), the row is written valid with the tag, T and
-confidence 0.
+target equal to T increments the confidence (saturating at 3). Another
+target decrements a confidence of 1 to 3, and replaces the target by T at
+confidence 0, where the confidence stays 0. On a miss, when T differs from
+the BTB target read by the training lookup (or the branch was not in the
+BTB), the row is written valid with the tag, T and confidence 0. The BTB
+reports this comparison on ``btb_trn_hit`` and ``btb_trn_same_target``.
 
 A bank is free for training in a cycle when P1 reads nothing in it. A
 training lookup or write that has waited four cycles takes its bank, and P1
@@ -698,7 +703,9 @@ Clear walk
 ~~~~~~~~~~
 
 After reset every RAM of the main tables is written with zeros, one row of
-every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. A flush
+every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. The BTB
+clears sets ``walk_row`` and ``walk_row`` + 256 of both banks in one cycle,
+and the indirect table writes only while ``walk_row`` is below 128. A flush
 during the walk only changes the address at which P1 starts. The useful bits
 and the round-robin pointers are reset with the other control state.
 
@@ -1231,18 +1238,23 @@ btb_rd_target       2 x 4 x P   btb    Target (bit 0 zero).
 tage_rd_taken       2 x 16      tage   Prediction at each offset.
 tage_rd_quiet       2 x 16      tage   Training the predicted direction at this
                                        offset would change nothing (QUIET rule).
-itt_rd_hit          2           itt
+itt_rd_hit          2           itt    The row is valid and its tag matches.
 itt_rd_target       2 x P       itt
 itt_rd_conf         2 x 2       itt
 trn_valid           1           bpu    The read data of this cycle is a training
                                        lookup's; the tables compute and hold
                                        their new rows.
-trn_bank            1           bpu    Bank of the training lookup.
+trn_bank            1           bpu    Bank of the training lookup, held until
+                                       its write.
 trn_off             4           bpu    Record exit: first halfword offset,
 trn_len             3           bpu    length, kind, direction and target.
 trn_kind            3           bpu
 trn_taken           1           bpu
 trn_target          P           bpu
+btb_trn_hit         1           btb    In the trn_valid cycle, a valid way has
+                                       the block's tag and off trn_off.
+btb_trn_same_target 1           btb    That way's target equals trn_target (0
+                                       without such a way).
 btb_wr_need         1           btb    The held BTB row differs from the one read.
 tage_wr_need        1           tage   A held bimodal or tagged row, or a useful
                                        bit, differs.
@@ -1258,6 +1270,12 @@ and ``btb_wr_data`` (288); ``bim_wr_en`` (2), ``bim_wr_row`` (9) and
 and ``useful_wr_data`` (4 x 2), ``useful_clear`` (1); ``itt_wr_en`` (2),
 ``itt_wr_row`` (7) and ``itt_wr_data`` (49). They are outputs of the table
 units, wired in ``af_bpu`` under these names, and carry the clear walk too.
+During the walk ``btb_wr_set`` is ``walk_row`` with bit 8 clear, and the
+write also covers the set 256 above it.
+
+A unit takes only the signals it uses. ``af_btb`` takes no history, and
+``af_itt`` takes neither trn_off nor trn_len but takes ``btb_trn_hit`` and
+``btb_trn_same_target``, as does ``af_tage`` for ``btb_trn_hit``.
 
 Return stack
 ~~~~~~~~~~~~
