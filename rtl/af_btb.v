@@ -221,18 +221,19 @@ module af_btb (
   // Hold the new row until the write
   always @(posedge clk) begin
     if (trn_valid) begin
-      held_bank_reg <= trn_bank;
-      held_set_reg  <= trn_set;
-      held_row_reg  <= new_row;
+      held_set_reg <= trn_set;
+      held_row_reg <= new_row;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      need_reg   <= 1'b0;
+      held_bank_reg <= 1'b0;
+      need_reg <= 1'b0;
       rr_use_reg <= 1'b0;
     end else if (trn_valid) begin
-      need_reg   <= need;
+      held_bank_reg <= trn_bank;
+      need_reg <= need;
       rr_use_reg <= trn_taken && use_rr;
     end else if (trn_wr) begin
       need_reg   <= 1'b0;

@@ -156,16 +156,17 @@ module af_itt (
   // Hold the new row until the write
   always @(posedge clk) begin
     if (trn_valid) begin
-      held_bank_reg <= trn_bank;
-      held_idx_reg  <= trn_idx;
-      held_row_reg  <= new_row;
+      held_idx_reg <= trn_idx;
+      held_row_reg <= new_row;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      held_bank_reg <= 1'b0;
       need_reg <= 1'b0;
     end else if (trn_valid) begin
+      held_bank_reg <= trn_bank;
       need_reg <= need;
     end else if (trn_wr) begin
       need_reg <= 1'b0;
