@@ -6,6 +6,7 @@ rtl/af_ram_sp_256x32.v
 rtl/af_ram_sp_128x64.v
 rtl/af_ram_rf_32x46.v
 rtl/af_regs.v
+rtl/af_ras.v
 rtl/af_l0_btb.v
 rtl/af_bpu.v
 rtl/af_ftq_updq.v
