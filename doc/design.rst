@@ -613,22 +613,53 @@ writes slot wptr with link ``top`` and link-valid set when top names a live
 slot, then sets top to wptr and increments wptr and sp. A pop decrements sp
 and follows top's link when top names a live slot with its link valid, else
 sets top to wptr. When a slot is freed, every link that names it is cleared
-and a top that names it is set to wptr. The committed stack is circular, so
-a 33rd push overwrites the oldest address and a pop below the bottom reads
-whatever the position holds (zero after reset).
+and a top that names it is set to wptr. A live slot's valid link always
+names an older live slot (asserted), so a pop never reaches a freed slot.
+
+The committed stack has its own position, which starts at zero. A committed
+call increments the position, writes its address there and frees slot bos.
+A committed return decrements the position and writes nothing. The stack is
+circular, so a 33rd call overwrites the oldest address, and a return on an
+empty committed stack wraps the position from 0 to 31 and leaves every entry
+as it was. A pop below the bottom reads whatever the committed stack holds
+at the new sp. Every slot, link and committed entry is zero after reset, and
+so are the pointers.
 
 P1 reads the top and the entry below it (``ras_second``) from the current
-state. An entry exiting with a call pushes the address after the call
-(exit PC plus twice the exit's hw_len); an entry exiting with a return pops.
-P1 applies the operations of both entries of its pair in order, and the
-checkpoint of entry 1 is the state after entry 0's operation. A return in
-entry 1 after a call in entry 0 takes entry 0's pushed address, and one after
-a return in entry 0 takes ``ras_second``. The restore of a redirect loads the
+state. ``ras_second`` is the top address that a pop would leave: the address
+of the slot that top's link names when top names a live slot with its link
+valid, and the committed stack's entry at sp - 1 otherwise. An entry
+exiting with a call pushes the address after the call (exit PC plus twice
+the exit's hw_len); an entry exiting with a return pops. P1 applies the
+operations of both entries of its pair in order, and the checkpoint of
+entry 1 is the state after entry 0's operation. A return in entry 1 after a
+call in entry 0 takes entry 0's pushed address, and one after a return in
+entry 0 takes ``ras_second``. The restore of a redirect loads the
 checkpoint of entry k and applies the resolving instruction's operation when
 it is taken; a flush loads the checkpoint alone; an override loads the
 entry's checkpoint and applies the decision's operation. A restore wins over
-P1's operations of the same cycle. The pool cannot overflow, because at most
-40 entries are live in the FTQ and the update queue together.
+P1's operations of the same cycle. Operation code 3 is never used
+(asserted).
+
+Within a cycle the P1 operations or the restore are applied first, and the
+slots of the cycle's committed calls are freed after them. A link written in
+the same cycle that names a freed slot is therefore cleared, and a new top
+that names a freed slot is set to the new wptr. The live tests of the
+cycle's pops use bos as it was at the start of the cycle. Two committed
+operations in one cycle are applied in record order, so a call and a return
+of the same cycle leave the committed position where it was.
+
+The pool cannot overflow, because at most 40 entries are live in the FTQ and
+the update queue together, each with one push at most. With P1's pair, at
+most 42 slots are live, and ``wptr - bos`` never exceeds 42 (asserted). A
+committed call frees a slot that was allocated in an earlier cycle, so bos
+never passes wptr (asserted). The live test stays exact for a checkpoint that
+waits in the FTQ. Its wptr is at or after bos, because every committed call
+is older than the entry, and its top is at most 42 slots before its wptr
+(both asserted at every restore). Every seven-bit difference in the test
+therefore lies between -42 and 42. A top whose slot was freed after the
+checkpoint was taken gives a negative difference, which wraps above every
+live count, so the restored top reads the committed stack as it should.
 
 Training of the main tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
