@@ -51,6 +51,7 @@ module af_ftq_formal_sva (
   int           ref_updq_count;
   logic [  1:0] cmt_count;
   logic [  1:0] wr_count;
+  logic [I-1:0] wr_base;
   logic [X-1:0] rs_rel;
   logic [I-1:0] rs_ptr;
   logic [I-1:0] rs_tail;
@@ -59,6 +60,7 @@ module af_ftq_formal_sva (
   assign wr_count  = 2'(bpu_wr_valid[0]) + 2'(bpu_wr_valid[1]);
   assign rs_rel    = rs_ftq_idx - ref_head[X-1:0];
   assign rs_ptr    = ref_head + I'(rs_rel);
+  assign wr_base   = bpu_ovr_valid ? bpu_ovr_idx + 1'b1 : ref_tail;
   assign rs_tail   = !rs_flush ? rs_ptr + 1'b1 : (I'(rs_rel) > ref_tail - ref_head) ? ref_tail : rs_ptr;
 
   always_ff @(posedge clk) begin
@@ -76,7 +78,7 @@ module af_ftq_formal_sva (
         ref_verified <= rs_tail;
         ref_fetch    <= rs_tail + 1'b1;
       end else if (bpu_ovr_valid) begin
-        ref_tail     <= bpu_ovr_idx + 1'b1;
+        ref_tail     <= bpu_ovr_idx + 1'b1 + I'(wr_count);
         ref_verified <= bpu_ovr_idx + 1'b1;
         ref_fetch    <= ref_fetch + I'(fetch_ftq_take);
       end else begin
@@ -138,12 +140,12 @@ module af_ftq_formal_sva (
         end
       end
     end
-    if (rst_n && !rs_valid && !bpu_ovr_valid) begin
+    if (rst_n && !rs_valid) begin
       for (int n = 0; n < 2; n++) begin
         if (bpu_wr_valid[n]) begin
-          shadow_start_pc[X'(ref_tail[X-1:0] + n)] <= bpu_wr_start_pc[n*P+:P];
-          shadow_hist[X'(ref_tail[X-1:0] + n)]     <= bpu_wr_hist[n*H+:H];
-          shadow_ras[X'(ref_tail[X-1:0] + n)]      <= bpu_wr_ras[n*R+:R];
+          shadow_start_pc[X'(wr_base[X-1:0] + n)] <= bpu_wr_start_pc[n*P+:P];
+          shadow_hist[X'(wr_base[X-1:0] + n)]     <= bpu_wr_hist[n*H+:H];
+          shadow_ras[X'(wr_base[X-1:0] + n)]      <= bpu_wr_ras[n*R+:R];
         end
       end
     end

@@ -30,6 +30,7 @@ module af_ftq_props (
     input wire [                 2*`AF_HIST_W-1:0] bpu_wr_hist,
     input wire [             2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras,
     input wire [                              1:0] bpu_verify,
+    input wire [                              1:0] bpu_verify_quiet,
     input wire                                     bpu_ovr_valid,
     input wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
@@ -102,6 +103,8 @@ module af_ftq_props (
       .bpu_wr_hist       (bpu_wr_hist),
       .bpu_wr_ras        (bpu_wr_ras),
       .bpu_verify        (bpu_verify),
+      .bpu_verify_quiet  (bpu_verify_quiet),
+      .bpu_walk          (1'b0),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
       .bpu_ovr_end_off   (bpu_ovr_end_off),
@@ -159,7 +162,7 @@ module af_ftq_props (
   wire [1:0] wr_count = {1'b0, bpu_wr_valid[0]} + {1'b0, bpu_wr_valid[1]};
   wire [1:0] fetch_offered = {1'b0, ftq_fetch_valid[0]} + {1'b0, ftq_fetch_valid[1]};
   wire [1:0] upd_offered = {1'b0, ftq_upd_valid[0]} + {1'b0, ftq_upd_valid[1]};
-  wire       p1_write = bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid;
+  wire       p1_write = bpu_wr_valid[0] && !rs_valid;
   wire       override = bpu_ovr_valid && !rs_valid;
 
   // Commit records name the oldest fetched entries, in order
@@ -240,9 +243,13 @@ module af_ftq_props (
         ref_fetch       <= rs_tail + 1'b1;
         restart_pending <= 1'b1;
       end else if (bpu_ovr_valid) begin
-        ref_tail     <= bpu_ovr_idx + 1'b1;
+        ref_tail     <= bpu_ovr_idx + 1'b1 + wr_count;
         ref_verified <= bpu_ovr_idx + 1'b1;
         ref_fetch    <= ref_fetch + fetch_ftq_take;
+        if (bpu_wr_valid[0]) begin
+          restart_pending <= 1'b0;
+          written         <= 1'b1;
+        end
       end else begin
         ref_tail     <= ref_tail + wr_count;
         ref_verified <= ref_verified + bpu_verify;
@@ -346,8 +353,8 @@ module af_ftq_props (
   reg [P-1:0] shadow_start_pc[0:DEPTH-1];
   reg [`AF_HIST_W-1:0] shadow_hist[0:DEPTH-1];
   reg [`AF_RAS_CKPT_W-1:0] shadow_ras[0:DEPTH-1];
-  wire [X-1:0] wr_slot0 = ref_tail[X-1:0];
-  wire [X-1:0] wr_slot1 = ref_tail[X-1:0] + 1'b1;
+  wire [X-1:0] wr_slot0 = bpu_ovr_valid ? bpu_ovr_idx[X-1:0] + 1'b1 : ref_tail[X-1:0];
+  wire [X-1:0] wr_slot1 = wr_slot0 + 1'b1;
   integer slot;
   always @(posedge clk) begin
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin

@@ -36,6 +36,8 @@ module af_ftq (
     input  wire [                 2*`AF_HIST_W-1:0] bpu_wr_hist,
     input  wire [             2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras,
     input  wire [                              1:0] bpu_verify,
+    input  wire [                              1:0] bpu_verify_quiet,
+    input  wire                                     bpu_walk,
     input  wire                                     bpu_ovr_valid,
     input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input  wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
@@ -97,6 +99,7 @@ module af_ftq (
   reg  [    KIND_W-1:0] kind_reg                                  [0:DEPTH-1];
   reg  [      PC_W-1:0] target_reg                                [0:DEPTH-1];
   reg  [    META_W-1:0] meta_reg                                  [0:DEPTH-1];
+  reg                   quiet_reg                                 [0:DEPTH-1];
   reg  [    HIST_W-1:0] hist_reg                                  [0:DEPTH-1];
   reg  [     RAS_W-1:0] ras_reg                                   [0:DEPTH-1];
 
@@ -159,21 +162,23 @@ module af_ftq (
   wire restart = rs_valid;
   wire truncate = rs_valid & ~rs_flush;
   wire override = bpu_ovr_valid & ~rs_valid;
-  wire [1:0] write = bpu_wr_valid & {2{~rs_valid & ~bpu_ovr_valid}};
+  wire [1:0] write = bpu_wr_valid & {2{~rs_valid}};
 
   // Write P1's pair into the two slots at the tail whenever they are free,
   // whatever the restart, the override or P1 say. Only the pointers take the
   // late signals. A slot at or beyond the tail is dead and becomes live only
   // through a P1 write that moves the tail over it in the same cycle, so its
   // content is never seen before that write.
-  wire slot0_free = ~tail_off[PTR_W-1];
-  wire slot1_free = (tail_off <= RESTART_MAX_LIVE);
   wire [PTR_W-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
+  wire [PTR_W-1:0] wr_base = bpu_ovr_valid ? ovr_tail : tail_reg;
+  wire [PTR_W-1:0] wr_base_off = wr_base - head_reg;
+  wire slot0_free = ~wr_base_off[PTR_W-1];
+  wire slot1_free = (wr_base_off <= RESTART_MAX_LIVE);
 
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
   wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
-  wire [PTR_W-1:0] tail_plus1 = tail_reg + 1'b1;
-  wire [PTR_W-1:0] tail_plus2 = tail_reg + {{(PTR_W - 2) {1'b0}}, 2'd2};
+  wire [PTR_W-1:0] tail_plus1 = wr_base + 1'b1;
+  wire [PTR_W-1:0] tail_plus2 = wr_base + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   // Advance prefetch, never behind fetch. The result is formed for every
   // fetch take count and picked by fetch_ftq_take last, because the take
@@ -214,7 +219,7 @@ module af_ftq (
     verified_next = verified_reg + {{(PTR_W - 2) {1'b0}}, bpu_verify};
     fetch_next    = fetch_step;
     prefetch_next = prefetch_kept;
-    tail_next     = (wr_count == 2'd2) ? tail_plus2 : (wr_count == 2'd1) ? tail_plus1 : tail_reg;
+    tail_next     = (wr_count == 2'd2) ? tail_plus2 : (wr_count == 2'd1) ? tail_plus1 : wr_base;
 
     if (restart) begin
       tail_next     = rs_tail;
@@ -222,7 +227,6 @@ module af_ftq (
       fetch_next    = rs_fetch;
       prefetch_next = rs_fetch;
     end else if (override) begin
-      tail_next     = ovr_tail;
       verified_next = ovr_tail;
       prefetch_next = prefetch_ovr;
     end
@@ -249,6 +253,16 @@ module af_ftq (
         2'd1:    pick_commits = by_count[1];
         default: pick_commits = by_count[2];
       endcase
+    end
+  endfunction
+
+  // Merge the quiet bit into the metadata read at commit
+  function [META_W-1:0] with_quiet;
+    input [META_W-1:0] meta;
+    input quiet;
+    begin
+      with_quiet = meta;
+      with_quiet[`AF_META_QUIET] = quiet;
     end
   endfunction
 
@@ -292,33 +306,49 @@ module af_ftq (
       // Count the records that stay queued
       wire [UPDQ_CNT_W:0] updq_kept = {1'b0, updq_count} - {{(UPDQ_CNT_W - 1) {1'b0}}, TAKE};
 
-      // Count an override, which discards P1's pair, and a flush beyond the tail
-      wire [UPDQ_CNT_W:0] ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span};
+      // Count an override, which keeps entries up to its own and P1's pair
+      // written after it, and a flush beyond the tail
       wire [UPDQ_CNT_W:0] flush_tail_reserved = updq_kept +
           {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, tail_off};
 
+      reg [2:0] ovr_alloc_by_count;
+      reg [2:0] ovr_restart_by_count;
       reg [2:0] ovr_alloc_live;
       reg [2:0] ovr_restart_live;
       reg [2:0] flush_tail_alloc_live;
       reg [2:0] flush_tail_restart_live;
+      reg [PTR_W-1:0] ovr_span_written;
+      reg [UPDQ_CNT_W:0] ovr_reserved;
       reg [PTR_W-1:0] ovr_live;
       reg [PTR_W-1:0] flush_tail_live;
       integer commits;
+      integer ovr_writes;
 
       always @* begin
         for (commits = 0; commits < 3; commits = commits + 1) begin
-          ovr_live                         = ovr_span - commits[PTR_W-1:0];
           flush_tail_live                  = tail_off - commits[PTR_W-1:0];
-          ovr_alloc_live[commits]          = (ovr_live <= ALLOC_MAX_LIVE);
-          ovr_restart_live[commits]        = (ovr_live <= RESTART_MAX_LIVE);
           flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
           flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
         end
+        for (ovr_writes = 0; ovr_writes < 3; ovr_writes = ovr_writes + 1) begin
+          ovr_span_written = ovr_span + ovr_writes[PTR_W-1:0];
+          ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span_written};
+          for (commits = 0; commits < 3; commits = commits + 1) begin
+            ovr_live                  = ovr_span_written - commits[PTR_W-1:0];
+            ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
+            ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
+          end
+          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+              pick_commits(ovr_alloc_live, cmt_count);
+          ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+              pick_commits(ovr_restart_live, cmt_count);
+        end
       end
 
-      wire ovr_room = (ovr_reserved <= UPDQ_MAX_RESERVED);
-      wire ovr_alloc_ok = ovr_room && pick_commits(ovr_alloc_live, cmt_count);
-      wire ovr_restart_ok = ovr_room && pick_commits(ovr_restart_live, cmt_count);
+      wire ovr_alloc_ok = bpu_wr_valid[1] ? ovr_alloc_by_count[2] :
+          bpu_wr_valid[0] ? ovr_alloc_by_count[1] : ovr_alloc_by_count[0];
+      wire ovr_restart_ok = bpu_wr_valid[1] ? ovr_restart_by_count[2] :
+          bpu_wr_valid[0] ? ovr_restart_by_count[1] : ovr_restart_by_count[0];
       wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
       wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
@@ -409,8 +439,8 @@ module af_ftq (
   end
 
   // Pick the write slots
-  wire [ IDX_W-1:0] wr_slot0 = tail_reg[IDX_W-1:0];
-  wire [ IDX_W-1:0] wr_slot1 = tail_reg[IDX_W-1:0] + 1'b1;
+  wire [ IDX_W-1:0] wr_slot0 = wr_base[IDX_W-1:0];
+  wire [ IDX_W-1:0] wr_slot1 = wr_base[IDX_W-1:0] + 1'b1;
   wire [ IDX_W-1:0] rs_slot = rs_ftq_idx;
   wire [ IDX_W-1:0] ovr_slot = bpu_ovr_idx[IDX_W-1:0];
 
@@ -478,6 +508,33 @@ module af_ftq (
     end
   end
 
+  // Set the quiet bit of every entry that P2 passes, also ahead of an
+  // overridden entry, and clear it for a redirected entry, whose predicted
+  // fields now hold the resolved ones. It sits apart from the metadata
+  // because the verified entries are written in the same cycle as P1's pair.
+  wire [IDX_W-1:0] verify_slot0 = verified_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] verify_slot1 = verified_reg[IDX_W-1:0] + 1'b1;
+
+  wire verify_write = !rs_valid;
+
+  always @(posedge clk) begin
+    for (s = 0; s < DEPTH; s = s + 1) begin
+      if (redir_valid_reg && redir_slot_reg == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= 1'b0;
+      end else if (slot0_free && wr_slot0 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_wr_meta[`AF_META_QUIET];
+      end else if (slot1_free && wr_slot1 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_wr_meta[META_W+`AF_META_QUIET];
+      end else if (bpu_ovr_valid && ovr_slot == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_ovr_meta[`AF_META_QUIET];
+      end else if (verify_write && bpu_verify != 2'd0 && verify_slot0 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_verify_quiet[0];
+      end else if (verify_write && bpu_verify == 2'd2 && verify_slot1 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_verify_quiet[1];
+      end
+    end
+  end
+
   // Build update records from the head pair
   wire [IDX_W-1:0] cmt_slot0 = head_reg[IDX_W-1:0];
   wire [IDX_W-1:0] cmt_slot1 = head_reg[IDX_W-1:0] + 1'b1;
@@ -493,7 +550,7 @@ module af_ftq (
   assign upd_rec0[`AF_UPD_PRED_TAKEN]  = cmt_held0 ? redir_taken_reg : taken_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_PRED_KIND]   = cmt_held0 ? redir_kind_reg : kind_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_PRED_TARGET] = cmt_held0 ? redir_target_reg : target_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_META]        = meta_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_META]        = with_quiet(meta_reg[cmt_slot0], quiet_reg[cmt_slot0] && !cmt_held0);
   assign upd_rec0[`AF_UPD_HIST]        = hist_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_RAS]         = ras_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_TAKEN]       = cmt_taken[0];
@@ -507,7 +564,7 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_PRED_TAKEN]  = cmt_held1 ? redir_taken_reg : taken_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_PRED_KIND]   = cmt_held1 ? redir_kind_reg : kind_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_PRED_TARGET] = cmt_held1 ? redir_target_reg : target_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_META]        = meta_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_META]        = with_quiet(meta_reg[cmt_slot1], quiet_reg[cmt_slot1] && !cmt_held1);
   assign upd_rec1[`AF_UPD_HIST]        = hist_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_RAS]         = ras_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_TAKEN]       = cmt_taken[1];
@@ -532,8 +589,10 @@ module af_ftq (
 
   // Allocation state
   assign ftq_tail        = tail_reg;
-  assign ftq_alloc_ok    = alloc_ok_reg;
-  assign ftq_restart_ok  = restart_ok_reg;
+  // Offer no room during the clear walk, so that fetch control starts the
+  // first entry of a restart only once P1 can write it
+  assign ftq_alloc_ok    = alloc_ok_reg && !bpu_walk;
+  assign ftq_restart_ok  = restart_ok_reg && !bpu_walk;
 
   // Read the restart checkpoint
   assign ftq_rs_start_pc = start_pc_reg[rs_slot];

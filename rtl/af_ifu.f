@@ -12,6 +12,8 @@ rtl/af_tage_bank.v
 rtl/af_tage.v
 rtl/af_ras.v
 rtl/af_l0_btb.v
+rtl/af_bpu_p2.v
+rtl/af_bpu_train.v
 rtl/af_bpu.v
 rtl/af_ftq_updq.v
 rtl/af_ftq.v

@@ -144,6 +144,8 @@ module af_ifu #(
   wire [2*`AF_HIST_W-1:0] bpu_wr_hist;
   wire [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   wire [1:0]              bpu_verify;
+  wire [1:0]              bpu_verify_quiet;
+  wire                    bpu_walk;
   wire                    bpu_ovr_valid;
   wire [PTR_W-1:0]            bpu_ovr_idx;
   wire [3:0]              bpu_ovr_end_off;
@@ -319,6 +321,8 @@ module af_ifu #(
       .bpu_wr_hist    (bpu_wr_hist),
       .bpu_wr_ras     (bpu_wr_ras),
       .bpu_verify     (bpu_verify),
+      .bpu_verify_quiet(bpu_verify_quiet),
+      .bpu_walk       (bpu_walk),
       .bpu_ovr_valid  (bpu_ovr_valid),
       .bpu_ovr_idx    (bpu_ovr_idx),
       .bpu_ovr_end_off(bpu_ovr_end_off),
@@ -359,6 +363,8 @@ module af_ifu #(
       .bpu_wr_hist       (bpu_wr_hist),
       .bpu_wr_ras        (bpu_wr_ras),
       .bpu_verify        (bpu_verify),
+      .bpu_verify_quiet  (bpu_verify_quiet),
+      .bpu_walk          (bpu_walk),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
       .bpu_ovr_end_off   (bpu_ovr_end_off),

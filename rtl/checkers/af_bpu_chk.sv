@@ -29,6 +29,21 @@ module af_bpu_chk #(
     input logic [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras,
     input logic [                 1:0] bpu_verify,
     input logic                        bpu_ovr_valid,
+    input logic [   `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [       `AF_OFF_W-1:0] bpu_ovr_end_off,
+    input logic                        bpu_ovr_taken,
+    input logic [      `AF_KIND_W-1:0] bpu_ovr_kind,
+    input logic [        `AF_PC_W-1:0] bpu_ovr_target,
+    input logic [   `AF_FTQ_PTR_W-1:0] ftq_tail,
+    input logic [        `AF_PC_W-1:0] ras_top,
+    input logic [        `AF_PC_W-1:0] ras_second,
+    input logic                        walk_valid,
+    input logic [                 1:0] tbl_rd_en,
+    input logic [   2*`AF_BLOCK_W-1:0] tbl_rd_block,
+    input logic [    2*`AF_HIST_W-1:0] tbl_rd_hist,
+    input logic                        trn_force,
+    input logic                        trn_wr,
+    input logic                        trn_bank,
     input logic [                 1:0] ftq_upd_valid,
     input logic [     2*`AF_UPD_W-1:0] ftq_upd_rec,
     input logic [                 1:0] bpu_upd_take,
@@ -102,7 +117,6 @@ module af_bpu_chk #(
   logic [KIND_W-1:0] kind[2];
   logic [PC_W-1:0] target[2];
   logic [HIST_W-1:0] hist[2];
-  logic [RAS_W-1:0] ras[2];
   logic [`AF_META_W-1:0] meta[2];
   logic [HW_LEN_W-1:0] hw_len[2];
   logic [PC_W-1:0] exit_pc[2];
@@ -114,7 +128,6 @@ module af_bpu_chk #(
       kind[e] = bpu_wr_kind[e*KIND_W+:KIND_W];
       target[e] = bpu_wr_target[e*PC_W+:PC_W];
       hist[e] = bpu_wr_hist[e*HIST_W+:HIST_W];
-      ras[e] = bpu_wr_ras[e*RAS_W+:RAS_W];
       meta[e] = bpu_wr_meta[e*`AF_META_W+:`AF_META_W];
       // The exit instruction starts hw_len - 1 halfwords below end_off
       hw_len[e] = e == 0 ? l0_e1_hw_len : l0_e2_hw_len;
@@ -126,13 +139,38 @@ module af_bpu_chk #(
   wire [HIST_W-1:0] hist_after0 = bpu_wr_taken[0] ? taken_exit(hist[0], exit_pc[0]) : hist[0];
   wire [HIST_W-1:0] hist_after1 = bpu_wr_taken[1] ? taken_exit(hist[1], exit_pc[1]) : hist[1];
 
+  // Checkpoints and blocks of the written entries, by FTQ pointer
+  logic [HIST_W-1:0] slot_hist[64];
+  logic [BLOCK_W-1:0] slot_block[64];
+  wire [5:0] wr_base = bpu_ovr_valid ? bpu_ovr_idx + 1'b1 : ftq_tail;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      if (rst_n && !rs_valid && bpu_wr_valid[e]) begin
+        slot_hist[6'(wr_base+e)]  <= hist[e];
+        slot_block[6'(wr_base+e)] <= start_pc[e][PC_W-1:BLOCK_LSB];
+      end
+    end
+  end
+
+  // History after an override: the entry's checkpoint, shifted by its new
+  // exit when taken. The exit's in-block length is the one sent to the L0.
+  wire [HW_LEN_W-1:0] ovr_len = l0_wr_hw_len[2*HW_LEN_W+:HW_LEN_W];
+  wire [PC_W-1:0] ovr_exit_pc = {
+    slot_block[bpu_ovr_idx], bpu_ovr_end_off + 1'b1 - OFF_W'(ovr_len), 1'b0
+  };
+  wire [HIST_W-1:0] ovr_hist = bpu_ovr_taken ? taken_exit(slot_hist[bpu_ovr_idx], ovr_exit_pc) :
+      slot_hist[bpu_ovr_idx];
+
   // Expected state of the next write
   logic first_due;
   logic ckpt_live;
   logic [PC_W-1:0] exp_start;
   logic [HIST_W-1:0] exp_hist;
-  logic [RAS_W-1:0] exp_ras;
   logic [5:0] unverified;
+
+  wire [PC_W-1:0] now_start = bpu_ovr_valid ? bpu_ovr_target : exp_start;
+  wire [HIST_W-1:0] now_hist = bpu_ovr_valid ? ovr_hist : exp_hist;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +178,6 @@ module af_bpu_chk #(
       ckpt_live <= 1'b0;
       exp_start <= reset_pc;
       exp_hist <= '0;
-      exp_ras <= '0;
       unverified <= '0;
     end else if (rs_valid) begin
       first_due  <= 1'b1;
@@ -150,10 +187,12 @@ module af_bpu_chk #(
         exp_hist <= (!rs_flush && rs_taken) ? taken_exit(
             ftq_rs_hist, {ftq_rs_block, rs_pc_off, 1'b0}
         ) : ftq_rs_hist;
-        exp_ras <= ftq_rs_ras;
       end
     end else begin
       unverified <= unverified + 6'(wr_count) - 6'(bpu_verify);
+      exp_start  <= now_start;
+      exp_hist   <= now_hist;
+      if (bpu_ovr_valid) unverified <= 6'(wr_count);
       if (bpu_wr_valid[0]) begin
         first_due <= 1'b0;
         ckpt_live <= 1'b1;
@@ -166,36 +205,37 @@ module af_bpu_chk #(
   // Every antecedent also samples rst_n. disable iff sees the current value of
   // rst_n, so it misses a one-cycle reset that ends at the sampling edge.
 
-  // Writes only when the FTQ has room, never in a restart cycle
+  // Writes only when the FTQ has room, never in a restart cycle or the walk
   a_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && bpu_wr_valid[0] |-> !rs_valid && (first_due ? ftq_restart_ok : ftq_alloc_ok))
+      rst_n && bpu_wr_valid[0] |-> !rs_valid && !walk_valid && !trn_force &&
+      (first_due ? ftq_restart_ok : ftq_alloc_ok))
   else $error("af_bpu_chk: FTQ write without room");
 
   a_wr_order :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && bpu_wr_valid[1] |-> bpu_wr_valid[0])
   else $error("af_bpu_chk: entry 1 written without entry 0");
 
-  // Entries follow each other and the restart target
+  // Entries follow each other, the restart target and the override target
   a_wr_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && bpu_wr_valid[0] |-> start_pc[0] == exp_start)
-  else $error("af_bpu_chk: entry does not start where the previous prediction or restart says");
+      rst_n && bpu_wr_valid[0] |-> start_pc[0] == now_start)
+  else $error("af_bpu_chk: entry does not start where the previous prediction, restart or override says");
 
   a_pair_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && bpu_wr_valid[1] |-> start_pc[1] == target[0])
   else $error("af_bpu_chk: second entry does not start at the first entry target");
 
-  // History and return-stack checkpoints
+  // History checkpoints
   a_wr_hist0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && bpu_wr_valid[0] |-> hist[0] == exp_hist && ras[0] == exp_ras)
+      rst_n && bpu_wr_valid[0] |-> hist[0] == now_hist)
   else $error("af_bpu_chk: entry 0 checkpoint differs from the restored or shifted history");
 
   a_wr_hist1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && bpu_wr_valid[1] |-> hist[1] == hist_after0 && ras[1] == exp_ras)
+      rst_n && bpu_wr_valid[1] |-> hist[1] == hist_after0)
   else $error("af_bpu_chk: entry 1 checkpoint differs from the history after entry 0");
 
   // Pair formation
@@ -208,7 +248,20 @@ module af_bpu_chk #(
 
   wire [BLOCK_W-1:0] pc_block = start_pc[0][PC_W-1:BLOCK_LSB];
   wire [BLOCK_W-1:0] second_block = l0_e1_target[PC_W-1:BLOCK_LSB];
-  wire pair_due = l0_hit2 && (second_block[0] != pc_block[0] || second_block == pc_block);
+  wire ret0 = l0_hit1 && l0_e1_taken && l0_e1_kind == `AF_KIND_RET;
+  wire call0 = l0_hit1 && l0_e1_taken && l0_e1_kind == `AF_KIND_CALL;
+  wire ret1 = l0_e2_taken && l0_e2_kind == `AF_KIND_RET;
+  wire pair_due = l0_hit2 && (!ret0 || l0_e1_target == ras_top) &&
+      (second_block[0] != pc_block[0] || second_block == pc_block);
+  wire [PC_W-1:0] call0_push = exit_pc[0] + PC_W'({hw_len[0], 1'b0});
+  wire [PC_W-1:0] top1 = call0 ? call0_push : ret0 ? ras_second : ras_top;
+
+  logic [META_W-1:0] meta1_due;
+  always_comb begin
+    meta1_due = l0_meta(1'b1, l0_hit2_idx);
+    meta1_due[`AF_META_HIST_ADJ] = bpu_wr_taken[0];
+    meta1_due[`AF_META_HIST_TOP] = bpu_wr_taken[0] ? hist[0][HIST_W-1:HIST_W-2] : 2'b00;
+  end
 
   a_miss_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,7 +274,7 @@ module af_bpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && bpu_wr_valid[0] && l0_hit1 |->
       end_off[0] == l0_e1_end_off && bpu_wr_taken[0] == l0_e1_taken && kind[0] == l0_e1_kind &&
-      target[0] == l0_e1_target && meta[0] == l0_meta(
+      target[0] == (ret0 ? ras_top : l0_e1_target) && meta[0] == l0_meta(
       1'b1, l0_hit1_idx
   ))
   else $error("af_bpu_chk: entry 0 differs from the port-1 entry");
@@ -235,9 +288,7 @@ module af_bpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && bpu_wr_valid[1] |->
       end_off[1] == l0_e2_end_off && bpu_wr_taken[1] == l0_e2_taken && kind[1] == l0_e2_kind &&
-      target[1] == l0_e2_target && meta[1] == l0_meta(
-      1'b1, l0_hit2_idx
-  ))
+      target[1] == (ret1 ? top1 : l0_e2_target) && meta[1] == meta1_due)
   else $error("af_bpu_chk: entry 1 differs from the port-2 entry");
 
   a_port2_enable :
@@ -252,9 +303,44 @@ module af_bpu_chk #(
       l0_rd1_valid && l0_rd1_block == pc_block && l0_rd1_off == start_pc[0][BLOCK_LSB-1:1])
   else $error("af_bpu_chk: write without a lookup of its start PC");
 
+  // Both blocks are looked up in the main tables with the pair's history
+  for (genvar e = 0; e < 2; e++) begin : g_table_read
+    wire bank = start_pc[e][BLOCK_LSB];
+    a_table_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && bpu_wr_valid[e] |-> tbl_rd_en[bank] &&
+        tbl_rd_block[bank*BLOCK_W+:BLOCK_W] == start_pc[e][PC_W-1:BLOCK_LSB] &&
+        tbl_rd_hist[bank*HIST_W+:HIST_W] == hist[0])
+    else $error("af_bpu_chk: entry %0d written without its main-table lookup", e);
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    a_bank_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && tbl_rd_en[b] |-> tbl_rd_block[b*BLOCK_W] == b[0] && !walk_valid)
+    else $error("af_bpu_chk: bank %0d read a block of the other parity or during the walk", b);
+  end
+
+  a_bank_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && trn_wr |-> !tbl_rd_en[trn_bank] && !walk_valid)
+  else $error("af_bpu_chk: training write meets a read of its bank");
+
+  // The clear walk takes the first 256 cycles after reset
+  logic [8:0] walk_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_cycles <= '0;
+    else if (walk_cycles != 9'd256) walk_cycles <= walk_cycles + 1'b1;
+  end
+
+  a_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> walk_valid == (walk_cycles != 9'd256))
+  else $error("af_bpu_chk: clear walk does not take exactly 256 cycles");
+
   // Port 1 follows the link of the last entry written when that entry came
   // from a hit with a link and the L0 has not been written since, and
-  // compares all blocks otherwise
+  // compares all blocks otherwise and in an override's cycle
   logic follow_ok;
   logic [IDX_W-1:0] follow_idx;
 
@@ -262,17 +348,18 @@ module af_bpu_chk #(
     if (!rst_n || rs_valid) begin
       follow_ok <= 1'b0;
     end else if (bpu_wr_valid[0]) begin
-      follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid : l0_hit1 && l0_e1_link_valid) &&
+      follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid && !ret1 : l0_hit1 && l0_e1_link_valid && !ret0) &&
           l0_wr_valid == 2'b00;
       follow_idx <= bpu_wr_valid[1] ? l0_e2_link : l0_e1_link;
-    end else if (l0_wr_valid != 2'b00) begin
+    end else if (l0_wr_valid != 2'b00 || bpu_ovr_valid) begin
       follow_ok <= 1'b0;
     end
   end
 
   a_lookup_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && l0_rd1_valid |-> l0_rd1_cam == !follow_ok && (!follow_ok || l0_rd1_idx == follow_idx))
+      rst_n && l0_rd1_valid |-> l0_rd1_cam == (!follow_ok || bpu_ovr_valid) &&
+      (l0_rd1_cam || l0_rd1_idx == follow_idx))
   else $error("af_bpu_chk: port 1 mode differs from the link rule");
 
   // A lookup at one entry gives what the compare of all blocks would give
@@ -296,6 +383,7 @@ module af_bpu_chk #(
   else $error("af_bpu_chk: lookup at entry %0d differs from the compare of all blocks", l0_rd1_idx);
 
   // Training requests, from the update records
+  logic [1:0] skip;
   for (genvar r = 0; r < 2; r++) begin : g_train
     wire [UPD_W-1:0] rec = ftq_upd_rec[r*UPD_W+:UPD_W];
     wire [PC_W-1:0] rec_start = rec[`AF_UPD_START_PC];
@@ -303,6 +391,12 @@ module af_bpu_chk #(
     wire [4:0] rec_end = 5'(rec[`AF_UPD_OFF]) + 5'(rec[`AF_UPD_HWLEN]);
     wire [BLOCK_W-1:0] rec_block = rec_start[PC_W-1:BLOCK_LSB];
     wire [OFF_W-1:0] rec_end_off = rec_taken && rec_end < 5'd16 ? 4'(rec_end - 1'b1) : 4'd15;
+    wire [META_W-1:0] rec_meta = rec[`AF_UPD_META];
+
+    // Skip a quiet record whose resolved exit equals the predicted one
+    assign skip[r] = rec_meta[`AF_META_QUIET] && rec_taken == rec[`AF_UPD_PRED_TAKEN] &&
+        (!rec_taken || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
+         rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && rec_end_off == rec[`AF_UPD_END_OFF]));
 
     a_request :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -321,11 +415,18 @@ module af_bpu_chk #(
     else $error("af_bpu_chk: record %0d request fields differ from the training rule", r);
   end
 
-  a_p2_request_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !l0_wr_req[2])
-  else $error("af_bpu_chk: P2 write request while P2 is not built");
+  // P2's request carries the overridden entry's block and, when the entry
+  // takes the decision, the entry's new fields
+  a_p2_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> l0_wr_req[2] == bpu_ovr_valid &&
+      (!bpu_ovr_valid || l0_wr_block[2*BLOCK_W+:BLOCK_W] == slot_block[bpu_ovr_idx]) &&
+      (!bpu_ovr_valid || l0_wr_end_off[2*OFF_W+:OFF_W] != bpu_ovr_end_off ||
+       (l0_wr_taken[2] == bpu_ovr_taken && l0_wr_kind[2*KIND_W+:KIND_W] == bpu_ovr_kind &&
+        l0_wr_target[2*PC_W+:PC_W] == bpu_ovr_target)))
+  else $error("af_bpu_chk: P2 write request differs from the override");
 
-  // P2 verifies what P1 wrote, one cycle later, and nothing more
+  // P2 verifies only written entries
   a_verify_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n |-> bpu_verify <= 2'd2 && 6'(bpu_verify) <= unverified)
@@ -333,22 +434,27 @@ module af_bpu_chk #(
 
   a_verify_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !rs_valid ##1 rst_n && !rs_valid |-> bpu_verify == $past(
-      wr_count
+      rst_n && !rs_valid ##1 rst_n && !rs_valid && !bpu_ovr_valid ##1 rst_n |->
+      bpu_verify <= $past(
+      wr_count, 2
   ))
-  else $error("af_bpu_chk: P2 did not verify the entries written one cycle earlier");
+  else $error("af_bpu_chk: P2 verified more entries than P1 wrote two cycles earlier");
 
   a_restart_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && rs_valid |-> bpu_verify == 2'd0 && !bpu_ovr_valid)
-  else $error("af_bpu_chk: verify or override in a restart cycle");
+      rst_n && rs_valid |-> bpu_verify == 2'd0)
+  else $error("af_bpu_chk: verify in a restart cycle");
 
-  // Record 0 is always taken, record 1 with it only when record 0 changes nothing
+  // Record 0 is taken unless it needs the busy trainer, and record 1 with it
+  // only when both are skipped and record 0 changes nothing in the L0
   a_upd_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> bpu_upd_take == (!ftq_upd_valid[0] ? 2'd0 :
-                                 ftq_upd_valid[1] && !l0_upd_change[0] ? 2'd2 : 2'd1))
-  else $error("af_bpu_chk: update records taken against the one-write rule");
+      rst_n && !walk_valid |->
+      (bpu_upd_take != 2'd0 || !ftq_upd_valid[0] || !skip[0]) &&
+      (bpu_upd_take != 2'd2 || (skip[0] && skip[1] && !l0_upd_change[0])) &&
+      (bpu_upd_take != 2'd1 || !ftq_upd_valid[1] || !skip[0] || !skip[1] || l0_upd_change[0]) &&
+      bpu_upd_take <= 2'(ftq_upd_valid[0]) + 2'(ftq_upd_valid[1]))
+  else $error("af_bpu_chk: update records taken against the take rule");
 
 endmodule
 
@@ -379,6 +485,21 @@ bind af_bpu af_bpu_chk #(
     .bpu_wr_ras      (bpu_wr_ras),
     .bpu_verify      (bpu_verify),
     .bpu_ovr_valid   (bpu_ovr_valid),
+    .bpu_ovr_idx     (bpu_ovr_idx),
+    .bpu_ovr_end_off (bpu_ovr_end_off),
+    .bpu_ovr_taken   (bpu_ovr_taken),
+    .bpu_ovr_kind    (bpu_ovr_kind),
+    .bpu_ovr_target  (bpu_ovr_target),
+    .ftq_tail        (ftq_tail),
+    .ras_top         (ras_top),
+    .ras_second      (ras_second),
+    .walk_valid      (walk_valid),
+    .tbl_rd_en       (tbl_rd_en),
+    .tbl_rd_block    (tbl_rd_block),
+    .tbl_rd_hist     (tbl_rd_hist),
+    .trn_force       (trn_force),
+    .trn_wr          (trn_wr),
+    .trn_bank        (trn_bank),
     .ftq_upd_valid   (ftq_upd_valid),
     .ftq_upd_rec     (ftq_upd_rec),
     .bpu_upd_take    (bpu_upd_take),

@@ -17,6 +17,8 @@ module af_fetch_chk #(
     input logic [`AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
     input logic [              1:0] fetch_ftq_take,
     input logic                     bpu_ovr_valid,
+    input logic [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [    `AF_OFF_W-1:0] bpu_ovr_end_off,
     input logic                     ctrl_uc_dis,
     input logic [              1:0] fetch_uc_valid,
     input logic                     uc_fetch_ready,
@@ -76,8 +78,12 @@ module af_fetch_chk #(
   logic [PTR_W-1:0] last_idx;
   logic [BLOCK_W-1:0] last_block;
 
+  // An override discards the last access only when its entry is younger
+  wire [PTR_W-1:0] last_ovr_dist = last_idx - bpu_ovr_idx;
+  wire last_discarded = bpu_ovr_valid && last_ovr_dist != '0 && !last_ovr_dist[PTR_W-1];
+
   always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid || bpu_ovr_valid || fetch_ic_kill) begin
+    if (!rst_n || rs_valid || last_discarded || fetch_ic_kill) begin
       last_valid <= 1'b0;
       last_tail  <= 1'b0;
       last_end   <= '0;
@@ -356,6 +362,8 @@ bind af_fetch af_fetch_chk #(
     .ftq_fetch_idx       (ftq_fetch_idx),
     .fetch_ftq_take      (fetch_ftq_take),
     .bpu_ovr_valid       (bpu_ovr_valid),
+    .bpu_ovr_idx         (bpu_ovr_idx),
+    .bpu_ovr_end_off     (bpu_ovr_end_off),
     .ctrl_uc_dis         (ctrl_uc_dis),
     .fetch_uc_valid      (fetch_uc_valid),
     .uc_fetch_ready      (uc_fetch_ready),

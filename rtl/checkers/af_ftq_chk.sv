@@ -43,6 +43,8 @@ module af_ftq_chk (
   logic [PTR_W-1:0] fetch_off;
   logic [PTR_W-1:0] prefetch_off;
   logic [PTR_W-1:0] ovr_off;
+  logic [PTR_W-1:0] base_off;
+  logic [IDX_W-1:0] base_slot;
   logic [IDX_W-1:0] rs_off;
   logic [1:0] cmt_count;
   logic [1:0] wr_count;
@@ -52,6 +54,8 @@ module af_ftq_chk (
   assign fetch_off    = fetch - head;
   assign prefetch_off = prefetch - head;
   assign ovr_off      = bpu_ovr_idx - head;
+  assign base_off     = bpu_ovr_valid ? ovr_off + 1'b1 : tail_off;
+  assign base_slot    = bpu_ovr_valid ? IDX_W'(bpu_ovr_idx[IDX_W-1:0] + 1'b1) : tail[IDX_W-1:0];
   assign rs_off       = rs_ftq_idx - head[IDX_W-1:0];
   assign cmt_count    = 2'(cmt_valid[0]) + 2'(cmt_valid[1]);
   assign wr_count     = 2'(bpu_wr_valid[0]) + 2'(bpu_wr_valid[1]);
@@ -66,7 +70,7 @@ module af_ftq_chk (
       written         <= 1'b0;
     end else if (rs_valid) begin
       restart_pending <= 1'b1;
-    end else if (bpu_wr_valid[0] && !bpu_ovr_valid) begin
+    end else if (bpu_wr_valid[0]) begin
       restart_pending <= 1'b0;
       written         <= 1'b1;
     end
@@ -113,20 +117,20 @@ module af_ftq_chk (
     rs_valid && !rs_flush |-> IDX_W'(cmt_count) <= rs_off + 1'b1)
   else $error("af_ftq_chk: commit record younger than the redirected entry");
 
-  // Allocation
+  // Allocation. In an override's cycle P1's pair lands after the overridden
+  // entry.
   a_wr_order :
   assert property (@(posedge clk) disable iff (!rst_n) bpu_wr_valid[1] |-> bpu_wr_valid[0])
   else $error("af_ftq_chk: write 1 without write 0");
 
   a_wr_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |->
-      (restart_pending ? ftq_restart_ok : ftq_alloc_ok))
+    bpu_wr_valid[0] && !rs_valid |-> (restart_pending ? ftq_restart_ok : ftq_alloc_ok))
   else $error("af_ftq_chk: FTQ write while allocation is not allowed");
 
   a_wr_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_wr_valid[0] && !rs_valid && !bpu_ovr_valid |-> tail_off + PTR_W'(wr_count) <= PTR_W'(DEPTH))
+    bpu_wr_valid[0] && !rs_valid |-> base_off + PTR_W'(wr_count) <= PTR_W'(DEPTH))
   else $error("af_ftq_chk: FTQ write over a live entry");
 
   // Verify and override stay inside the written entries
@@ -167,9 +171,9 @@ module af_ftq_chk (
   // Held truncation lands alone and is read only through its bypass
   a_held_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    redir_valid && !rs_valid && !bpu_ovr_valid |->
-      (!bpu_wr_valid[0] || tail[IDX_W-1:0] != redir_slot)
-      && (!bpu_wr_valid[1] || IDX_W'(tail[IDX_W-1:0] + 1'b1) != redir_slot))
+    redir_valid && !rs_valid |->
+      (!bpu_wr_valid[0] || base_slot != redir_slot)
+      && (!bpu_wr_valid[1] || IDX_W'(base_slot + 1'b1) != redir_slot))
   else $error("af_ftq_chk: entry write on the slot of a held truncation");
 
   a_held_no_override :

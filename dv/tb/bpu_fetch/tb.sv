@@ -43,6 +43,8 @@ module tb;
   wire [2*HIST_W-1:0] bpu_wr_hist;
   wire [2*RAS_W-1:0] bpu_wr_ras;
   wire [1:0] bpu_verify;
+  wire [1:0] bpu_verify_quiet;
+  wire bpu_walk;
   wire bpu_ovr_valid;
   wire [PTR_W-1:0] bpu_ovr_idx;
   wire [3:0] bpu_ovr_end_off;
@@ -120,6 +122,8 @@ module tb;
       .bpu_wr_hist    (bpu_wr_hist),
       .bpu_wr_ras     (bpu_wr_ras),
       .bpu_verify     (bpu_verify),
+      .bpu_verify_quiet(bpu_verify_quiet),
+      .bpu_walk       (bpu_walk),
       .bpu_ovr_valid  (bpu_ovr_valid),
       .bpu_ovr_idx    (bpu_ovr_idx),
       .bpu_ovr_end_off(bpu_ovr_end_off),
@@ -223,8 +227,8 @@ module tb;
   always_comb begin
     int free;
     free = DEPTH - live(ftq_tail, q_head);
-    ftq_alloc_ok = free >= 4 && !room_stall;
-    ftq_restart_ok = free >= 2 && !room_stall;
+    ftq_alloc_ok = free >= 4 && !room_stall && !bpu_walk;
+    ftq_restart_ok = free >= 2 && !room_stall && !bpu_walk;
     // The fetch pointer runs one past the verified pointer after a restart
     ftq_fetch_valid[0] = live(q_verified, q_fetch) inside {[1 : DEPTH]};
     ftq_fetch_valid[1] = live(q_verified, q_fetch) inside {[2 : DEPTH]};
@@ -236,8 +240,12 @@ module tb;
     ftq_rs_ras = q_ras[rs_ftq_idx];
   end
 
-  // Store entries with a random return-stack checkpoint, so that its restore is
-  // visible while the predictor has no return stack of its own.
+  // Store the entries as P1 wrote them, P1's pair of an override's cycle
+  // after the overridden entry
+  logic [PTR_W-1:0] wr_base;
+  logic [P-1:0] w_start[DEPTH];
+  always_comb wr_base = bpu_ovr_valid ? bpu_ovr_idx + 1'b1 : ftq_tail;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ftq_tail <= '0;
@@ -261,6 +269,9 @@ module tb;
         q_end[rs_ftq_idx] <= rs_pc_off;
       end
     end else begin
+      // A replaced entry keeps the range that fetch control was given
+      if (bpu_ovr_valid && q_start[5'(bpu_ovr_idx)] == w_start[5'(bpu_ovr_idx)])
+        q_end[5'(bpu_ovr_idx)] <= bpu_ovr_end_off;
       for (int e = 0; e < 2; e++) begin
         if (bpu_wr_valid[e]) begin
           // Some entries are replaced by a taken-branch target with a random end,
@@ -271,22 +282,23 @@ module tb;
             // Taken exits in blocks of alternating parity, which are looked
             // up in pairs
             if (pair_mode) begin
-              pc[5] = ftq_tail[0] ^ e[0];
+              pc[5] = wr_base[0] ^ e[0];
               if (pc[4:1] == 4'd15) pc[4:1] = 4'd14;
             end
-            q_start[5'(ftq_tail+e)] <= pc;
-            q_end[5'(ftq_tail+e)]   <= ($urandom_range(1) && !pair_mode) ? 4'd15 :
+            q_start[5'(wr_base+e)] <= pc;
+            q_end[5'(wr_base+e)]   <= ($urandom_range(1) && !pair_mode) ? 4'd15 :
                                        4'($urandom_range(pc[4:1], pair_mode ? 14 : 15));
           end else begin
-            q_start[5'(ftq_tail+e)] <= bpu_wr_start_pc[e*P+:P];
-            q_end[5'(ftq_tail+e)]   <= bpu_wr_end_off[e*4+:4];
+            q_start[5'(wr_base+e)] <= bpu_wr_start_pc[e*P+:P];
+            q_end[5'(wr_base+e)]   <= bpu_wr_end_off[e*4+:4];
           end
-          q_hist[5'(ftq_tail+e)] <= bpu_wr_hist[e*HIST_W+:HIST_W];
-          q_ras[5'(ftq_tail+e)]  <= RAS_W'($urandom);
+          w_start[5'(wr_base+e)] <= bpu_wr_start_pc[e*P+:P];
+          q_hist[5'(wr_base+e)] <= bpu_wr_hist[e*HIST_W+:HIST_W];
+          q_ras[5'(wr_base+e)]  <= bpu_wr_ras[e*RAS_W+:RAS_W];
         end
       end
-      ftq_tail <= ftq_tail + PTR_W'(bpu_wr_valid[0]) + PTR_W'(bpu_wr_valid[1]);
-      q_verified <= q_verified + PTR_W'(bpu_verify);
+      ftq_tail <= wr_base + PTR_W'(bpu_wr_valid[0]) + PTR_W'(bpu_wr_valid[1]);
+      q_verified <= bpu_ovr_valid ? wr_base : q_verified + PTR_W'(bpu_verify);
       q_fetch <= q_fetch + PTR_W'(fetch_ftq_take);
       // An entry is fetched once it is accessed or hits, and every older one is
       begin
@@ -415,8 +427,8 @@ module tb;
       // Entries written in this cycle are new
       for (int e = 0; e < 2; e++) begin
         if (bpu_wr_valid[e] && !rs_valid) begin
-          q_looked[PTR_W'(ftq_tail+e)] = 1'b0;
-          q_hit[PTR_W'(ftq_tail+e)] = 1'b0;
+          q_looked[PTR_W'(wr_base+e)] = 1'b0;
+          q_hit[PTR_W'(wr_base+e)] = 1'b0;
         end
       end
 
@@ -549,10 +561,30 @@ module tb;
     end
   end
 
+  // Records that the main tables skip: quiet, and resolved as predicted
+  logic [1:0] upd_skip;
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      logic [`AF_UPD_W-1:0] rec;
+      logic [4:0] last;
+      logic [3:0] end_off;
+      rec = ftq_upd_rec[r*`AF_UPD_W+:`AF_UPD_W];
+      last = 5'(rec[`AF_UPD_OFF]) + 5'(rec[`AF_UPD_HWLEN]) - 5'd1;
+      end_off = last > 5'd15 ? 4'd15 : last[3:0];
+      upd_skip[r] = rec[`AF_UPD_META] >> `AF_META_QUIET & 1'b1 &&
+          rec[`AF_UPD_TAKEN] == rec[`AF_UPD_PRED_TAKEN] &&
+          (!rec[`AF_UPD_TAKEN] || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
+           rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && end_off == rec[`AF_UPD_END_OFF]));
+    end
+  end
+
   // Expected state
   logic [P-1:0] exp_start;
   logic [HIST_W-1:0] exp_hist;
   logic [RAS_W-1:0] exp_ras;
+  logic exp_ras_known;
+  logic [5:0] take_wait;
+  int overrides;
   logic exp_ckpt;
   logic [1:0] exp_priv;
   logic [PTR_W-1:0] exp_idx;
@@ -584,6 +616,8 @@ module tb;
       exp_start <= reset_pc;
       exp_hist <= '0;
       exp_ras <= '0;
+      exp_ras_known <= 1'b1;
+      take_wait <= '0;
       exp_ckpt <= 1'b0;
       exp_priv <= `AF_PRIV_M;
       exp_idx <= '0;
@@ -591,11 +625,19 @@ module tb;
       first_end_due <= 1'b0;
       last_end15 <= 1'b0;
     end else begin
-      // Update take: record 0 always, record 1 only with it. Whether record 1
-      // goes along depends on the L0 contents, which the bound checker follows.
-      if (bpu_upd_take != (ftq_upd_valid[0] ? 2'd1 : 2'd0) &&
-          !(bpu_upd_take == 2'd2 && ftq_upd_valid == 2'b11))
-        fail($sformatf("bpu_upd_take %0d for records %b", bpu_upd_take, ftq_upd_valid));
+      // Update take: a record that the main tables skip is always taken, one
+      // that trains them waits for the trainer, and record 1 goes along only
+      // when both are skipped. Whether the L0 lets record 1 go along depends
+      // on its contents, which the bound checker follows.
+      // No record is taken during the clear walk
+      if (bpu_upd_take > 2'(ftq_upd_valid[0]) + 2'(ftq_upd_valid[1]) ||
+          (bpu_walk && bpu_upd_take != 2'd0) ||
+          (!bpu_walk && ftq_upd_valid[0] && upd_skip[0] && bpu_upd_take == 2'd0) ||
+          (bpu_upd_take == 2'd2 && !(upd_skip[0] && upd_skip[1])))
+        fail($sformatf("bpu_upd_take %0d for records %b skipped %b", bpu_upd_take, ftq_upd_valid,
+                       upd_skip));
+      take_wait <= (!bpu_walk && ftq_upd_valid[0] && bpu_upd_take == 2'd0) ? take_wait + 1'b1 : '0;
+      if (take_wait > 6'd20) fail("a record waited more than 20 cycles for the trainer");
 
       // Privilege
       if (cur_priv !== exp_priv) fail($sformatf("cur_priv %0d, expected %0d", cur_priv, exp_priv));
@@ -609,6 +651,8 @@ module tb;
               q_hist[rs_ftq_idx], {q_start[rs_ftq_idx][P-1:5], rs_pc_off, 1'b0}
           ) : q_hist[rs_ftq_idx];
           exp_ras <= q_ras[rs_ftq_idx];
+          exp_ras_known <= rs_flush || !rs_taken ||
+              !(rs_kind inside {`AF_KIND_CALL, `AF_KIND_RET});
         end
         exp_idx <= rs_flush ? rs_ptr : rs_ptr + 1'b1;
         exp_first_due <= 1'b1;
@@ -617,6 +661,11 @@ module tb;
         last_end15 <= 1'b0;
         if (bpu_wr_valid != 2'b00) fail("write in a restart cycle");
       end else begin
+        logic [P-1:0] s;
+        logic [HIST_W-1:0] h;
+        logic [RAS_W-1:0] r;
+        logic rk;
+        int ob;
         // BPU writes. An entry that missed in the L0 is a fall-through block. A
         // hit predicts the trained exit of its program block. A pair needs its
         // second block on the other parity or on the same block.
@@ -626,11 +675,36 @@ module tb;
         if (bpu_wr_valid == 2'b11 && bpu_wr_start_pc[P+5] == bpu_wr_start_pc[5] &&
             bpu_wr_start_pc[2*P-1:P+5] != bpu_wr_start_pc[P-1:5])
           fail("pair of two different blocks of equal parity");
+        // An override restarts P1 at its target, with the overridden entry's
+        // checkpoints after its new exit. A taken exit of a program block is
+        // the one its records train.
+        s = exp_start;
+        h = exp_hist;
+        r = exp_ras;
+        rk = exp_ras_known;
+        if (bpu_ovr_valid) begin
+          if ($test$plusargs("trace"))
+            $display("%0d override %0d end %0d taken %0d kind %0d target %h", cycle, bpu_ovr_idx,
+                     bpu_ovr_end_off, bpu_ovr_taken, bpu_ovr_kind, bpu_ovr_target);
+          ob = prog_index(w_start[5'(bpu_ovr_idx)]);
+          overrides <= overrides + 1;
+          s = bpu_ovr_target;
+          h = q_hist[5'(bpu_ovr_idx)];
+          r = q_ras[5'(bpu_ovr_idx)];
+          rk = !bpu_ovr_taken || !(bpu_ovr_kind inside {`AF_KIND_CALL, `AF_KIND_RET});
+          if (bpu_ovr_taken) begin
+            if (ob < 0) fail($sformatf("override to a taken exit in untrained block %h",
+                                       w_start[5'(bpu_ovr_idx)]));
+            else h = hist_taken(h, prog_pc(ob, prog_off[ob]));
+          end
+          // Only a conditional exit keeps the BTB target. A return takes the
+          // stack top, and the indirect table, whose short tags alias across
+          // blocks, may give a jump or call another trained target.
+          if (bpu_ovr_taken && ob >= 0 && (bpu_ovr_kind !== prog_kind[ob] ||
+              (prog_kind[ob] == `AF_KIND_COND && bpu_ovr_target !== prog_target[ob])))
+            fail($sformatf("override of %h does not take its trained exit", w_start[5'(bpu_ovr_idx)]));
+        end
         if (bpu_wr_valid[0]) begin
-          logic [P-1:0] s;
-          logic [HIST_W-1:0] h;
-          s = exp_start;
-          h = exp_hist;
           exp_ckpt <= 1'b1;
           for (int e = 0; e < 2; e++) begin
             if (bpu_wr_valid[e]) begin
@@ -642,6 +716,10 @@ module tb;
               logic hit;
               int b;
               start = bpu_wr_start_pc[e*P+:P];
+              if ($test$plusargs("trace"))
+                $display("%0d write %0d start %h end %0d taken %0d kind %0d target %h hist %h",
+                         cycle, wr_base + e, start, bpu_wr_end_off[e*4+:4], bpu_wr_taken[e],
+                         bpu_wr_kind[e*3+:3], bpu_wr_target[e*P+:P], bpu_wr_hist[e*HIST_W+:HIST_W]);
               end_off = bpu_wr_end_off[e*4+:4];
               taken = bpu_wr_taken[e];
               kind = bpu_wr_kind[e*3+:3];
@@ -659,24 +737,36 @@ module tb;
               end else if (b < 0 || !prog_writes[b]) begin
                 fail($sformatf("entry %0d hit on %h, which no record trains", e, s));
               end else begin
-                if (end_off !== prog_end(
+                // A return takes its target from the return stack. P2 also
+                // writes the L0, and a decision with no exit (a conditional
+                // exit predicted not taken, or a start offset above the exit)
+                // leaves a fall-through entry of the block.
+                logic fall;
+                fall = end_off === 4'd15 && taken === 1'b0 && kind === `AF_KIND_NONE &&
+                    target === next_block(s);
+                if (!fall && (end_off !== prog_end(
                         b
                     ) || taken !== prog_taken[b] ||
                         kind !== (prog_taken[b] ? prog_kind[b] : `AF_KIND_NONE) ||
-                        target !== (prog_taken[b] ? prog_target[b] : next_block(
+                        (!(prog_taken[b] && prog_kind[b] == `AF_KIND_RET) &&
+                         target !== (prog_taken[b] ? prog_target[b] : next_block(
                         s
-                    )))
+                    )))))
                   fail($sformatf("entry %0d at %h does not predict its trained exit", e, s));
-                if (s[4:1] > prog_end(b)) fail($sformatf("entry %0d hit beyond its end", e));
-                if (bpu_wr_meta[e*`AF_META_W+:`AF_META_W] & ~32'h7f)
+                if (!fall && s[4:1] > prog_end(b)) fail($sformatf("entry %0d hit beyond its end", e));
+                if (bpu_wr_meta[e*`AF_META_W+:`AF_META_W] & ~32'h3ff)
                   fail("metadata beyond the L0 fields");
               end
               if (bpu_wr_hist[e*HIST_W+:HIST_W] !== h)
                 fail($sformatf("entry %0d hist %h, expected %h", e, bpu_wr_hist[e*HIST_W+:HIST_W], h
                      ));
-              if (bpu_wr_ras[e*RAS_W+:RAS_W] !== exp_ras)
+              // The return-stack position and write pointer pass through a
+              // restore and every entry without a call or return. The top
+              // moves also when a committed call frees the slot it names.
+              if (rk && bpu_wr_ras[e*RAS_W+7+:RAS_W-7] !== r[RAS_W-1:7])
                 fail($sformatf(
-                     "entry %0d ras %h, expected %h", e, bpu_wr_ras[e*RAS_W+:RAS_W], exp_ras));
+                     "entry %0d ras %h, expected %h", e, bpu_wr_ras[e*RAS_W+:RAS_W], r));
+              if (taken && kind inside {`AF_KIND_CALL, `AF_KIND_RET}) rk = 1'b0;
               // A taken exit shifts in the hash of its own first halfword
               if (hit && taken) h = hist_taken(h, prog_pc(b, prog_off[b]));
               s = target;
@@ -685,9 +775,11 @@ module tb;
             end
           end
           if (bpu_wr_valid[1]) pairs <= pairs + 1;
-          exp_start <= s;
-          exp_hist  <= h;
         end
+        exp_start <= s;
+        exp_hist <= h;
+        exp_ras <= r;
+        exp_ras_known <= rk;
 
         // Step the expected entry past hits, which take no access
         begin
@@ -873,6 +965,7 @@ module tb;
     hits = 0;
     pairs = 0;
     train_on = 1'b0;
+    overrides = 0;
     make_program();
     accesses = 0;
     tails = 0;
@@ -889,13 +982,15 @@ module tb;
     $display("tb: DUAL_TAKEN_EN %0d, seed-driven random traffic", DUAL_TAKEN_EN);
     $display("tb: reset, fetch from reset_pc %h", reset_pc);
     do_reset(4);
-    // The first write comes in the second cycle after reset
-    #1;
-    if (bpu_wr_valid !== 2'b00) fail("write in the first cycle after reset");
-    @(posedge clk);
+    // The first write comes right after the 256 cycles of the clear walk
+    for (int c = 0; c < 256; c++) begin
+      #1;
+      if (bpu_wr_valid !== 2'b00) fail($sformatf("write in cycle %0d of the clear walk", c));
+      @(posedge clk);
+    end
     #1;
     if (bpu_wr_valid[0] !== 1'b1 || bpu_wr_start_pc[P-1:0] !== reset_pc)
-      fail("no write at reset_pc in the second cycle after reset");
+      fail("no write at reset_pc in the first cycle after the clear walk");
     wait_cycles(60);
 
     $display("tb: steady sequential fetch, one access per cycle");
@@ -1011,6 +1106,7 @@ module tb;
         writes, hits, pairs, accesses, tails, restarts, errors);
     $display("tb: %0d lookups, %0d micro-op cache hits, %0d first hits with kill", lookups, uc_hits,
              kills);
+    $display("tb: %0d P2 overrides", overrides);
     // Checker assertions report through $error and the exit status
     if (ok) $display("tb: testbench checks passed");
     else $fatal(1, "tb: testbench checks failed");

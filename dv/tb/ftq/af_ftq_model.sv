@@ -46,6 +46,7 @@ package af_ftq_model_pkg;
     bit [1:0] wr_valid;
     entry_t   wr[2];
     bit [1:0] verify;
+    bit [1:0] verify_quiet;
     bit       ovr_valid;
     bit [5:0] ovr_idx;
     entry_t   ovr;
@@ -192,6 +193,8 @@ package af_ftq_model_pkg;
       if (s.rs_valid) begin
         if (!s.rs_flush) begin
           s5               = int'(k % DEPTH);
+          // The redirected entry is trained, so it loses its quiet bit
+          slot[s5].meta[`AF_META_QUIET] = 0;
           slot[s5].end_off = s.rs_exit.pc_off;
           slot[s5].taken   = s.rs_exit.taken;
           slot[s5].kind    = s.rs_exit.kind;
@@ -208,6 +211,9 @@ package af_ftq_model_pkg;
         fetch    = fetch + s.fetch_take;
         prefetch = prefetch + s.pf_take;
         if (prefetch < fetch) prefetch = fetch;
+        // Passed entries take their quiet bits, also ahead of an override
+        for (int i = 0; i < int'(s.verify); i++)
+          slot[int'((verified + i) % DEPTH)].meta[`AF_META_QUIET] = s.verify_quiet[i];
         if (s.ovr_valid) begin
           j                = pos_of_ptr(s.ovr_idx);
           s5               = int'(j % DEPTH);
@@ -220,18 +226,19 @@ package af_ftq_model_pkg;
           verified         = j + 1;
           if (prefetch > tail) prefetch = tail;
         end else begin
-          for (int i = 0; i < 2; i++) begin
-            if (s.wr_valid[i]) begin
-              if (tail - head >= DEPTH) violation("write over a live entry");
-              s5        = int'(tail % DEPTH);
-              slot[s5]  = s.wr[i];
-              known[s5] = 1;
-              tail++;
-              written         = 1;
-              restart_pending = 0;
-            end
-          end
           verified = verified + s.verify;
+        end
+        // P1's pair follows the tail, or the overridden entry
+        for (int i = 0; i < 2; i++) begin
+          if (s.wr_valid[i]) begin
+            if (tail - head >= DEPTH) violation("write over a live entry");
+            s5        = int'(tail % DEPTH);
+            slot[s5]  = s.wr[i];
+            known[s5] = 1;
+            tail++;
+            written         = 1;
+            restart_pending = 0;
+          end
         end
       end
 

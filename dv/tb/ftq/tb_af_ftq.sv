@@ -44,6 +44,7 @@ module tb_af_ftq;
   logic [     2*`AF_HIST_W-1:0] bpu_wr_hist;
   logic [ 2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   logic [                  1:0] bpu_verify;
+  logic [                  1:0] bpu_verify_quiet;
   logic                         bpu_ovr_valid;
   logic [            PTR_W-1:0] bpu_ovr_idx;
   logic [                  3:0] bpu_ovr_end_off;
@@ -104,6 +105,8 @@ module tb_af_ftq;
       .bpu_wr_hist       (bpu_wr_hist),
       .bpu_wr_ras        (bpu_wr_ras),
       .bpu_verify        (bpu_verify),
+      .bpu_verify_quiet  (bpu_verify_quiet),
+      .bpu_walk          (1'b0),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
       .bpu_ovr_end_off   (bpu_ovr_end_off),
@@ -242,6 +245,7 @@ module tb_af_ftq;
     s.wr[0]       = random_entry();
     s.wr[1]       = random_entry();
     s.verify      = 0;
+    s.verify_quiet = 2'($urandom);
     s.ovr_valid   = 0;
     s.ovr_idx     = $urandom;
     s.ovr         = random_entry();
@@ -355,6 +359,7 @@ module tb_af_ftq;
     cmt_valid       = s.cmt_valid;
     bpu_wr_valid    = s.wr_valid;
     bpu_verify      = s.verify;
+    bpu_verify_quiet = s.verify_quiet;
     bpu_ovr_valid   = s.ovr_valid;
     bpu_ovr_idx     = s.ovr_idx;
     bpu_ovr_end_off = s.ovr.end_off;
