@@ -11,6 +11,9 @@ module af_uop_queue #(
     input  wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
     input  wire                                     bpu_ovr_valid,
     input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input  wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
+    input  wire                                     bpu_ovr_taken,
+    input  wire [                     `AF_PC_W-1:0] bpu_ovr_target,
 
     // Decode path
     input  wire                                     dec_uq_valid,
@@ -258,10 +261,13 @@ module af_uop_queue #(
 
   assign uq_align_idx = {uc_idx1, uc_idx0, dec_uq_ftq_idx};
 
-  wire [OFF_W-1:0] dec_end = ftq_align_end_off[OFF_W-1:0];
+  // A group that arrives in the cycle of its entry's override is trimmed to
+  // the new end. The FTQ read shows the old fields until the cycle after.
+  wire dec_ovr = bpu_ovr_valid && (bpu_ovr_idx == dec_uq_ftq_idx);
+  wire [OFF_W-1:0] dec_end = dec_ovr ? bpu_ovr_end_off : ftq_align_end_off[OFF_W-1:0];
   wire [OFF_W-1:0] uc_end0 = ftq_align_end_off[2*OFF_W-1:OFF_W];
   wire [OFF_W-1:0] uc_end1 = ftq_align_end_off[3*OFF_W-1:2*OFF_W];
-  wire dec_taken = ftq_align_taken[0];
+  wire dec_taken = dec_ovr ? bpu_ovr_taken : ftq_align_taken[0];
   wire uc_taken0 = ftq_align_taken[1];
   wire uc_taken1 = ftq_align_taken[2];
 
@@ -515,6 +521,8 @@ module af_uop_queue #(
       .win_data        (window_read)
   );
 
+  integer slot;
+
   // Form a group of up to four entries from the registered head window, so
   // the FTQ reads behind uq_grp_idx start from a register
   reg     [        LANES-1:0] store_take;
@@ -749,6 +757,16 @@ module af_uop_queue #(
     bnd_target_reg <= bnd_target_next;
   end
 
+  // Take an override's target for its entry in a group formed in the
+  // override's cycle, because the FTQ read shows the old target then
+  reg [ENTRIES*PC_W-1:0] grp_target;
+  always @* begin
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      grp_target[slot*PC_W+:PC_W] = (bpu_ovr_valid && uq_grp_idx[slot*PTR_W+:PTR_W] == bpu_ovr_idx) ?
+          bpu_ovr_target : ftq_grp_target[slot*PC_W+:PC_W];
+    end
+  end
+
   // Output data registers hold while the lanes stall
   always @(posedge clk) begin
     if (out_free) begin
@@ -757,11 +775,10 @@ module af_uop_queue #(
       out_last_reg         <= form_last;
       out_taken_reg        <= form_taken;
       out_grp_start_pc_reg <= ftq_grp_start_pc;
-      out_grp_target_reg   <= ftq_grp_target;
+      out_grp_target_reg   <= grp_target;
     end
   end
 
-  integer slot;
   always @(posedge clk) begin
     if (out_free) begin
       for (slot = 0; slot < ENTRIES; slot = slot + 1) begin

@@ -9,9 +9,11 @@ module af_uop_queue_chk (
     input logic [                            `AF_FTQ_PTR_W-1:0] ftq_tail,
     input logic                                                 bpu_ovr_valid,
     input logic [                            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [                                `AF_OFF_W-1:0] bpu_ovr_end_off,
     input logic                                                 dec_uq_valid,
     input logic                                                 uq_dec_ready,
     input logic                                                 uq_dec_take,
+    input logic [                  `AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
     input logic [                            `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
     input logic                                                 dec_uq_entry_done,
     input logic [                                          1:0] uc_uq_valid,
@@ -262,6 +264,25 @@ module af_uop_queue_chk (
       youngest_q, bpu_ovr_idx
   ));
 
+  // A group written in the cycle of its entry's override keeps nothing past
+  // the new end, so a trimmed exception tag cannot stop the path
+  logic ovr_trim_ok;
+  always_comb begin
+    ovr_trim_ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (keep_wide[lane] && dec_uq_uop[lane*`AF_UOP_W+102+:`AF_OFF_W] > bpu_ovr_end_off) ovr_trim_ok = 1'b0;
+    end
+  end
+
+  a_override_trim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uq_dec_take && bpu_ovr_valid && dec_uq_ftq_idx == bpu_ovr_idx |-> ovr_trim_ok)
+  else $error("af_uop_queue_chk: micro-op past the new end of an entry overridden in its write cycle");
+
+  c_override_trim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      uq_dec_take && bpu_ovr_valid && dec_uq_ftq_idx == bpu_ovr_idx);
+
   // Check the head window against the store for every live lane
   localparam int SLOT_W = `AF_UOP_W + PTR_W + 3;
   logic window_match;
@@ -308,9 +329,11 @@ bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
     .ftq_tail         (ftq_tail),
     .bpu_ovr_valid    (bpu_ovr_valid),
     .bpu_ovr_idx      (bpu_ovr_idx),
+    .bpu_ovr_end_off  (bpu_ovr_end_off),
     .dec_uq_valid     (dec_uq_valid),
     .uq_dec_ready     (uq_dec_ready),
     .uq_dec_take      (uq_dec_take),
+    .dec_uq_uop       (dec_uq_uop),
     .dec_uq_ftq_idx   (dec_uq_ftq_idx),
     .dec_uq_entry_done(dec_uq_entry_done),
     .uc_uq_valid      (uc_uq_valid),

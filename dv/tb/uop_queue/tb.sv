@@ -21,6 +21,9 @@ module tb;
   logic [      PTR_W-1:0] ftq_tail = '0;
   logic                   bpu_ovr_valid = 1'b0;
   logic [      PTR_W-1:0] bpu_ovr_idx = '0;
+  logic [            3:0] bpu_ovr_end_off = '0;
+  logic                   bpu_ovr_taken = 1'b0;
+  logic [       PC_W-1:0] bpu_ovr_target = '0;
   logic                   dec_uq_valid = 1'b0;
   logic                   uq_dec_ready;
   logic                   uq_dec_take;
@@ -72,6 +75,9 @@ module tb;
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
+      .bpu_ovr_end_off  (bpu_ovr_end_off),
+      .bpu_ovr_taken    (bpu_ovr_taken),
+      .bpu_ovr_target   (bpu_ovr_target),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
       .uq_dec_take      (uq_dec_take),
@@ -111,20 +117,34 @@ module tb;
       .m_grp_target     (m_grp_target)
   );
 
-  // FTQ model, indexed by the six-bit pointer
+  // FTQ model, indexed by the six-bit pointer. The arrays hold the fields as
+  // the specification sees them. The FTQ writes an override at the end of its
+  // cycle, so its read ports show the old fields of the overridden entry in
+  // that cycle.
   logic [     3:0] ftq_end_off [64];
   logic            ftq_taken   [64];
   logic [PC_W-1:0] ftq_start_pc[64];
   logic [PC_W-1:0] ftq_target  [64];
+  logic [     3:0] ovr_old_end_off;
+  logic            ovr_old_taken;
+  logic [PC_W-1:0] ovr_old_target;
 
   always_comb begin
     for (int port = 0; port < 3; port++) begin
-      ftq_align_end_off[port*4+:4] = ftq_end_off[uq_align_idx[port*PTR_W+:PTR_W]];
-      ftq_align_taken[port]        = ftq_taken[uq_align_idx[port*PTR_W+:PTR_W]];
+      logic [PTR_W-1:0] idx;
+      idx = uq_align_idx[port*PTR_W+:PTR_W];
+      ftq_align_end_off[port*4+:4] = ftq_end_off[idx];
+      ftq_align_taken[port]        = ftq_taken[idx];
+      if (bpu_ovr_valid && idx == bpu_ovr_idx) begin
+        ftq_align_end_off[port*4+:4] = ovr_old_end_off;
+        ftq_align_taken[port]        = ovr_old_taken;
+      end
     end
     for (int slot = 0; slot < ENTRIES; slot++) begin
       ftq_grp_start_pc[slot*PC_W+:PC_W] = ftq_start_pc[uq_grp_idx[slot*PTR_W+:PTR_W]];
       ftq_grp_target[slot*PC_W+:PC_W]   = ftq_target[uq_grp_idx[slot*PTR_W+:PTR_W]];
+      if (bpu_ovr_valid && uq_grp_idx[slot*PTR_W+:PTR_W] == bpu_ovr_idx)
+        ftq_grp_target[slot*PC_W+:PC_W] = ovr_old_target;
     end
   end
 
@@ -415,6 +435,32 @@ module tb;
     flush_delay    = -1;
   endtask
 
+  // Present an override of an entry, with its new end and a taken exit
+  task automatic override_entry(logic [PTR_W-1:0] idx, int new_end);
+    ovr_old_end_off = ftq_end_off[idx];
+    ovr_old_taken   = ftq_taken[idx];
+    ovr_old_target  = ftq_target[idx];
+    bpu_ovr_valid   = 1'b1;
+    bpu_ovr_idx     = idx;
+    bpu_ovr_end_off = new_end[3:0];
+    bpu_ovr_taken   = 1'b1;
+    ftq_end_off[idx] = new_end[3:0];
+    ftq_taken[idx]   = 1'b1;
+    ftq_target[idx]  = {$urandom(), $urandom()};
+    ftq_target[idx][0] = 1'b0;
+    bpu_ovr_target   = ftq_target[idx];
+    if ($test$plusargs("trace")) $display("%0t override %0d to end %0d", $time, idx, new_end);
+  endtask
+
+  // Directed overrides: one presented alone at the next cycle, or one in the
+  // cycle in which the entry's first group or cache entry is presented
+  bit               dir_ovr_now = 1'b0;
+  bit               dir_ovr_at_arrival = 1'b0;
+  logic [PTR_W-1:0] dir_ovr_idx;
+  int               dir_ovr_end;
+  int               same_cycle_takes = 0;
+  int               same_cycle_offers = 0;
+
   // Drive one cycle of inputs after the falling edge
   task automatic drive();
     group_t grp;
@@ -492,6 +538,12 @@ module tb;
       return;
     end
 
+    if (dir_ovr_now) begin
+      override_entry(dir_ovr_idx, dir_ovr_end);
+      dir_ovr_now = 1'b0;
+      return;
+    end
+
     // Keep both paths fed, entries in FTQ order
     while (!directed_only && live_entries() < 24 && (groups_q.size() < 3 || offers_q.size() < 2)) begin
       new_entry();
@@ -500,6 +552,10 @@ module tb;
     // Present the micro-op cache path
     if (offers_q.size() != 0 && !chance(gap_pct)) begin
       offer = offers_q[0];
+      if (dir_ovr_at_arrival && offer.idx[PTR_W-1:0] == dir_ovr_idx) begin
+        override_entry(dir_ovr_idx, dir_ovr_end);
+        dir_ovr_at_arrival = 1'b0;
+      end
       uc_uq_valid     = offer.valid;
       uc_uq_ftq_idx   = offer.idx;
       uc_uq_pc        = offer.pc;
@@ -511,15 +567,53 @@ module tb;
     if (groups_q.size() == 0 || chance(gap_pct)) return;
     grp = groups_q[0];
 
+    if (dir_ovr_at_arrival && grp.first && grp.idx == dir_ovr_idx) begin
+      override_entry(dir_ovr_idx, dir_ovr_end);
+      dir_ovr_at_arrival = 1'b0;
+    end
+    if (bpu_ovr_valid) begin
+      dec_uq_valid      = 1'b1;
+      dec_uq_uop_valid  = grp.valid;
+      dec_uq_uop        = grp.uops;
+      dec_uq_ftq_idx    = grp.idx;
+      dec_uq_pc         = grp.pc;
+      dec_uq_entry_done = grp.entry_done;
+      dec_uq_done       = grp.entry_done;
+      return;
+    end
+
     // Override an entry before its first group arrives. Either the entry
     // itself is cut short while a stale group of a younger entry arrives, or
     // the entry before it is overridden while its first group arrives. Both
     // discard every younger entry, which is made again afterwards.
     if (grp.first && grp.idx == model_expect && chance(override_pct)) begin
+      int pick;
       bpu_ovr_valid = 1'b1;
       uc_uq_valid = 2'b00;
-      if (chance(500)) begin
+      pick = $urandom_range(2);
+      if (pick == 2) begin
+        // The entry's own first group arrives in the override's cycle
+        override_entry(grp.idx, $urandom_range(ftq_end_off[grp.idx], ftq_start_pc[grp.idx][4:1]));
+        while (groups_q.size() != 0 && groups_q[$].idx != grp.idx) void'(groups_q.pop_back());
+        offers_q.delete();
+        next_ptr = grp.idx + 1'b1;
+        gen_prev_valid = 1'b0;
+        gen_prev_uc_single = 1'b0;
+        dec_uq_valid      = 1'b1;
+        dec_uq_uop_valid  = grp.valid;
+        dec_uq_uop        = grp.uops;
+        dec_uq_ftq_idx    = grp.idx;
+        dec_uq_pc         = grp.pc;
+        dec_uq_entry_done = grp.entry_done;
+        dec_uq_done       = grp.entry_done;
+      end else if (pick == 1) begin
         bpu_ovr_idx       = grp.idx - 1'b1;
+        bpu_ovr_end_off   = ftq_end_off[bpu_ovr_idx];
+        bpu_ovr_taken     = ftq_taken[bpu_ovr_idx];
+        bpu_ovr_target    = ftq_target[bpu_ovr_idx];
+        ovr_old_end_off   = bpu_ovr_end_off;
+        ovr_old_taken     = bpu_ovr_taken;
+        ovr_old_target    = bpu_ovr_target;
         dec_uq_valid      = 1'b1;
         dec_uq_uop_valid  = grp.valid;
         dec_uq_uop        = grp.uops;
@@ -532,12 +626,7 @@ module tb;
         gen_prev_valid = 1'b0;
         gen_prev_uc_single = 1'b0;
       end else begin
-        int new_end;
-        bpu_ovr_idx = grp.idx;
-        new_end = $urandom_range(ftq_end_off[grp.idx], ftq_start_pc[grp.idx][4:1]);
-        ftq_end_off[grp.idx] = new_end[3:0];
-        ftq_taken[grp.idx] = 1'b1;
-        ftq_target[grp.idx] = {$urandom(), $urandom()};
+        override_entry(grp.idx, $urandom_range(ftq_end_off[grp.idx], ftq_start_pc[grp.idx][4:1]));
         // Keep the groups of the entry itself, drop every younger one
         while (groups_q.size() != 0 && groups_q[$].idx != grp.idx) void'(groups_q.pop_back());
         offers_q.delete();
@@ -550,7 +639,6 @@ module tb;
         dec_uq_ftq_idx    = grp.idx + 1'b1 + 6'($urandom_range(2));
         dec_uq_entry_done = 1'b1;
       end
-      if ($test$plusargs("trace")) $display("%0t override %0d", $time, bpu_ovr_idx);
       return;
     end
 
@@ -566,8 +654,8 @@ module tb;
   // Pop what the queue consumed, at the edge
   task automatic consume();
     if (!rst_n || rs_valid) return;
-    if (dec_uq_valid && uq_dec_ready && !bpu_ovr_valid && groups_q.size() != 0 &&
-        groups_q[0].idx == dec_uq_ftq_idx)
+    if (dec_uq_valid && uq_dec_ready && !(bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx)) &&
+        groups_q.size() != 0 && groups_q[0].idx == dec_uq_ftq_idx)
       void'(groups_q.pop_front());
     if (uc_uq_valid[0] && uq_uc_take && offers_q.size() != 0) void'(offers_q.pop_front());
   endtask
@@ -718,6 +806,12 @@ module tb;
     end else if (expect_q.size() != 0) begin
       idle_cycles++;
     end
+
+    // Count overrides that meet their entry at the queue
+    if (bpu_ovr_valid && !rs_valid && dec_uq_valid && uq_dec_take && dec_uq_ftq_idx == bpu_ovr_idx)
+      same_cycle_takes++;
+    if (bpu_ovr_valid && !rs_valid && uc_uq_valid[0] && uc_uq_ftq_idx[PTR_W-1:0] == bpu_ovr_idx)
+      same_cycle_offers++;
 
     // Predict what the queue takes. Room is read from the queue, the rest
     // follows the specification.
@@ -898,7 +992,7 @@ module tb;
 
   // Queue one entry of single-halfword micro-ops at offsets 0 to last_off,
   // with an exception tag on the micro-op at exc_off (none if negative)
-  task automatic directed_entry(int end_off, int last_off, int exc_off);
+  task automatic directed_entry(int end_off, int last_off, int exc_off, int exc_tag = 2);
     logic [PTR_W-1:0] ptr;
     group_t grp;
     int off;
@@ -920,12 +1014,40 @@ module tb;
       grp.first = (off == 0);
       for (int lane = 0; lane < LANES && off <= last_off; lane++) begin
         grp.valid[lane] = 1'b1;
-        grp.uops[lane*UOP_W+:UOP_W] = make_uop(off, 1, 1'b1, 1'b0, (off == exc_off) ? 2 : 0);
+        grp.uops[lane*UOP_W+:UOP_W] = make_uop(off, 1, 1'b1, 1'b0, (off == exc_off) ? exc_tag : 0);
         off++;
       end
       grp.entry_done = (off > last_off);
       groups_q.push_back(grp);
     end
+  endtask
+
+  // Offer one micro-op cache entry of single-halfword micro-ops at offsets 0
+  // to last_off
+  task automatic directed_offer(int end_off, int last_off);
+    logic [PTR_W-1:0] ptr;
+    offer_t offer;
+
+    ptr = next_ptr;
+    next_ptr = next_ptr + 1'b1;
+    ftq_end_off[ptr] = end_off[3:0];
+    ftq_taken[ptr] = 1'b1;
+    ftq_start_pc[ptr] = {$urandom(), $urandom()};
+    ftq_start_pc[ptr][4:0] = '0;
+    ftq_target[ptr] = {$urandom(), $urandom()};
+    ftq_target[ptr][0] = 1'b0;
+    offer.valid = 2'b01;
+    offer.idx = {ptr + 1'b1, ptr};
+    offer.pc = {{PC_W{1'b0}}, ftq_start_pc[ptr]};
+    offer.uop_valid = '0;
+    offer.uop_ent = '0;
+    offer.uops = '0;
+    for (int off = 0; off <= last_off; off++) begin
+      offer.uop_valid[off] = 1'b1;
+      offer.uops[off*UOP_W+:UOP_W] = make_uop(off, 1, 1'b1, 1'b0, 0);
+    end
+    offer.count = last_off + 1;
+    offers_q.push_back(offer);
   endtask
 
   // Queue an entry that ends with a straddler at offset 15 and falls through,
@@ -1265,6 +1387,81 @@ module tb;
       settle();
       finish_test($sformatf("empty_after_straddler_%0d", path), ok);
     end
+
+    // Test 11: the first entry after a restart is overridden to a lower end
+    // in the cycle in which its first group reaches the queue. The group is
+    // trimmed to the new end, so the fetch fault tag beyond it does not stop
+    // the path, and the next entry follows.
+    $display("test override_same_cycle_decode: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    same_cycle_takes = 0;
+    directed_only = 1'b1;
+    auto_flush = 1'b0;
+    traffic_on = 1'b1;
+    dir_ovr_idx = next_ptr;
+    dir_ovr_end = 5;
+    dir_ovr_at_arrival = 1'b1;
+    directed_entry(15, 11, 7);
+    directed_entry(15, 3, -1);
+    run(40);
+    $display("override_same_cycle_decode: %0d uops, 10 expected, %0d taken in the override cycle, stopped %0d",
+             uops_out, same_cycle_takes, model_stopped);
+    ok = (uops_out == 10) && (expect_q.size() == 0) && !model_stopped && (same_cycle_takes == 1) &&
+        !dir_ovr_at_arrival;
+    directed_only = 1'b0;
+    auto_flush = 1'b1;
+    settle();
+    finish_test("override_same_cycle_decode", ok);
+
+    // Test 12: the override comes while the entry is still in decode or
+    // before it, and an illegal encoding lies beyond the new end
+    $display("test override_before_queue: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    directed_only = 1'b1;
+    auto_flush = 1'b0;
+    traffic_on = 1'b1;
+    dir_ovr_idx = next_ptr;
+    dir_ovr_end = 8;
+    dir_ovr_now = 1'b1;
+    directed_entry(15, 13, 10, 1);
+    directed_entry(15, 3, -1);
+    run(40);
+    $display("override_before_queue: %0d uops, 13 expected, stopped %0d", uops_out, model_stopped);
+    ok = (uops_out == 13) && (expect_q.size() == 0) && !model_stopped && !dir_ovr_now;
+    directed_only = 1'b0;
+    auto_flush = 1'b1;
+    settle();
+    finish_test("override_before_queue", ok);
+
+    // Test 13: the first entry's micro-op cache hit is offered in the cycle
+    // of its override. The queue takes it in the next cycle, trimmed to the
+    // new end.
+    $display("test override_same_cycle_cache: starting");
+    defaults();
+    quiet_restart();
+    reset_counts();
+    same_cycle_offers = 0;
+    directed_only = 1'b1;
+    auto_flush = 1'b0;
+    traffic_on = 1'b1;
+    dir_ovr_idx = next_ptr;
+    dir_ovr_end = 4;
+    dir_ovr_at_arrival = 1'b1;
+    directed_offer(15, 9);
+    directed_entry(15, 3, -1);
+    run(40);
+    $display("override_same_cycle_cache: %0d uops, 9 expected, %0d offers in the override cycle", uops_out,
+             same_cycle_offers);
+    ok = (uops_out == 9) && (expect_q.size() == 0) && (same_cycle_offers == 1) && (uc_taken == 1) &&
+        !dir_ovr_at_arrival;
+    directed_only = 1'b0;
+    auto_flush = 1'b1;
+    settle();
+    finish_test("override_same_cycle_cache", ok);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "uop queue testbench failed");
