@@ -32,6 +32,7 @@ module af_fetch #(
     // Override
     input wire bpu_ovr_valid,
     input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire [`AF_OFF_W-1:0] bpu_ovr_end_off,
 
     // Micro-op cache lookups
     output wire [1:0] fetch_uc_valid,
@@ -98,6 +99,7 @@ module af_fetch #(
   reg [BLOCK_W-1:0] out_succ_reg;
   reg [BLOCK_W-1:0] out_succ_next;
   reg [OFF_W-1:0] first_end_reg;
+  reg [PTR_W-1:0] first_idx_reg;
 
   // Present the first access of a restart straight from the target register
   wire direct = restart_reg && ftq_restart_ok;
@@ -213,6 +215,8 @@ module af_fetch #(
   reg last_spill_next;
   reg [BLOCK_W-1:0] last_succ_reg;
   reg [BLOCK_W-1:0] last_succ_next;
+  reg [PTR_W-1:0] last_idx_reg;
+  reg [PTR_W-1:0] last_idx_next;
 
   wire res_newest = res_valid_reg[1];
   wire new_hit = uc_fetch_hit[res_newest];
@@ -323,9 +327,17 @@ module af_fetch #(
   wire accept = cur_valid && ic_fetch_ready;
   wire slot_free = cur_valid ? ic_fetch_ready : !restart_reg;
 
-  // Drop the access of an entry younger than an overridden one
+  // An override that moves an entry's end below 15 leaves it without a
+  // straddler, so the entry needs no tail access and its spill state goes.
+  // Only the first entry after a restart can be here when its override comes.
+  wire ovr_cut = bpu_ovr_valid && !rs_valid && (bpu_ovr_end_off != LAST_OFF);
+  wire cur_cut = ovr_cut && (cur_idx == bpu_ovr_idx);
+
+  // Drop the access of an entry younger than an overridden one, and a tail
+  // access that the override made needless
   wire [PTR_W-1:0] ovr_dist = cur_idx - bpu_ovr_idx;
-  wire ovr_drop = bpu_ovr_valid && (ovr_dist != {PTR_W{1'b0}}) && !ovr_dist[PTR_W-1];
+  wire ovr_younger = (ovr_dist != {PTR_W{1'b0}}) && !ovr_dist[PTR_W-1];
+  wire ovr_drop = bpu_ovr_valid && (ovr_younger || (cur_tail && cur_cut));
 
   // Apply the tail rule. An access that ends at offset 15 is followed by a tail
   // access unless the next entry is here now and starts in the next block. The
@@ -334,7 +346,7 @@ module af_fetch #(
   wire [PTR_W-1:0] dq_head_idx = dq_idx_reg[dq_head_reg];
   wire [BLOCK_W-1:0] dq_head_block = dq_pc_reg[dq_head_reg][PC_W-1:BLOCK_LSB];
   wire src_seq = (dq_head_idx == out_idx_reg + 1'b1) && (dq_head_block == out_succ_reg);
-  wire need_tail = accept && !cur_tail && (cur_end == LAST_OFF);
+  wire need_tail = accept && !cur_tail && (cur_end == LAST_OFF) && !cur_cut;
 
   // A miss is handed on straight only when no tail is due, which keeps the
   // late result off the successor compare
@@ -401,6 +413,9 @@ module af_fetch #(
       out_succ_next = cur_succ;
     end else if (accept || ovr_drop) begin
       out_valid_next = 1'b0;
+    end else if (cur_cut) begin
+      // Give a held access of the overridden entry its new end
+      out_end_next = bpu_ovr_end_off;
     end
 
     // A first hit takes the entry to the micro-op cache path, and the
@@ -425,6 +440,7 @@ module af_fetch #(
     last_hit_next = last_hit_reg;
     last_spill_next = last_spill_reg;
     last_succ_next = last_succ_reg;
+    last_idx_next = last_idx_reg;
     if (direct) begin
       // Predecode ends the first access where P1 ends the entry
       last_valid_next = 1'b1;
@@ -433,6 +449,7 @@ module af_fetch #(
       last_hit_next = 1'b0;
       last_spill_next = 1'b0;
       last_succ_next = target_succ;
+      last_idx_next = ftq_tail;
     end else if (use_count != 2'd0) begin
       last_valid_next = 1'b1;
       last_end15_next = use_count[1] ? (c1_end == LAST_OFF) : c0_end15;
@@ -440,10 +457,18 @@ module af_fetch #(
       last_hit_next = 1'b0;
       last_spill_next = 1'b0;
       last_succ_next = use_count[1] ? c1_succ : c0_succ;
+      last_idx_next = use_count[1] ? c1_idx : c0_idx;
     end else if (last_pending_reg) begin
       last_pending_next = 1'b0;
       last_hit_next = new_hit;
       last_spill_next = new_spill;
+    end
+
+    // The entry after an overridden one that ends below 15 starts at its own
+    // start offset, on either path
+    if (ovr_cut && !direct && (use_count == 2'd0) && (last_idx_reg == bpu_ovr_idx)) begin
+      last_end15_next = 1'b0;
+      last_spill_next = 1'b0;
     end
 
     if (rs_valid) begin
@@ -481,6 +506,7 @@ module af_fetch #(
       last_hit_reg <= 1'b0;
       last_spill_reg <= 1'b0;
       last_succ_reg <= {BLOCK_W{1'b0}};
+      last_idx_reg <= {PTR_W{1'b0}};
     end else begin
       priv_reg <= priv_next;
       restart_reg <= restart_next;
@@ -505,15 +531,20 @@ module af_fetch #(
       last_hit_reg <= last_hit_next;
       last_spill_reg <= last_spill_next;
       last_succ_reg <= last_succ_next;
+      last_idx_reg <= last_idx_next;
     end
   end
 
-  // Hold the end of the first entry for predecode
+  // Hold the end of the first entry for predecode, and follow its override
   always @(posedge clk) begin
     if (!rst_n) begin
       first_end_reg <= LAST_OFF;
+      first_idx_reg <= {PTR_W{1'b0}};
     end else if (direct && !rs_valid) begin
       first_end_reg <= bpu_wr_end_off[OFF_W-1:0];
+      first_idx_reg <= ftq_tail;
+    end else if (bpu_ovr_valid && !rs_valid && (bpu_ovr_idx == first_idx_reg)) begin
+      first_end_reg <= bpu_ovr_end_off;
     end
   end
 

@@ -8,6 +8,7 @@ module af_predecode (
     input  wire                                 rs_valid,
     input  wire                                 bpu_ovr_valid,
     input  wire [            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input  wire [                `AF_OFF_W-1:0] bpu_ovr_end_off,
     input  wire                                 ic_pd_valid,
     output wire                                 pd_ic_ready,
     input  wire [           `AF_BLOCK_BITS-1:0] ic_pd_data,
@@ -75,6 +76,7 @@ module af_predecode (
   reg  [      BLOCK_W-1:0] open_next_block_reg;
   reg  [ `AF_IC_WAY_W-1:0] open_way_reg;
   reg                      open_first_reg;
+  reg                      open_cut_reg;
 
   // Successor of a straddler completed by a tail access
   reg                      skip_valid_reg;
@@ -307,6 +309,13 @@ module af_predecode (
   wire open_drop = open_valid_reg && bpu_ovr_valid && younger(open_idx_reg, bpu_ovr_idx);
   wire out_free = !out_valid_reg || dec_pd_ready;
   wire work = rst_n && ic_pd_valid && !rs_valid && !bpu_ovr_valid && out_free;
+
+  // An override that ends the open entry below 15 takes its straddler away.
+  // The entry is then closed by an empty group that needs no access, because
+  // its tail access may never come.
+  wire ovr_cut = bpu_ovr_valid && (bpu_ovr_end_off != LAST_OFF);
+  wire open_cut = open_valid_reg && ovr_cut && (open_idx_reg == bpu_ovr_idx);
+  wire cut_close = rst_n && open_valid_reg && open_cut_reg && !rs_valid && !bpu_ovr_valid && out_free;
   wire has_fault = (ic_pd_fault != `AF_FAULT_NONE);
 
   wire open_tail = ic_pd_tail && (ic_pd_ftq_idx == open_idx_reg);
@@ -316,7 +325,8 @@ module af_predecode (
   reg [2:0] kind;
   always @* begin
     if (open_valid_reg) begin
-      if (open_tail) kind = GRP_TAIL;
+      if (open_cut_reg) kind = GRP_CLOSE;
+      else if (open_tail) kind = GRP_TAIL;
       else if (open_next) kind = GRP_STRADDLE;
       else kind = GRP_CLOSE;
     end else if (ic_pd_tail) begin
@@ -426,7 +436,7 @@ module af_predecode (
   assign pd_ic_ready = rst_n && (in_drop || (work && accept));
 
   // A tail access without an open entry is taken and makes no group
-  wire load = work && (kind != GRP_LONE_TAIL);
+  wire load = (work && (kind != GRP_LONE_TAIL)) || cut_close;
 
   // Open entry and resume state
   always @(posedge clk) begin
@@ -440,10 +450,15 @@ module af_predecode (
       resume_valid_reg <= 1'b0;
       skip_valid_reg   <= 1'b0;
     end else if (bpu_ovr_valid) begin
-      if (skip_valid_reg && younger(skip_idx_reg, bpu_ovr_idx)) skip_valid_reg <= 1'b0;
+      // The successor of a straddler keeps its skip while the straddler's own
+      // entry keeps end 15
+      if (skip_valid_reg && younger(
+              skip_idx_reg, bpu_ovr_idx
+          ) && !(skip_idx_reg == bpu_ovr_idx + 1'b1 && !ovr_cut))
+        skip_valid_reg <= 1'b0;
       if (open_drop) open_valid_reg <= 1'b0;
       if (in_drop) resume_valid_reg <= 1'b0;
-    end else if (work) begin
+    end else if (work || cut_close) begin
       if (open_set) open_valid_reg <= 1'b1;
       else if (open_clear) open_valid_reg <= 1'b0;
       if (kind == GRP_TAIL) skip_valid_reg <= 1'b1;
@@ -465,6 +480,17 @@ module af_predecode (
     if (work && kind == GRP_TAIL) begin
       skip_idx_reg   <= open_idx_reg + 1'b1;
       skip_block_reg <= open_next_block_reg;
+    end
+  end
+
+  // Mark the open entry whose straddler an override took away
+  always @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      open_cut_reg <= 1'b0;
+    end else if (open_cut) begin
+      open_cut_reg <= 1'b1;
+    end else if (!open_valid_reg) begin
+      open_cut_reg <= 1'b0;
     end
   end
 

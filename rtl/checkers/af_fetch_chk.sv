@@ -17,6 +17,8 @@ module af_fetch_chk #(
     input logic [`AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
     input logic [              1:0] fetch_ftq_take,
     input logic                     bpu_ovr_valid,
+    input logic [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [    `AF_OFF_W-1:0] bpu_ovr_end_off,
     input logic                     ctrl_uc_dis,
     input logic [              1:0] fetch_uc_valid,
     input logic                     uc_fetch_ready,
@@ -156,6 +158,34 @@ module af_fetch_chk #(
       rst_n && accept && last_needs_tail && !fetch_ic_tail |->
       fetch_ic_ftq_idx == last_idx + 1'b1 && ic_block == last_block + 1'b1)
   else $error("af_fetch_chk: tail skipped before a non-sequential access");
+
+  // P2 decides nothing that survives a restart before the first entry, so
+  // the first override after a restart can only name that entry or a later
+  // one
+  a_no_override_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && rs_valid |=> !bpu_ovr_valid [* 2])
+  else $error("af_fetch_chk: override in cycle 1 or 2 of a restart");
+
+  // No tail access of an entry after an override moved its end below 15
+  logic cut_valid;
+  logic [PTR_W-1:0] cut_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      cut_valid <= 1'b0;
+    end else if (bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF) begin
+      cut_valid <= 1'b1;
+      cut_idx   <= bpu_ovr_idx;
+    end else if (fetch_ic_valid && !fetch_ic_tail && fetch_ic_ftq_idx != cut_idx) begin
+      cut_valid <= 1'b0;
+    end
+  end
+
+  a_no_tail_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail |-> fetch_ic_ftq_idx != cut_idx)
+  else $error("af_fetch_chk: tail access of an entry whose override ends it below 15");
 
   // Range of an entry access. After a spilling hit an entry that ends at
   // halfword 0 is accessed from halfword 1, and holds no instruction.
@@ -356,6 +386,8 @@ bind af_fetch af_fetch_chk #(
     .ftq_fetch_idx       (ftq_fetch_idx),
     .fetch_ftq_take      (fetch_ftq_take),
     .bpu_ovr_valid       (bpu_ovr_valid),
+    .bpu_ovr_idx         (bpu_ovr_idx),
+    .bpu_ovr_end_off     (bpu_ovr_end_off),
     .ctrl_uc_dis         (ctrl_uc_dis),
     .fetch_uc_valid      (fetch_uc_valid),
     .uc_fetch_ready      (uc_fetch_ready),
