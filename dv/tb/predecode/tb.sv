@@ -17,6 +17,7 @@ module tb;
   logic rs_valid = 1'b0;
   logic bpu_ovr_valid = 1'b0;
   logic [PTR_W-1:0] bpu_ovr_idx = '0;
+  logic [3:0] bpu_ovr_end_off = 4'd15;
 
   logic ic_pd_valid;
   logic pd_ic_ready;
@@ -407,8 +408,15 @@ module tb;
   int head_closed_owner;
   int withdraw_serial;
 
+  bit directed = 0;
+
   always @(negedge clk) begin
+    if (!directed) random_drive();
+  end
+
+  task automatic random_drive();
     bpu_ovr_valid = 0;
+    bpu_ovr_end_off = 4'd15;
     fetch_first_end_off = 4'(first_end_off);
 
     // Withdraw a held access of a younger entry one cycle after its override
@@ -465,7 +473,7 @@ module tb;
       ic_pd_way = 3'(a.idx);
     end
     dec_pd_ready = ($urandom_range(1, 100) <= ready_percent);
-  end
+  endtask
 
   // Compare one group that decode takes
   task automatic compare_group();
@@ -563,9 +571,12 @@ module tb;
     if (open_valid && open_idx == target) ovr_carry_kept++;
     if (carry_dropped) open_valid = 0;
 
-    skip_dropped = skip_valid && younger(skip_idx, target);
-    skip_block = skip_pc & ~PC_W'(31);
+    // The random overrides keep the end of their entry (end 15 on the port),
+    // so the successor of a straddler whose own entry is overridden keeps its
+    // skip
     skip_owner = (skip_idx + 63) % 64;
+    skip_dropped = skip_valid && younger(skip_idx, target) && skip_owner != target;
+    skip_block = skip_pc & ~PC_W'(31);
     if (skip_dropped) skip_valid = 0;
 
     ovr_count++;
@@ -598,6 +609,10 @@ module tb;
   // Predecode may complete a carry from an access that it has not yet taken, so the model steps
   // on the offer rather than on the handshake.
   always @(posedge clk) begin
+    if (!directed) random_model();
+  end
+
+  task automatic random_model();
     offered <= rst_n && ic_pd_valid && !pd_ic_ready && !rs_valid;
     if (rst_n && ic_pd_valid && !rs_valid && !head_modeled) begin
       model_access(stimulus[0]);
@@ -610,7 +625,203 @@ module tb;
     end
     if (rst_n && pd_dec_valid && dec_pd_ready) compare_group();
     if (rst_n && bpu_ovr_valid) apply_override(int'(bpu_ovr_idx));
+  endtask
+
+  // Directed cases: groups that decode takes, recorded as they leave
+  group_t seen[$];
+  always @(posedge clk) begin
+    if (directed && rst_n && pd_dec_valid && dec_pd_ready) begin
+      group_t g;
+      g = empty_group(int'(pd_dec_ftq_idx), pd_dec_pc, pd_dec_done, pd_dec_entry_done);
+      g.count = $countones(pd_dec_inst_valid);
+      for (int k = 0; k < LANES; k++) begin
+        g.inst[k] = pd_dec_inst[k*32+:32];
+        g.pc_off[k] = int'(pd_dec_pc_off[k*4+:4]);
+        g.crosses[k] = pd_dec_cross[k];
+        g.fault[k] = int'(pd_dec_fault[k*2+:2]);
+        g.fault_hi[k] = pd_dec_fault_hi[k];
+      end
+      seen.push_back(g);
+    end
   end
+
+  // Block of C.NOP halfwords, with the low half of a 32-bit ADDI at 15 when
+  // asked
+  function automatic access_t directed_access(logic [PC_W-1:0] block_pc, int start_off, int idx, bit tail,
+                                              bit first, bit straddle, int fault);
+    access_t a;
+    for (int k = 0; k < 16; k++) a.hw[k] = 16'h0001;
+    if (straddle) a.hw[15] = 16'h0013;
+    if (tail) a.hw[0] = 16'h0000;
+    if (fault != 0) for (int k = 0; k < 16; k++) a.hw[k] = 16'h0000;
+    a.pc = block_pc | (PC_W'(start_off) << 1);
+    a.start_off = tail ? 0 : start_off;
+    a.end_off = (tail || first) ? 15 : 3;
+    a.idx = idx;
+    a.tail = tail;
+    a.first = first;
+    a.fault = fault;
+    a.serial = 0;
+    return a;
+  endfunction
+
+  // Expected group of C.NOPs at offsets first_off to last_off
+  function automatic group_t nop_group(int idx, logic [PC_W-1:0] pc, int first_off, int last_off, bit done,
+                                       bit entry_done);
+    group_t g;
+    g = empty_group(idx, pc, done, entry_done);
+    for (int off = first_off; off <= last_off; off++) begin
+      g.inst[g.count] = 32'h0000_0001;
+      g.pc_off[g.count] = off;
+      g.count++;
+    end
+    return g;
+  endfunction
+
+  // Offer one access from the next falling edge until predecode takes it
+  task automatic offer_access(access_t a, int waits = 200);
+    @(negedge clk);
+    for (int k = 0; k < 16; k++) ic_pd_data[k*16+:16] = a.hw[k];
+    ic_pd_valid = 1;
+    ic_pd_pc = a.pc;
+    ic_pd_start_off = 4'(a.start_off);
+    ic_pd_end_off = 4'(a.end_off);
+    ic_pd_ftq_idx = PTR_W'(a.idx);
+    ic_pd_tail = a.tail;
+    ic_pd_first = a.first;
+    ic_pd_fault = 2'(a.fault);
+    ic_pd_way = 3'd0;
+    #1;
+    while (!pd_ic_ready && waits > 0) begin
+      @(negedge clk);
+      #1;
+      waits--;
+    end
+    @(negedge clk);
+    ic_pd_valid = 0;
+  endtask
+
+  // Present an override for one cycle. Fetch control takes its end for the
+  // first entry from the next cycle on.
+  task automatic pulse_override(int idx, int end_off, bit first);
+    @(negedge clk);
+    bpu_ovr_valid = 1;
+    bpu_ovr_idx = PTR_W'(idx);
+    bpu_ovr_end_off = 4'(end_off);
+    @(negedge clk);
+    bpu_ovr_valid = 0;
+    if (first) fetch_first_end_off = 4'(end_off);
+  endtask
+
+  task automatic directed_restart(int end_off);
+    @(negedge clk);
+    ic_pd_valid = 0;
+    dec_pd_ready = 1;
+    bpu_ovr_valid = 0;
+    rs_valid = 1;
+    @(negedge clk);
+    rs_valid = 0;
+    fetch_first_end_off = 4'(end_off);
+    seen.delete();
+  endtask
+
+  // Compare the groups seen with the expected ones
+  task automatic check_directed(string name, group_t want[$]);
+    bit ok;
+    repeat (10) @(posedge clk);
+    ok = (seen.size() == want.size());
+    for (int n = 0; ok && n < want.size(); n++) begin
+      ok = seen[n].count == want[n].count && seen[n].idx % 64 == want[n].idx % 64 && seen[n].pc == want[n].pc &&
+          seen[n].done == want[n].done && seen[n].entry_done == want[n].entry_done;
+      for (int k = 0; ok && k < want[n].count; k++) begin
+        ok = seen[n].inst[k] == want[n].inst[k] && seen[n].pc_off[k] == want[n].pc_off[k] &&
+            seen[n].fault[k] == want[n].fault[k];
+      end
+    end
+    if (!ok) begin
+      $error("%s: groups differ from the specification", name);
+      foreach (seen[n])
+        $display("  seen %0d: entry %0d pc %h lanes %0d first off %0d done %0d/%0d", n, seen[n].idx, seen[n].pc,
+                 seen[n].count, seen[n].pc_off[0], seen[n].done, seen[n].entry_done);
+      foreach (want[n])
+        $display("  want %0d: entry %0d pc %h lanes %0d first off %0d done %0d/%0d", n, want[n].idx, want[n].pc,
+                 want[n].count, want[n].pc_off[0], want[n].done, want[n].entry_done);
+      errors++;
+    end else begin
+      $display("%s: %0d groups as specified", name, want.size());
+    end
+  endtask
+
+  // The first entry after a restart (index 5, block 0x4000 from offset 0) has
+  // a 32-bit instruction at halfword 15, and its override lowers its end to
+  // new_end. Where the override meets the entry: 0 after predecode kept the
+  // carry, 1 before the access arrives, 2 between the access's two groups.
+  // Its tail access arrives with the given fault, or not at all, and the
+  // next entry (index 6) starts at halfword 0 of the next block. In stage 3
+  // the tail completes the straddler first and the override keeps end 15,
+  // so the next entry starts past the straddler's second half.
+  task automatic directed_cut(string name, int stage, int new_end, bit send_tail, int tail_fault);
+    group_t want[$];
+    access_t first_access;
+    access_t tail_access;
+    access_t next_access;
+    logic [PC_W-1:0] block;
+
+    $display("test %s: starting", name);
+    block = 39'h4000;
+    first_access = directed_access(block, 0, 5, 0, 1, 1, 0);
+    tail_access = directed_access(block + 32, 0, 5, 1, 1, 0, tail_fault);
+    next_access = directed_access(block + 32, 0, 6, 0, 0, 0, 0);
+    directed_restart(15);
+
+    case (stage)
+      0: begin
+        offer_access(first_access);
+        repeat (3) @(negedge clk);
+        pulse_override(5, new_end, 1);
+        want.push_back(nop_group(5, block, 0, 7, 0, 0));
+        want.push_back(nop_group(5, block, 8, 14, 1, 0));
+        want.push_back(empty_group(5, block, 0, 1));
+      end
+      1: begin
+        fork
+          pulse_override(5, new_end, 1);
+          offer_access(first_access);
+        join
+        want.push_back(nop_group(5, block, 0, 7, 0, 0));
+        want.push_back(nop_group(5, block, 8, new_end, 1, 1));
+      end
+      3: begin
+        offer_access(first_access);
+        offer_access(tail_access);
+        pulse_override(5, new_end, 1);
+        want.push_back(nop_group(5, block, 0, 7, 0, 0));
+        want.push_back(nop_group(5, block, 8, 14, 1, 0));
+        want.push_back(empty_group(5, block, 1, 1));
+        want[$].count = 1;
+        want[$].inst[0] = {tail_access.hw[0], first_access.hw[15]};
+        want[$].pc_off[0] = 15;
+      end
+      default: begin
+        dec_pd_ready = 0;
+        fork
+          offer_access(first_access);
+          begin
+            repeat (3) @(negedge clk);
+            pulse_override(5, new_end, 1);
+            dec_pd_ready = 1;
+          end
+        join
+        want.push_back(nop_group(5, block, 0, 7, 0, 0));
+        want.push_back(nop_group(5, block, 8, new_end, 1, 1));
+      end
+    endcase
+
+    if (send_tail && stage != 3) offer_access(tail_access);
+    offer_access(next_access);
+    want.push_back(nop_group(6, block + 32, (stage == 3) ? 1 : 0, 3, 1, 1));
+    check_directed(name, want);
+  endtask
 
   task automatic drain(string phase);
     int idle;
@@ -726,6 +937,18 @@ module tb;
       $error("overrides: a drop case was never reached");
       errors++;
     end
+
+    // Directed overrides of the first entry after a restart
+    drain("before directed cases");
+    directed = 1;
+    directed_cut("override_in_predecode_cuts_carry", 0, 10, 1, 0);
+    directed_cut("override_in_predecode_no_tail", 0, 14, 0, 0);
+    directed_cut("override_in_predecode_tail_fault", 0, 12, 1, 3);
+    directed_cut("override_before_predecode", 1, 10, 1, 0);
+    directed_cut("override_before_predecode_tail_fault", 1, 11, 1, 2);
+    directed_cut("override_between_groups", 2, 9, 1, 0);
+    directed_cut("override_keeps_end_after_tail", 3, 15, 1, 0);
+    directed = 0;
 
     if (errors == 0 && checked_groups > 0) $display("PASS predecode: %0d groups", checked_groups);
     else $fatal(1, "FAIL predecode: %0d errors", errors);
