@@ -7,10 +7,11 @@ module af_uc_fill (
     input wire rst_n,
 
     // Restart bus, override and control
-    input wire                  rs_valid,
-    input wire                  bpu_ovr_valid,
-    input wire                  ctrl_uc_dis,
-    input wire [`AF_PRIV_W-1:0] cur_priv,
+    input wire                     rs_valid,
+    input wire                     bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire                     ctrl_uc_dis,
+    input wire [   `AF_PRIV_W-1:0] cur_priv,
 
     // Decode-path groups taken by the queue, with their entry's end
     input wire                               dec_uq_valid,
@@ -20,6 +21,7 @@ module af_uc_fill (
     input wire [            `AF_BLOCK_W-1:0] dec_uq_block,
     input wire                               dec_uq_entry_done,
     input wire [           `AF_IC_WAY_W-1:0] dec_uq_way,
+    input wire                               dec_uq_first,
     input wire                               uq_dec_take,
     input wire [              `AF_OFF_W-1:0] align_end_off,
 
@@ -105,6 +107,31 @@ module af_uc_fill (
   wire port_evicted = inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
       dec_uq_way == inv_way;
 
+  // Remember the first override after a restart. Only it can name the first
+  // entry, whose groups then arrive, marked first, after the override, and
+  // whose fill is dropped.
+  reg ovr_seen_reg;
+  reg first_ovr_reg;
+  reg [I-1:0] first_ovr_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      ovr_seen_reg  <= 1'b0;
+      first_ovr_reg <= 1'b0;
+    end else if (bpu_ovr_valid && !ovr_seen_reg) begin
+      ovr_seen_reg  <= 1'b1;
+      first_ovr_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bpu_ovr_valid && !ovr_seen_reg) begin
+      first_ovr_idx_reg <= bpu_ovr_idx;
+    end
+  end
+
+  wire port_first_ovr = dec_uq_first && first_ovr_reg && (dec_uq_ftq_idx == first_ovr_idx_reg);
+
   // Keep a group that was taken while fills were off or dropped, so that
   // its entry is known and the rest of the entry is ignored
   always @(posedge clk) begin
@@ -113,7 +140,7 @@ module af_uc_fill (
       group_lost_reg  <= 1'b0;
     end else begin
       group_valid_reg <= port_take && !rs_valid;
-      group_lost_reg  <= ctrl_uc_dis || bpu_ovr_valid || port_evicted;
+      group_lost_reg  <= ctrl_uc_dis || bpu_ovr_valid || port_evicted || port_first_ovr;
     end
   end
 

@@ -6,20 +6,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/af_ifu.v" -match "*ctrl_coarse_dis*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_ifu.v" -match "*ic_uc_inv_*"
 
 // The micro-op cache keys a fill by its first micro-op's pc_off, so the
-// offset bits of the group's start PC, the access end flags and the first
-// flag are not needed. Alignment ports 1 and 2 serve the queue alone.
+// offset bits of the group's start PC and the access end flags are not
+// needed. Alignment ports 1 and 2 serve the queue alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*dec_uq_pc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*dec_uq_done*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*dec_uq_first*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ftq_align_end_off*"
 
 // Trace points of the micro-op cache are read by the bound monitor
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_lk_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_fill_*"
-
-// An override drops every fill whatever its entry, and the micro-op cache
-// never holds an entry younger than an override, so the index is not needed
-lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*bpu_ovr_idx*"
 
 // Without the escape-point controller the coarse-grain disable bit has no use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ctrl_coarse_dis*"
