@@ -563,22 +563,46 @@ First entry after a restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Fetch control starts the first entry after a restart before P2 decides it,
-so its override arrives when the entry may already be in fetch, in
-predecode or at the queue's alignment stage (the override is presented in
-cycle 3 of the latency plan). An override of that entry can only keep or
-lower its end_off. The units then do the following.
+so its override arrives when the entry may already be in fetch control, the
+instruction cache, predecode, decode, the micro-op cache output or at the
+queue's alignment stage (the override is presented in cycle 3 of the latency
+plan). An override of that entry can only keep or lower its end_off. P2
+presents no override in cycles 1 and 2 of a restart, because the entries that
+it decided in cycles 0 and 1 were discarded, so the first override after a
+restart names the first entry or a later one (asserted). The units then do
+the following.
 
 * Fetch control takes the new end_off for the entry and for
-  ``fetch_first_end_off``. When the new end_off is below 15, the entry has no
-  straddler: a tail access for it is not issued, or dropped, and its spill
-  state is cleared, so that the next block starts at its own start offset.
-* Predecode drops a carry of the entry when its new end_off is below 15.
+  ``fetch_first_end_off``, from the cycle after the override. When the new
+  end_off is below 15, the entry has no straddler. A tail access of the entry
+  that waits in fetch control is dropped, and one that is presented in the
+  override's cycle is not followed by a tail. The end-15 and spill state that
+  fetch control keeps for the entry is cleared, so the next entry is looked
+  up and accessed at its own start offset.
+* Predecode takes no access in the override's cycle. From the next cycle on
+  it ends the first entry's accesses at the new ``fetch_first_end_off``, also
+  for the groups of an access that it has started. When the new end_off is
+  below 15 and predecode holds a carry of the entry, it drops the carry and
+  ends the entry with an empty group that carries ``entry_done`` (``done``
+  clear), as soon as its output register is free and without waiting for an
+  access. A tail access of the entry that arrives later finds no carry, so it
+  is taken without a group, whatever its fault. An override that keeps end
+  15 keeps the carry, and the successor of a straddler that its tail access
+  completed still starts at halfword 1.
 * The queue writes no micro-op of that entry whose offset lies above the new
-  end_off, also when it arrives in the override's cycle. A trimmed micro-op
-  with an exception tag therefore does not stop the path. The queue writes
-  no micro-op of any other entry before P2 passed it, which fetch control
+  end_off, also when it arrives in the override's cycle. In that cycle the
+  FTQ read still shows the old fields, so for a decode-path group of the
+  overridden entry the queue takes the end offset, the taken bit and the
+  group target from ``bpu_ovr_end_off``, ``bpu_ovr_taken`` and
+  ``bpu_ovr_target``. It takes no micro-op cache entry in an override's cycle
+  (see Path switch), so a first hit offered in cycle 3 is taken in cycle 4
+  with the new end and reaches the lanes in cycle 5. A trimmed micro-op with
+  an exception tag therefore does not stop the path. The queue writes no
+  micro-op of any other entry before P2 passed it, which fetch control
   ensures by reading only passed entries.
-* A micro-op cache fill of that entry is dropped.
+* A micro-op cache fill of that entry is dropped. The fill buffer keeps the
+  index of the first override after each restart and treats every group
+  marked ``dec_uq_first`` of that entry as lost.
 
 An override names an entry younger than any that the back end can redirect,
 because the back end sees no micro-op of an entry before it is passed or,
@@ -1321,8 +1345,11 @@ ftq_upd_rec         2 x 251 ftq    Update records (fields in af_defines.vh).
 bpu_upd_take        2       bpu    Records taken this cycle (0 to 2).
 =================== ======= ====== =================================================
 
-The override is also seen by fetch, the instruction cache, predecode, decode
-and the queue, which drop work for entries younger than ``bpu_ovr_idx``.
+The override is also seen by fetch, the instruction cache, predecode, decode,
+the queue and the micro-op cache, which drop work for entries younger than
+``bpu_ovr_idx``. Fetch control and predecode also take ``bpu_ovr_end_off``,
+and the queue ``bpu_ovr_end_off``, ``bpu_ovr_taken`` and ``bpu_ovr_target``
+(see First entry after a restart).
 
 FTQ to fetch control and prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
