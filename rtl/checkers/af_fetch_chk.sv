@@ -163,6 +163,34 @@ module af_fetch_chk #(
       fetch_ic_ftq_idx == last_idx + 1'b1 && ic_block == last_block + 1'b1)
   else $error("af_fetch_chk: tail skipped before a non-sequential access");
 
+  // P2 decides nothing that survives a restart before the first entry, so
+  // the first override after a restart can only name that entry or a later
+  // one
+  a_no_override_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && rs_valid |=> !bpu_ovr_valid [* 2])
+  else $error("af_fetch_chk: override in cycle 1 or 2 of a restart");
+
+  // No tail access of an entry after an override moved its end below 15
+  logic cut_valid;
+  logic [PTR_W-1:0] cut_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      cut_valid <= 1'b0;
+    end else if (bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF) begin
+      cut_valid <= 1'b1;
+      cut_idx   <= bpu_ovr_idx;
+    end else if (fetch_ic_valid && !fetch_ic_tail && fetch_ic_ftq_idx != cut_idx) begin
+      cut_valid <= 1'b0;
+    end
+  end
+
+  a_no_tail_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail |-> fetch_ic_ftq_idx != cut_idx)
+  else $error("af_fetch_chk: tail access of an entry whose override ends it below 15");
+
   // Range of an entry access. After a spilling hit an entry that ends at
   // halfword 0 is accessed from halfword 1, and holds no instruction.
   a_range :
