@@ -233,12 +233,12 @@ UpdateRecord UpdateRecord::unpack(const uint32_t *words, unsigned first_bit) {
   record.pred_target = field(words, first_bit + 47, 39);
   record.meta = uint32_t(field(words, first_bit + 86, 32));
   record.hist = field(words, first_bit + 118, 64);
-  record.ras = unsigned(field(words, first_bit + 182, 18));
-  record.taken = field(words, first_bit + 200, 1);
-  record.off = unsigned(field(words, first_bit + 201, 4));
-  record.hw_len = unsigned(field(words, first_bit + 205, 3));
-  record.kind = unsigned(field(words, first_bit + 208, 3));
-  record.target = field(words, first_bit + 211, 39);
+  record.ras = unsigned(field(words, first_bit + 182, 19));
+  record.taken = field(words, first_bit + 201, 1);
+  record.off = unsigned(field(words, first_bit + 202, 4));
+  record.hw_len = unsigned(field(words, first_bit + 206, 3));
+  record.kind = unsigned(field(words, first_bit + 209, 3));
+  record.target = field(words, first_bit + 212, 39);
   return record;
 }
 

@@ -12,7 +12,7 @@ constexpr unsigned kL0Entries = 64;
 constexpr unsigned kFtqSlots = 32;
 constexpr uint64_t kPcMask = (1ull << 39) - 1;
 constexpr uint64_t kBlockMask = (1ull << 34) - 1;
-constexpr unsigned kUpdateBits = 250;
+constexpr unsigned kUpdateBits = 251;
 
 inline uint64_t block_of(uint64_t pc) { return (pc >> 5) & kBlockMask; }
 inline unsigned offset_of(uint64_t pc) { return unsigned(pc >> 1) & 15; }
