@@ -215,9 +215,9 @@ class PredCheck : public TbCheck {
   void restart(const Sample &sample) {
     restarts_++;
     if (sample.rs_flush)
-      model_.flush(sample.rs_target, sample.ftq_rs_hist);
+      model_.flush(sample.rs_target, sample.ftq_rs_hist, 0);
     else
-      model_.redirect(sample.rs_target, sample.ftq_rs_hist, sample.ftq_rs_start_pc, sample.rs_pc_off,
+      model_.redirect(sample.rs_target, sample.ftq_rs_hist, 0, sample.ftq_rs_start_pc, sample.rs_pc_off, 1, 0,
                       sample.rs_taken);
     pending_checkpoint_ = model_.written();
     pending_flush_ = sample.rs_flush;

@@ -130,7 +130,7 @@ void l0_cases() {
         "first entry of the pair");
   // The exit of A starts at halfword 6: pc 0x8000000c folds to pair 4:3 = 1, 2:1 = 2, 32:31 = 1, so 2
   check(pair[1].start_pc == 0x80000120 && pair[1].end_off == 3 && pair[1].target == 0x80000000 &&
-            pair[1].meta == 3 && pair[1].hist == 2,
+            pair[1].meta == (3 | kMetaHistAdj) && pair[1].hist == 2,
         "second entry starts at A's target with A's exit in its checkpoint");
   predictor.advance(pair, count, 30);
   check(predictor.pc() == 0x80000000, "next P1 PC is the last target");
@@ -148,19 +148,19 @@ void l0_cases() {
   // Miss and the flush before the first write
   RefPredictor fresh(true);
   fresh.reset(0x8000004a);
-  fresh.flush(0x80000046, 0x1234);
+  fresh.flush(0x80000046, 0x1234, 0);
   check(fresh.history() == 0, "flush before the first write restores nothing");
   count = fresh.predict(false, pair);
   check(count == 1 && pair[0].start_pc == 0x80000046 && pair[0].end_off == 15 && !pair[0].taken &&
             pair[0].target == 0x80000060 && pair[0].meta == 0,
         "miss gives a fall-through entry to the next block");
   fresh.advance(pair, 1, 0);
-  fresh.flush(0x80000000, 0x1234);
+  fresh.flush(0x80000000, 0x1234, 0);
   check(fresh.history() == 0x1234, "flush after a write restores the checkpoint");
-  fresh.redirect(0x80000100, 0x10, 0x80000040, 3, true);
+  fresh.redirect(0x80000100, 0x10, 0, 0x80000040, 3, 2, kKindCond, true);
   check(fresh.history() == history_shift(0x10, 0x80000046) && fresh.pc() == 0x80000100,
         "redirect restores and shifts with the resolving instruction");
-  fresh.redirect(0x80000100, 0x10, 0x80000040, 3, false);
+  fresh.redirect(0x80000100, 0x10, 0, 0x80000040, 3, 2, kKindCond, false);
   check(fresh.history() == 0x10, "not-taken redirect restores alone");
 }
 
@@ -178,7 +178,7 @@ void pair_cases() {
   check(predictor.l0.entry(0).link_valid && predictor.l0.entry(0).link == 0, "retrained loop links to itself");
   FtqWrite pair[2];
   unsigned count = predictor.predict(false, pair);
-  check(count == 2 && pair[1].start_pc == 0x80000044 && pair[1].meta == 1, "same block twice gives two entries");
+  check(count == 2 && pair[1].start_pc == 0x80000044 && pair[1].meta == (1 | kMetaHistAdj), "same block twice gives two entries");
 
   // Equal parity: D (block 0x4000004) jumps to E (block 0x4000006)
   requests[0] = request(0x4000006, 15, false, 0x800000e0);
@@ -186,7 +186,7 @@ void pair_cases() {
   requests[0] = request(0x4000004, 4, true, 0x800000c0);
   predictor.l0.step(requests);
   check(predictor.l0.entry(2).link_valid && predictor.l0.entry(2).link == 1, "D links to E");
-  predictor.flush(0x80000080, 0);
+  predictor.flush(0x80000080, 0, 0);
   count = predictor.predict(false, pair);
   check(count == 1 && pair[0].target == 0x800000c0, "equal parity blocks give one entry");
 
@@ -195,7 +195,7 @@ void pair_cases() {
   predictor.l0.step(requests);
   requests[0] = request(0x4000005, 0, true, 0x800000c8);
   predictor.l0.step(requests);
-  predictor.flush(0x800000a0, 0);
+  predictor.flush(0x800000a0, 0, 0);
   count = predictor.predict(false, pair);
   check(count == 1 && pair[0].meta == ((3u << 1) | 1), "target offset above the linked end misses port 2");
 }
@@ -294,6 +294,315 @@ void victim_cases() {
         "P2 takes the lowest invalid entry, the update the next");
 }
 
+
+// Block 0x4000002 (pc 0x80000040, bank 0) with history bits 0, 8 and 9 set
+constexpr uint64_t kBlock = 0x4000002;
+constexpr uint64_t kHistory = 0x301;
+
+BtbWay way(unsigned off, unsigned len, unsigned kind, uint64_t target) {
+  BtbWay result;
+  result.valid = true;
+  result.tag = 0x10000;
+  result.off = off;
+  result.len = len;
+  result.kind = kind;
+  result.target = target;
+  return result;
+}
+
+TagSlot slot(unsigned tag, unsigned off, unsigned ctr) {
+  TagSlot result;
+  result.valid = true;
+  result.tag = tag;
+  result.off = off;
+  result.ctr = ctr;
+  return result;
+}
+
+void index_cases() {
+  printf("== table indexes\n");
+  check(fold(0x301, 16, 7) == 7 && fold(0x301, 8, 7) == 1 && fold(0x301, 16, 8) == 2, "history folds");
+  // Nine full chunks give 0x7f, bit 63 alone gives 1
+  check(fold(0xffffffffffffffffull, 64, 7) == 0x7e, "last 7-bit chunk padded with zeros");
+  const TableIndex index = table_index(kBlock, kHistory);
+  check(index.bank == 0 && index.set == 1 && index.btb_tag == 0x10000 && index.bim_row == 1, "BTB set and tag");
+  check(index.tag_row[0] == 0 && index.tag_row[1] == 3 && index.tag_row[3] == 3, "tagged rows");
+  check(index.tag_tag[0] == 2 && index.tag_tag[1] == 0xe && index.tag_tag[3] == 0xe, "tagged tags");
+  check(index.itt_row == 6 && index.itt_tag == 2, "indirect row and tag");
+  BtbWay ways[4];
+  ways[1] = way(15, 2, kKindJump, 0x80000402);
+  uint32_t words[9];
+  pack_btb_row(ways, words);
+  // Way 1 starts at bit 72: valid, tag 0x10000 at 73, off 15 at 97, kind 2 at 101, len code 1 at 104
+  check(words[2] == (1u << 8 | 0x10000u << 9) && words[3] == (15u << 1 | 2u << 5 | 1u << 8 | 0x40000201u << 10),
+        "BTB row packing of way 1");
+  TagSlot slots[2] = {TagSlot(), slot(0xe, 3, 5)};
+  check(pack_tag_row(slots) == (1u | 0xeu << 1 | 3u << 9 | 5u << 13) << 16, "tagged row packing");
+}
+
+// Conditional branch at 3 (2 halfwords) and a jump at 9, tagged table 2 provides at 3
+void decision_cases() {
+  printf("== P2 decisions\n");
+  RefTables tables;
+  tables.reset();
+  tables.set_way(0, 1, 0, way(3, 2, kKindCond, 0x80000100));
+  tables.set_way(0, 1, 2, way(9, 2, kKindJump, 0x80000200));
+  tables.set_bimodal(0, 1, 1u << 6);
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 5), false);
+  TableRows rows = tables.read(kBlock, kHistory);
+  Direction direction = tables.direction(rows, 3);
+  check(direction.provider == 1 && direction.slot == 1 && direction.taken && !direction.alt_taken,
+        "table 2 provides taken, the bimodal alternate says not taken");
+  Decision decision = decide(tables, rows, 0, 0);
+  check(decision.exit && decision.end_off == 4 && decision.kind == kKindCond && decision.target == 0x80000100,
+        "exit at the conditional branch");
+  check(!decision.quiet, "counter 5 is not quiet");
+  decision = decide(tables, rows, 4, 0);
+  check(decision.end_off == 10 && decision.kind == kKindJump && decision.target == 0x80000200 && decision.quiet,
+        "from offset 4 the jump is the exit, quiet");
+
+  // Saturated counter: quiet only once the useful bit would not change
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 7), false);
+  rows = tables.read(kBlock, kHistory);
+  check(!decide(tables, rows, 0, 0).quiet, "saturated provider with a clear useful bit and a disagreeing alternate");
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 7), true);
+  rows = tables.read(kBlock, kHistory);
+  check(decide(tables, rows, 0, 0).quiet, "saturated provider with its useful bit set");
+
+  // Another history misses the tagged slot, so the bimodal counter decides
+  rows = tables.read(kBlock, 0);
+  decision = decide(tables, rows, 0, 0);
+  check(decision.end_off == 10 && decision.kind == kKindJump, "bimodal not taken, the jump exits");
+
+  // Indirect table hit replaces the jump's target
+  IttRow itt;
+  itt.valid = true;
+  itt.tag = 2;
+  itt.target = 0x80000300;
+  itt.conf = 3;
+  tables.set_itt(0, 6, itt);
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 2), false);
+  rows = tables.read(kBlock, kHistory);
+  decision = decide(tables, rows, 0, 0);
+  check(decision.end_off == 10 && decision.target == 0x80000300 && !decision.quiet,
+        "indirect table target, not quiet because the BTB target differs");
+
+  // Return takes the return-stack top
+  tables.set_way(0, 1, 3, way(1, 1, kKindRet, 0x80000600));
+  rows = tables.read(kBlock, kHistory);
+  decision = decide(tables, rows, 0, 0x80001234);
+  check(decision.end_off == 1 && decision.kind == kKindRet && decision.target == 0x80001234 && decision.quiet,
+        "return exit from the stack top");
+  check(decide(tables, rows, 12, 0).exit == false && decide(tables, rows, 12, 0).target == 0x80000060,
+        "no branch at or after the start offset falls through");
+}
+
+void compare_cases() {
+  printf("== compare and override\n");
+  const uint64_t start = block_pc(kBlock, 0);
+  Decision decision;
+  decision.exit = true;
+  decision.off = 3;
+  decision.len = 2;
+  decision.end_off = 4;
+  decision.taken = true;
+  decision.kind = kKindCond;
+  decision.target = 0x80000100;
+
+  // Stale L0 entry exits later: truncate
+  Verdict verdict = compare(start, 10, true, kKindJump, 0x80000200, decision);
+  check(!verdict.pass && verdict.end_off == 4 && verdict.taken && verdict.kind == kKindCond &&
+            verdict.target == 0x80000100,
+        "override truncates at the earlier exit");
+  check(verdict.l0.valid && verdict.l0.block == kBlock && verdict.l0.end_off == 4 && verdict.l0.hw_len == 2 &&
+            verdict.l0.taken,
+        "L0 request 2 with the decision");
+  check(compare(start, 4, true, kKindCond, 0x80000100, decision).pass, "equal entry passes");
+  verdict = compare(start, 4, true, kKindCond, 0x80000104, decision);
+  check(!verdict.pass && verdict.target == 0x80000100, "same end, other target: override");
+
+  // Entry exits taken at 4, the decision has its exit at 10: the taken exit is removed
+  Decision later = decision;
+  later.off = 9;
+  later.end_off = 10;
+  later.kind = kKindJump;
+  later.target = 0x80000200;
+  verdict = compare(start, 4, true, kKindCond, 0x80000100, later);
+  check(!verdict.pass && verdict.end_off == 4 && !verdict.taken && verdict.kind == 0 && verdict.target == 0x8000004a,
+        "override removes the taken exit and continues at halfword 5");
+  check(verdict.l0.end_off == 10 && verdict.l0.kind == kKindJump, "L0 request 2 still writes the decision");
+
+  // Fall-through entry and no exit: compare on end_off alone
+  Decision none;
+  none.target = 0x80000060;
+  check(compare(start, 15, false, 0, 0x80000060, none).pass, "fall-through entry passes");
+  verdict = compare(start, 15, false, 0, 0x80000060, decision);
+  check(!verdict.pass && verdict.end_off == 4 && verdict.taken, "fall-through entry with a new exit");
+
+  // Straddling exit keeps its first halfword in the L0
+  Decision straddle = decision;
+  straddle.off = 15;
+  straddle.end_off = 15;
+  verdict = compare(start, 15, false, 0, 0x80000060, straddle);
+  check(verdict.l0.end_off == 15 && verdict.l0.hw_len == 1, "straddling exit trains hw_len 1");
+}
+
+UpdateRecord main_record(unsigned off, unsigned hw_len, unsigned kind, bool taken, uint64_t target) {
+  UpdateRecord result = record(block_pc(kBlock, 0), off, hw_len, kind, taken, target);
+  result.hist = kHistory;
+  return result;
+}
+
+void table_training_cases() {
+  printf("== training of the main tables\n");
+  RefTables tables;
+  tables.reset();
+  tables.set_way(0, 1, 0, way(3, 2, kKindCond, 0x80000100));
+  tables.set_bimodal(0, 1, 1u << 6);
+  tables.set_slot(0, 0, 0, 0, slot(0x55, 7, 4), true);
+  tables.set_slot(0, 0, 0, 1, slot(0x56, 7, 4), true);
+  tables.set_slot(0, 1, 3, 0, slot(0x57, 7, 4), false);
+
+  // Bimodal provider wrong: table 1 is full of useful slots, table 2 takes its invalid slot
+  TableRows rows = tables.read(kBlock, kHistory);
+  TrainWrite write = tables.train(rows, record_exit(main_record(3, 2, kKindCond, true, 0x80000100)));
+  check(!write.btb && write.bim && write.bim_data == 2u << 6, "bimodal counter 1 to 2, BTB unchanged");
+  check(!write.tag[0] && write.tag[1] && !write.tag[2] && write.slots[1][1] == slot(0xe, 3, 4) &&
+            write.slots[1][0] == slot(0x57, 7, 4),
+        "allocation in table 2, invalid slot, counter 4");
+  check(!write.useful[0] && !write.useful[1] && !write.itt && !write.useful_clear, "no useful bit changes");
+  tables.write(write);
+
+  // Provider table 2 now wrong with a disagreeing alternate: useful bit clear stays, counter down
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(3, 2, kKindCond, false, 0x80000008)));
+  check(write.tag[1] && write.slots[1][1].ctr == 3 && !write.bim, "provider counter 4 to 3");
+  check(write.tag[2] && write.slots[2][0] == slot(0xe, 3, 3), "allocation in table 3, counter 3");
+  tables.write(write);
+
+  // Bimodal provider wrong again, only table 4 has a slot with a clear useful bit
+  RefTables full;
+  full.reset();
+  full.set_way(0, 1, 0, way(3, 2, kKindCond, 0x80000100));
+  full.set_bimodal(0, 1, 1u << 6);
+  const unsigned rows_of[4] = {0, 3, 3, 3};
+  for (unsigned t = 0; t < 4; t++)
+    for (unsigned s = 0; s < 2; s++) full.set_slot(0, t, rows_of[t], s, slot(0x50 + 2 * t + s, 7, 4), true);
+  full.set_slot(0, 3, 3, 0, slot(0x56, 7, 4), false);
+  rows = full.read(kBlock, kHistory);
+  write = full.train(rows, record_exit(main_record(3, 2, kKindCond, true, 0x80000100)));
+  check(write.tag[3] && write.slots[3][0] == slot(0xe, 3, 4) && write.slots[3][1] == slot(0x57, 7, 4) &&
+            !write.tag[0] && !write.tag[1] && !write.tag[2],
+        "table 4 slot 0 has its useful bit clear");
+
+  // No table above has one: clear the useful bits of every row above the bimodal provider
+  full.set_slot(0, 3, 3, 0, slot(0x56, 7, 4), true);
+  rows = full.read(kBlock, kHistory);
+  write = full.train(rows, record_exit(main_record(3, 2, kKindCond, true, 0x80000100)));
+  check(!write.tag[0] && !write.tag[1] && !write.tag[2] && !write.tag[3] && write.useful[0] && write.useful[3] &&
+            !write.useful_bits[0][0] && !write.useful_bits[3][1] && write.bim,
+        "useful bits of all four rows cleared, no allocation");
+
+  // Taken jump into a full set: round-robin victim, indirect table allocates
+  for (unsigned w = 0; w < 4; w++) {
+    BtbWay other = way(w, 1, kKindJump, 0x80000800);
+    other.tag = 0x20000 + w;
+    tables.set_way(0, 1, w, other);
+  }
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000900)));
+  check(write.btb && write.ways[0] == way(6, 2, kKindJump, 0x80000900) && write.rr_advance, "way 0 from the pointer");
+  check(write.itt && write.itt_row == 6 && write.itt_data.valid && write.itt_data.tag == 2 &&
+            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
+        "indirect table row allocated");
+  tables.write(write);
+  check(tables.round_robin(0) == 1, "pointer advances");
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000a00)));
+  check(write.btb && write.ways[0].target == 0x80000a00 && !write.rr_advance && write.itt &&
+            write.itt_data.target == 0x80000a00 && write.itt_data.conf == 0,
+        "confidence 0: the target is replaced");
+  tables.write(write);
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000a00)));
+  check(!write.btb && write.itt && write.itt_data.conf == 1, "same target raises the confidence");
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, false, 0x80000048)));
+  check(write.btb && !write.ways[0].valid && !write.itt, "not-taken jump clears its way");
+
+  // Skip rule
+  UpdateRecord quiet = main_record(3, 2, kKindCond, true, 0x80000100);
+  quiet.meta = kMetaQuiet;
+  quiet.end_off = 4;
+  quiet.pred_taken = true;
+  quiet.pred_kind = kKindCond;
+  quiet.pred_target = 0x80000100;
+  check(training_skipped(quiet), "quiet record resolved as predicted is skipped");
+  quiet.end_off = 5;
+  check(!training_skipped(quiet), "other end offset trains");
+  quiet.meta = kMetaHistAdj | 2u << kMetaHistTop;
+  quiet.hist = 0x5;
+  check(lookup_history(quiet) == (1ull | 2ull << 62), "adjusted lookup history");
+}
+
+void return_stack_cases() {
+  printf("== return stack\n");
+  RefRas ras;
+  ras.reset();
+  ras.state = ras.apply(ras.state, kRasPush, 0x100);
+  ras.state = ras.apply(ras.state, kRasPush, 0x200);
+  check(ras.top() == 0x200 && ras.second() == 0x100 && ras.state.sp == 2 && ras.state.wptr == 2, "two pushes");
+  ras.state = ras.apply(ras.state, kRasPop, 0);
+  check(ras.top() == 0x100 && ras.state.top == 0, "pop follows the link");
+  ras.state = ras.apply(ras.state, kRasPop, 0);
+  check(ras.top() == 0 && ras.state.top == 2 && ras.state.sp == 0, "pop of the last live slot reads the stack");
+
+  // 33 calls, all committed: the stack wraps onto its oldest address
+  RefRas full;
+  full.reset();
+  for (unsigned i = 1; i <= 33; i++) full.state = full.apply(full.state, kRasPush, 0x1000 * i);
+  check(full.top() == 0x21000 && full.state.sp == 1 && full.state.wptr == 33, "33 speculative pushes");
+  for (unsigned i = 1; i <= 33; i++) full.commit(kRasPush, 0x1000 * i);
+  check(!full.live(full.state.top) && full.top() == 0x21000 && full.committed[1] == 0x21000,
+        "committed stack holds the 33rd call at position 1");
+  for (unsigned i = 0; i < 31; i++) full.state = full.apply(full.state, kRasPop, 0);
+  check(full.top() == 0x2000 && full.second() == 0x21000, "31 pops reach the second call, the wrapped one below it");
+  full.state = full.apply(full.state, kRasPop, 0);
+  check(full.top() == 0x21000, "pop below the bottom reads the wrapped position");
+
+  // Call and return in one pair while the stack is full
+  RefPredictor predictor;
+  predictor.reset(block_pc(0x201, 0));
+  for (unsigned i = 1; i <= 32; i++) predictor.ras.commit(kRasPush, 0x1000 * i);
+  predictor.ras.state.sp = 0;
+  L0Request requests[3];
+  requests[0] = request(0x202, 5, true, block_pc(0x300, 0));
+  requests[0].kind = kKindRet;
+  predictor.l0.step(requests);
+  requests[0] = request(0x201, 3, true, block_pc(0x202, 2));
+  requests[0].kind = kKindCall;
+  predictor.l0.step(requests);
+  FtqWrite out[2];
+  check(predictor.predict(false, out) == 2, "call block and return block form a pair");
+  check(out[0].kind == kKindCall && out[0].ras == 0 && out[1].ras == RasCheckpoint{0, 1, 1}.pack(),
+        "entry 1 checkpoint after the push");
+  check(out[1].kind == kKindRet && out[1].target == block_pc(0x201, 4), "return takes the address after the call");
+  predictor.advance(out, 2, 0);
+  check(predictor.ras.state.sp == 0 && predictor.ras.top() == 0x20000 && predictor.pc() == block_pc(0x201, 4),
+        "back at position 0, which holds the 32nd call");
+
+  // Return whose stored target differs from the top uses one port
+  predictor.reset(block_pc(0x202, 0));
+  requests[0] = request(0x301, 5, true, block_pc(0x302, 0));
+  predictor.l0.step(requests);
+  requests[0] = request(0x202, 5, true, block_pc(0x301, 0));
+  requests[0].kind = kKindRet;
+  predictor.l0.step(requests);
+  check(predictor.predict(false, out) == 1 && out[0].target == 0, "return to the stack top, port 2 off");
+  predictor.ras.committed[0] = block_pc(0x301, 0);
+  check(predictor.predict(false, out) == 2 && out[0].target == block_pc(0x301, 0), "stored target equals the top");
+  check((out[1].meta & kMetaHistAdj) && ((out[1].meta >> kMetaHistTop) & 3) == 0, "second entry marks HIST_ADJ");
+}
+
 }  // namespace
 
 int main() {
@@ -302,6 +611,11 @@ int main() {
   l0_cases();
   pair_cases();
   victim_cases();
+  index_cases();
+  decision_cases();
+  compare_cases();
+  table_training_cases();
+  return_stack_cases();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
