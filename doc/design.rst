@@ -526,8 +526,12 @@ The first entry after a restart is read earlier (see Restart), and an
 override of it is handled as described under First entry after a restart.
 
 Every override also writes the L0 through request 2 with the decision: the
-block, end_off d, kind, taken and target, and as hw_len the exit's length
-(1 for a decision without exit). P1 takes a return entry's target from the
+block, end_off d, kind, taken and target, and as hw_len d - o + 1 for an exit
+at offset o (1 for a decision without exit). This is the exit's length cut at
+the block end, as under Training, so that the exit PC of the new L0 entry is
+the exit's first halfword also for a straddling exit. The request is made in
+the cycle in which the override is presented, also when a restart comes in
+that cycle. P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
 made for the stored target.
@@ -626,7 +630,9 @@ entry 1 after a call in entry 0 takes entry 0's pushed address, and one after
 a return in entry 0 takes ``ras_second``. The restore of a redirect loads the
 checkpoint of entry k and applies the resolving instruction's operation when
 it is taken; a flush loads the checkpoint alone; an override loads the
-entry's checkpoint and applies the decision's operation. A restore wins over
+entry's checkpoint and applies the operation of the entry's new exit. An
+override that removes a taken exit (d above e) leaves the entry not taken,
+so it applies no operation and shifts no history. A restore wins over
 P1's operations of the same cycle. The pool cannot overflow, because at most
 40 entries are live in the FTQ and the update queue together.
 
