@@ -12,6 +12,7 @@ module af_ftq_chk (
     input logic [2*`AF_FTQ_IDX_W-1:0] cmt_ftq_idx,
     input logic [                1:0] bpu_wr_valid,
     input logic [                1:0] bpu_verify,
+    input logic                       bpu_walk,
     input logic                       bpu_ovr_valid,
     input logic [  `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input logic                       ftq_alloc_ok,
@@ -215,12 +216,14 @@ module af_ftq_chk (
 
   a_alloc_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_alloc_ok == (tail_off <= PTR_W'(DEPTH - 4) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
-  else $error("af_ftq_chk: alloc_ok does not match the free entries");
+    ftq_alloc_ok == (!bpu_walk && tail_off <= PTR_W'(DEPTH - 4) &&
+                     int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+  else $error("af_ftq_chk: alloc_ok does not match the free entries and the walk");
 
   a_restart_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_restart_ok == (tail_off <= PTR_W'(DEPTH - 2) && int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+    ftq_restart_ok == (!bpu_walk && tail_off <= PTR_W'(DEPTH - 2) &&
+                       int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
   else $error("af_ftq_chk: restart_ok does not match the free entries");
 
   // Corner cases reached
@@ -251,6 +254,7 @@ bind af_ftq af_ftq_chk u_chk (
     .cmt_ftq_idx    (cmt_ftq_idx),
     .bpu_wr_valid   (bpu_wr_valid),
     .bpu_verify     (bpu_verify),
+    .bpu_walk       (bpu_walk),
     .bpu_ovr_valid  (bpu_ovr_valid),
     .bpu_ovr_idx    (bpu_ovr_idx),
     .ftq_alloc_ok   (ftq_alloc_ok),
