@@ -262,6 +262,13 @@ pointers follow ``bpu_wr_valid`` and the restart, so the late restart
 signals stay off the entry write enables. A slot becomes live only when a
 P1 write moves the tail over it in the same cycle.
 
+The QUIET bit of the metadata is kept apart from the other fields. P1 writes
+it with its entry (as zero), an override with its metadata, and a passed
+entry takes it from ``bpu_verify_quiet`` in the cycle of ``bpu_verify``. A
+redirect for entry k clears k's QUIET bit, because k's predicted fields now
+hold the resolved exit and the skip rule of the main tables would otherwise
+drop the record of the mispredicted entry.
+
 Global history
 ~~~~~~~~~~~~~~
 
@@ -522,6 +529,21 @@ that P1 made during P2 and the second entry of an overridden first entry are
 discarded, so an override costs one cycle. The overridden entry is
 verified. A passed entry is counted on ``bpu_verify`` in the cycle after P2,
 so fetch can read an entry written at the end of cycle t from cycle t + 3.
+In an override's cycle ``bpu_verify`` counts the entries passed ahead of the
+overridden one (1 when entry 0 passes and entry 1 is overridden), and the
+FTQ sets their QUIET bits (``bpu_verify_quiet``) but takes the verified
+pointer from the override.
+
+The return stack is restored for an override already in P2, through
+``ras_fix_*`` with the entry's checkpoint and the operation of its new exit,
+so that P1 reads the restored top in the override cycle. P1's operations of
+that P2 cycle belong to the discarded pair and are dropped by the restore.
+A restart in the P2 cycle wins, and no override is then presented. The
+history, target and all-tags compare of the override cycle come from
+registers loaded in P2, so the late decision stays off P1's state muxes.
+
+The QUIET bit of an override that removes a taken exit (d above e) is set,
+as for a decision without exit.
 The first entry after a restart is read earlier (see Restart), and an
 override of it is handled as described under First entry after a restart.
 
@@ -534,7 +556,8 @@ the cycle in which the override is presented, also when a restart comes in
 that cycle. P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
-made for the stored target.
+made for the stored target. For the same reason the next lookup never
+follows the link of a return entry and compares all blocks instead.
 
 The metadata that P1 and P2 write into the FTQ:
 
@@ -767,14 +790,25 @@ the BTB target read by the training lookup (or the branch was not in the
 BTB), the row is written valid with the tag, T and confidence 0. The BTB
 reports this comparison on ``btb_trn_hit`` and ``btb_trn_same_target``.
 
-A bank is free for training in a cycle when P1 reads nothing in it. A
-training lookup or write that has waited four cycles takes its bank, and P1
-writes nothing in that cycle. A lookup never meets a write of the same bank,
-because each bank has one port. The committed return stack takes every call
-and return record when the record is taken. A record is taken (``bpu_upd_take``)
-when the L0 takes it and, when it needs training of the main tables, when
-the trainer is free to start it. Record 1 is taken with record 0 only when
-both are skipped by the main tables and record 0 changes nothing in the L0.
+A bank is free for training in a cycle when P1 reads nothing in it. P1
+reads the bank of its first block, and the other bank for a pair of two
+blocks, in every cycle in which the FTQ has room for its pair, also in a
+restart cycle, whose lookup is then dropped. A training lookup or write that
+has waited four cycles takes its bank, and P1 writes nothing in that cycle.
+This is never done while P1's first pair after a restart is due, because
+fetch control starts that entry as soon as the FTQ has room, so the wait
+then goes on. A lookup never meets a write of the same bank, because each
+bank has one port.
+
+The trainer holds one record from its lookup to its write, or to the cycle
+after ``trn_valid`` when no need flag is set, and is free to start the next
+record in the cycle after that. The committed return stack takes every call
+and return record when the record is taken: a taken call pushes its exit PC
+plus twice its hw_len and a taken return pops. A record is taken
+(``bpu_upd_take``) when the L0 takes it and, when it needs training of the
+main tables, when the trainer is free to start it. Record 1 is taken with
+record 0 only when both are skipped by the main tables and record 0 changes
+nothing in the L0. No record is taken during the clear walk.
 
 Clear walk
 ~~~~~~~~~~
@@ -782,8 +816,11 @@ Clear walk
 After reset every RAM of the main tables is written with zeros, one row of
 every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. The BTB
 clears sets ``walk_row`` and ``walk_row`` + 256 of both banks in one cycle,
-and the indirect table writes only while ``walk_row`` is below 128. A flush
-during the walk only changes the address at which P1 starts. The useful bits
+and the indirect table writes only while ``walk_row`` is below 128. P1 writes
+its first pair in the first cycle after the walk. The FTQ offers no room
+during the walk (``bpu_walk``), so fetch control also waits for that cycle
+to start its first entry. A flush during the walk only changes the address
+at which P1 starts. The useful bits
 and the round-robin pointers are reset with the other control state.
 
 Micro-op cache
@@ -1419,6 +1456,10 @@ bpu_wr_hist         2 x 64  bpu
 bpu_wr_ras          2 x 19  bpu
 bpu_verify          2       bpu    P2 passes this many entries (0 to 2) at the
                                    verified pointer.
+bpu_verify_quiet    2       bpu    QUIET bits of the passed entries, entry 0 in
+                                   bit 0.
+bpu_walk            1       bpu    The clear walk runs. ftq_alloc_ok and
+                                   ftq_restart_ok read zero.
 bpu_ovr_valid       1       bpu    P2 overrides entry bpu_ovr_idx: its fields are
                                    rewritten and every younger entry is discarded.
 bpu_ovr_idx         I       bpu
