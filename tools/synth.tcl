@@ -9,7 +9,7 @@ if {$threads eq ""} {
 set top af_ifu
 set filelist $root/rtl/af_ifu.f
 set sdc $root/syn/constraints.sdc
-set macros {fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46}
+set macros {fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeregfile_64x64 fakeregfile_32x46}
 set array_limit 4096
 
 # Report progress
