@@ -68,6 +68,7 @@ module af_bpu_train (
   localparam [1:0] ST_WRITE = 2'd3;
 
   // Decode each record
+  wire [1:0] l0_want;
   wire [1:0] need;
   wire [2*PC_W-1:0] push_pc;
   wire [1:0] is_call;
@@ -100,7 +101,7 @@ module af_bpu_train (
       /* verilator lint_on UNUSEDSIGNAL */
 
       // Form the L0 request
-      assign l0_upd_req[u] = ftq_upd_valid[u] && (taken || reaches_end);
+      assign l0_want[u] = ftq_upd_valid[u] && (taken || reaches_end);
       assign l0_upd_block[u*BLOCK_W+:BLOCK_W] = block;
       assign l0_upd_end_off[u*OFF_W+:OFF_W] = taken ? taken_end : LAST_OFF;
       assign l0_upd_hw_len[u*HW_LEN_W+:HW_LEN_W] = taken ? in_block[HW_LEN_W-1:0] : hw_len;
@@ -144,6 +145,11 @@ module af_bpu_train (
   wire start = take0 && need[0];
 
   assign bpu_upd_take = take1 ? 2'd2 : take0 ? 2'd1 : 2'd0;
+
+  // Request L0 writes only for records that can be taken. The L0 itself drops
+  // request 1 when request 0 changes an entry, which is the rest of take1.
+  assign l0_upd_req[0] = l0_want[0] && take0;
+  assign l0_upd_req[1] = l0_want[1] && take0 && !need[0] && !need[1];
 
   // Push or pop the committed stack for every call and return taken
   wire [1:0] taken_recs = {take1, take0};

@@ -398,9 +398,13 @@ module af_bpu_chk #(
         (!rec_taken || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
          rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && rec_end_off == rec[`AF_UPD_END_OFF]));
 
+    // A record requests its L0 write only when it can be taken
+    wire want = ftq_upd_valid[r] && (rec_taken || rec_end >= 5'd16);
     a_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n |-> l0_wr_req[r] == (ftq_upd_valid[r] && (rec_taken || rec_end >= 5'd16)))
+        rst_n |-> (!l0_wr_req[r] || (want && bpu_upd_take != 2'd0 &&
+                                     (r == 0 || (skip[0] && skip[1])))) &&
+        (!(want && bpu_upd_take > 2'(r)) || l0_wr_req[r]))
     else $error("af_bpu_chk: record %0d made the wrong write request", r);
 
     a_request_fields :

@@ -78,18 +78,21 @@ module af_fetch_chk #(
   logic [PTR_W-1:0] last_idx;
   logic [BLOCK_W-1:0] last_block;
 
-  // An override discards the last access only when its entry is younger
+  // An override discards an access only when its entry is younger, the
+  // access of the override's cycle included
   wire [PTR_W-1:0] last_ovr_dist = last_idx - bpu_ovr_idx;
+  wire [PTR_W-1:0] accept_ovr_dist = fetch_ic_ftq_idx - bpu_ovr_idx;
   wire last_discarded = bpu_ovr_valid && last_ovr_dist != '0 && !last_ovr_dist[PTR_W-1];
+  wire accept_discarded = bpu_ovr_valid && accept_ovr_dist != '0 && !accept_ovr_dist[PTR_W-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid || last_discarded || fetch_ic_kill) begin
+    if (!rst_n || rs_valid || fetch_ic_kill || (last_discarded && !(accept && !accept_discarded))) begin
       last_valid <= 1'b0;
       last_tail  <= 1'b0;
       last_end   <= '0;
       last_idx   <= '0;
       last_block <= '0;
-    end else if (accept) begin
+    end else if (accept && !accept_discarded) begin
       last_valid <= 1'b1;
       last_tail  <= fetch_ic_tail;
       last_end   <= fetch_ic_end_off;
