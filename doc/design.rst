@@ -534,13 +534,14 @@ overridden one (1 when entry 0 passes and entry 1 is overridden), and the
 FTQ sets their QUIET bits (``bpu_verify_quiet``) but takes the verified
 pointer from the override.
 
-The return stack is restored for an override already in P2, through
-``ras_fix_*`` with the entry's checkpoint and the operation of its new exit,
-so that P1 reads the restored top in the override cycle. P1's operations of
-that P2 cycle belong to the discarded pair and are dropped by the restore.
-A restart in the P2 cycle wins, and no override is then presented. The
-history, target and all-tags compare of the override cycle come from
-registers loaded in P2, so the late decision stays off P1's state muxes.
+The return stack, P1's PC and history and the all-tags compare are set for
+an override already in P2: ``ras_fix_*`` with the entry's checkpoint and the
+operation of its new exit, and P1's registers with the override's target
+and the checkpoint after the new exit. P1's operations of that P2 cycle
+belong to the discarded pair and are dropped. A restart in the P2 cycle
+wins, and no override is then presented. The decision meets the P1 loop
+only at its end, as the select of the next-state muxes, because P2 has time
+to spare and the P1 loop has none.
 
 The QUIET bit of an override that removes a taken exit (d above e) is set,
 as for a decision without exit.
@@ -791,9 +792,10 @@ BTB), the row is written valid with the tag, T and confidence 0. The BTB
 reports this comparison on ``btb_trn_hit`` and ``btb_trn_same_target``.
 
 A bank is free for training in a cycle when P1 reads nothing in it. P1
-reads the bank of its first block, and the other bank for a pair of two
-blocks, in every cycle in which the FTQ has room for its pair, also in a
-restart cycle, whose lookup is then dropped. A training lookup or write that
+reads both banks in every cycle in which the FTQ has room for its pair, also
+in a restart cycle, whose lookup is then dropped: the bank of its first
+block, and the other bank with the block of port 1's target, whether or not
+a pair forms. The table addresses then wait for no pair decision. A training lookup or write that
 has waited four cycles takes its bank, and P1 writes nothing in that cycle.
 This is never done while P1's first pair after a restart is due, because
 fetch control starts that entry as soon as the FTQ has room, so the wait
@@ -1460,6 +1462,8 @@ bpu_verify_quiet    2       bpu    QUIET bits of the passed entries, entry 0 in
                                    bit 0.
 bpu_walk            1       bpu    The clear walk runs. ftq_alloc_ok and
                                    ftq_restart_ok read zero.
+ftq_upd_skip        2       ftq    The record is skipped by the main tables,
+                                   decided at commit and queued with it.
 bpu_ovr_valid       1       bpu    P2 overrides entry bpu_ovr_idx: its fields are
                                    rewritten and every younger entry is discarded.
 bpu_ovr_idx         I       bpu

@@ -63,6 +63,7 @@ module af_ftq_props (
   wire [`AF_RAS_CKPT_W-1:0] ftq_rs_ras;
   wire [        1:0] ftq_upd_valid;
   wire [    2*W-1:0] ftq_upd_rec;
+  wire [          1:0] ftq_upd_skip;
   wire [        1:0] ftq_fetch_valid;
   wire [      I-1:0] ftq_fetch_idx;
   wire [    2*P-1:0] ftq_fetch_start_pc;
@@ -120,6 +121,7 @@ module af_ftq_props (
       .ftq_rs_ras        (ftq_rs_ras),
       .ftq_upd_valid     (ftq_upd_valid),
       .ftq_upd_rec       (ftq_upd_rec),
+      .ftq_upd_skip      (ftq_upd_skip),
       .bpu_upd_take      (bpu_upd_take),
       .ftq_fetch_valid   (ftq_fetch_valid),
       .ftq_fetch_idx     (ftq_fetch_idx),

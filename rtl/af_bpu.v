@@ -55,6 +55,7 @@ module af_bpu #(
 
     // Update records
     input wire [1:0] ftq_upd_valid,
+    input wire [1:0] ftq_upd_skip,
     input wire [2*`AF_UPD_W-1:0] ftq_upd_rec,
     output wire [1:0] bpu_upd_take
 );
@@ -232,8 +233,6 @@ module af_bpu #(
   reg [KIND_W-1:0] ovr_kind_reg;
   reg [PC_W-1:0] ovr_target_reg;
   reg [META_W-1:0] ovr_meta_reg;
-  reg [HIST_W-1:0] ovr_ckpt_reg;
-  reg [PC_W-1:0] ovr_exit_pc_reg;
   reg [BLOCK_W-1:0] ovr_block_reg;
   reg [OFF_W-1:0] dec_end_off_reg;
   reg [HW_LEN_W-1:0] dec_hw_len_reg;
@@ -293,13 +292,12 @@ module af_bpu #(
   wire [HIST_W-1:0] trn_rd_hist;
   wire [1:0] p1_reads;
 
-  // Take the override's target, history and link mode in the override cycle.
-  // The selects are registered, so the late P2 decision stays off these muxes.
-  wire [HIST_W-1:0] ovr_hist = ovr_taken_reg ? hist_shift(ovr_ckpt_reg, ovr_exit_pc_reg) :
-      ovr_ckpt_reg;
-  wire [PC_W-1:0] pc_p1 = ovr_valid_reg ? ovr_target_reg : pc_reg;
-  wire [HIST_W-1:0] hist_p1 = ovr_valid_reg ? ovr_hist : hist_reg;
-  wire cam_p1 = cam_reg || ovr_valid_reg;
+  // P1 runs from its own registers. An override loads them at the end of P2,
+  // where the decision has time to spare, so that no select of the P1 loop
+  // waits for it.
+  wire [PC_W-1:0] pc_p1 = pc_reg;
+  wire [HIST_W-1:0] hist_p1 = hist_reg;
+  wire cam_p1 = cam_reg;
 
   // Decide the P1 write. A forced training access of a bank stops P1 for
   // that cycle.
@@ -378,11 +376,13 @@ module af_bpu #(
 
   wire [1:0] wr_valid = {p1_fire && pair, p1_fire};
 
-  // Look up the main tables for the blocks of the pair, each bank once
+  // Look up the main tables for the blocks of the pair. P1 reads both banks,
+  // the other one with the block of port 1's target, whenever it may write,
+  // so that every select of the table addresses is early and the second
+  // block's address is the L0 target through the index hash alone.
   wire bank0 = pc_block[0];
-  wire second_read = pair && !same_block;
 
-  assign p1_reads = {p1_try && (bank0 || second_read), p1_try && (!bank0 || second_read)};
+  assign p1_reads = {2{p1_try}};
 
   genvar b;
   generate
@@ -390,7 +390,7 @@ module af_bpu #(
       wire p1_here = bank0 == b[0];
       assign tbl_rd_en[b] = p1_reads[b] || trn_rd_en[b];
       assign tbl_rd_block[b*BLOCK_W+:BLOCK_W] = !p1_reads[b] ? trn_rd_block :
-          p1_here ? pc_block : target1_block;
+          p1_here ? pc_block : {target1_block[BLOCK_W-1:1], b[0]};
       assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_p1 : trn_rd_hist;
     end
   endgenerate
@@ -495,6 +495,7 @@ module af_bpu #(
   wire [PC_W-1:0] sel_exit_pc = p2_new_exit_pc[sel*PC_W+:PC_W];
   wire [PC_W-1:0] sel_push_pc = p2_new_push_pc[sel*PC_W+:PC_W];
   wire [RAS_W-1:0] sel_ras = p2_ras_reg[sel*RAS_W+:RAS_W];
+  wire [HIST_W-1:0] sel_hist = p2_hist_reg[sel*HIST_W+:HIST_W];
   reg [META_W-1:0] sel_meta;
 
   always @* begin
@@ -529,6 +530,12 @@ module af_bpu #(
       pc_next = rs_target;
       cam_next = 1'b1;
       if (ckpt_live_reg) hist_next = rs_hist;
+    end else if (p2_ovr) begin
+      // Continue at the override's target with the entry's checkpoint after
+      // its new exit. The pair written in this cycle is discarded.
+      pc_next = sel_target;
+      hist_next = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
+      cam_next = 1'b1;
     end else if (p1_fire) begin
       // Advance past the written entries
       restart_next = 1'b0;
@@ -594,8 +601,6 @@ module af_bpu #(
     ovr_kind_reg <= sel_kind;
     ovr_target_reg <= sel_target;
     ovr_meta_reg <= sel_meta;
-    ovr_ckpt_reg <= p2_hist_reg[sel*HIST_W+:HIST_W];
-    ovr_exit_pc_reg <= sel_exit_pc;
     ovr_block_reg <= p2_block_reg[sel*BLOCK_W+:BLOCK_W];
     dec_end_off_reg <= p2_dec_end_off[sel*OFF_W+:OFF_W];
     dec_hw_len_reg <= p2_dec_hw_len[sel*HW_LEN_W+:HW_LEN_W];
@@ -642,6 +647,7 @@ module af_bpu #(
       .walk_done     (walk_done_reg),
       .restart_due   (restart_reg),
       .ftq_upd_valid (ftq_upd_valid),
+      .ftq_upd_skip  (ftq_upd_skip),
       .ftq_upd_rec   (ftq_upd_rec),
       .bpu_upd_take  (bpu_upd_take),
       .l0_upd_change (l0_upd_change),

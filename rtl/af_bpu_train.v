@@ -10,6 +10,7 @@ module af_bpu_train (
 
     // Update records
     input wire [1:0] ftq_upd_valid,
+    input wire [1:0] ftq_upd_skip,
     input wire [2*`AF_UPD_W-1:0] ftq_upd_rec,
     output wire [1:0] bpu_upd_take,
 
@@ -81,7 +82,6 @@ module af_bpu_train (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [UPD_W-1:0] rec = ftq_upd_rec[u*UPD_W+:UPD_W];
       wire [PC_W-1:0] start_pc = rec[`AF_UPD_START_PC];
-      wire [META_W-1:0] meta = rec[`AF_UPD_META];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [BLOCK_W-1:0] block = start_pc[PC_W-1:BLOCK_LSB];
       wire taken = rec[`AF_UPD_TAKEN];
@@ -110,11 +110,8 @@ module af_bpu_train (
       assign l0_upd_target[u*PC_W+:PC_W] = taken ? rec[`AF_UPD_TARGET] :
           {block + 1'b1, {BLOCK_LSB{1'b0}}};
 
-      // Skip a quiet record whose resolved exit is the predicted one
-      wire pred_taken = rec[`AF_UPD_PRED_TAKEN];
-      wire same_exit = taken == pred_taken && (!taken || (kind == rec[`AF_UPD_PRED_KIND] &&
-          rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && taken_end == rec[`AF_UPD_END_OFF]));
-      assign need[u] = !(meta[`AF_META_QUIET] && same_exit);
+      // Train the main tables unless the FTQ marked the record skipped
+      assign need[u] = !ftq_upd_skip[u];
 
       // Name the committed return-stack operation
       assign is_call[u] = taken && kind == `AF_KIND_CALL;

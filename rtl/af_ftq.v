@@ -52,6 +52,7 @@ module af_ftq (
     output wire [                   `AF_HIST_W-1:0] ftq_rs_hist,
     output wire [               `AF_RAS_CKPT_W-1:0] ftq_rs_ras,
     output wire [                              1:0] ftq_upd_valid,
+    output wire [                              1:0] ftq_upd_skip,
     output wire [                  2*`AF_UPD_W-1:0] ftq_upd_rec,
     input  wire [                              1:0] bpu_upd_take,
     output wire [                              1:0] ftq_fetch_valid,
@@ -121,7 +122,7 @@ module af_ftq (
 
   // Update queue
   wire [           1:0] updq_push;
-  wire [   2*UPD_W-1:0] updq_push_rec;
+  wire [           1:0] updq_push_skip;
   wire [UPDQ_CNT_W-1:0] updq_count;
 
   // Measure every pointer from the head
@@ -255,6 +256,25 @@ module af_ftq (
       endcase
     end
   endfunction
+
+  // Skip a record in the main tables when its entry was quiet and its
+  // resolved exit is the predicted one
+  /* verilator lint_off UNUSEDSIGNAL */
+  function skipped;
+    input [UPD_W-1:0] rec;
+    reg [OFF_W:0] reach;
+    reg [OFF_W-1:0] end_off;
+    reg [META_W-1:0] meta;
+    begin
+      reach = {1'b0, rec[`AF_UPD_OFF]} + {{(OFF_W - 2) {1'b0}}, rec[`AF_UPD_HWLEN]};
+      end_off = reach[OFF_W] ? {OFF_W{1'b1}} : reach[OFF_W-1:0] - 1'b1;
+      meta = rec[`AF_UPD_META];
+      skipped = meta[`AF_META_QUIET] && rec[`AF_UPD_TAKEN] == rec[`AF_UPD_PRED_TAKEN] &&
+          (!rec[`AF_UPD_TAKEN] || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
+           rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && end_off == rec[`AF_UPD_END_OFF]));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Merge the quiet bit into the metadata read at commit
   function [META_W-1:0] with_quiet;
@@ -574,18 +594,27 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*PC_W-1:PC_W];
 
   assign updq_push                     = cmt_valid;
-  assign updq_push_rec                 = {upd_rec1, upd_rec0};
+  assign updq_push_skip                = {skipped(upd_rec1), skipped(upd_rec0)};
 
-  af_ftq_updq u_updq (
+  // Queue each record with its skip bit on top, so that the trainer reads the
+  // skip decision from a register
+  wire [2*UPD_W+1:0] updq_head;
+
+  af_ftq_updq #(
+      .UPD_W(UPD_W + 1)
+  ) u_updq (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(updq_push),
-      .push_rec  (updq_push_rec),
+      .push_rec  ({updq_push_skip[1], upd_rec1, updq_push_skip[0], upd_rec0}),
       .pop_count (bpu_upd_take),
       .head_valid(ftq_upd_valid),
-      .head_rec  (ftq_upd_rec),
+      .head_rec  (updq_head),
       .count     (updq_count)
   );
+
+  assign ftq_upd_rec  = {updq_head[2*UPD_W:UPD_W+1], updq_head[UPD_W-1:0]};
+  assign ftq_upd_skip = {updq_head[2*UPD_W+1], updq_head[UPD_W]};
 
   // Allocation state
   assign ftq_tail        = tail_reg;

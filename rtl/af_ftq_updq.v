@@ -2,18 +2,19 @@
 
 `include "af_defines.vh"
 
-module af_ftq_updq (
+module af_ftq_updq #(
+    parameter UPD_W = `AF_UPD_W
+) (
     input  wire                      clk,
     input  wire                      rst_n,
     input  wire [               1:0] push_valid,
-    input  wire [   2*`AF_UPD_W-1:0] push_rec,
+    input  wire [       2*UPD_W-1:0] push_rec,
     input  wire [               1:0] pop_count,
     output wire [               1:0] head_valid,
-    output wire [   2*`AF_UPD_W-1:0] head_rec,
+    output wire [       2*UPD_W-1:0] head_rec,
     output wire [`AF_UPDQ_CNT_W-1:0] count
 );
 
-  localparam UPD_W = `AF_UPD_W;
   localparam DEPTH = `AF_UPDQ_DEPTH;
   localparam CNT_W = `AF_UPDQ_CNT_W;
   localparam LAST = DEPTH - 1;

@@ -146,6 +146,7 @@ module af_ifu #(
   wire [1:0]              bpu_verify;
   wire [1:0]              bpu_verify_quiet;
   wire                    bpu_walk;
+  wire [1:0]              ftq_upd_skip;
   wire                    bpu_ovr_valid;
   wire [PTR_W-1:0]            bpu_ovr_idx;
   wire [3:0]              bpu_ovr_end_off;
@@ -331,6 +332,7 @@ module af_ifu #(
       .bpu_ovr_target (bpu_ovr_target),
       .bpu_ovr_meta   (bpu_ovr_meta),
       .ftq_upd_valid  (ftq_upd_valid),
+      .ftq_upd_skip   (ftq_upd_skip),
       .ftq_upd_rec    (ftq_upd_rec),
       .bpu_upd_take   (bpu_upd_take)
   );
@@ -379,6 +381,7 @@ module af_ifu #(
       .ftq_rs_hist       (ftq_rs_hist),
       .ftq_rs_ras        (ftq_rs_ras),
       .ftq_upd_valid     (ftq_upd_valid),
+      .ftq_upd_skip      (ftq_upd_skip),
       .ftq_upd_rec       (ftq_upd_rec),
       .bpu_upd_take      (bpu_upd_take),
       .ftq_fetch_valid   (ftq_fetch_valid),

@@ -61,6 +61,7 @@ module tb;
   logic [1:0] ftq_upd_valid;
   logic [2*`AF_UPD_W-1:0] ftq_upd_rec;
   wire [1:0] bpu_upd_take;
+  logic [1:0] upd_skip;
 
   // FTQ to fetch
   logic [1:0] ftq_fetch_valid;
@@ -132,6 +133,7 @@ module tb;
       .bpu_ovr_target (bpu_ovr_target),
       .bpu_ovr_meta   (bpu_ovr_meta),
       .ftq_upd_valid  (ftq_upd_valid),
+      .ftq_upd_skip   (upd_skip),
       .ftq_upd_rec    (ftq_upd_rec),
       .bpu_upd_take   (bpu_upd_take)
   );
@@ -562,7 +564,6 @@ module tb;
   end
 
   // Records that the main tables skip: quiet, and resolved as predicted
-  logic [1:0] upd_skip;
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       logic [`AF_UPD_W-1:0] rec;

@@ -160,6 +160,17 @@ package af_ftq_model_pkg;
       return r;
     endfunction
 
+    // Main-table skip rule of a record: quiet, and resolved as predicted
+    function bit skipped(upd_rec_t r);
+      bit [4:0] reach;
+      bit [3:0] end_off;
+      reach = 5'(r[`AF_UPD_OFF]) + 5'(r[`AF_UPD_HWLEN]);
+      end_off = reach >= 5'd16 ? 4'd15 : 4'(reach - 5'd1);
+      return r[`AF_UPD_META] >> `AF_META_QUIET & 1 && r[`AF_UPD_TAKEN] == r[`AF_UPD_PRED_TAKEN] &&
+          (!r[`AF_UPD_TAKEN] || (r[`AF_UPD_KIND] == r[`AF_UPD_PRED_KIND] &&
+           r[`AF_UPD_TARGET] == r[`AF_UPD_PRED_TARGET] && end_off == r[`AF_UPD_END_OFF]));
+    endfunction
+
     // Advance one clock edge, the restart index names a slot before the commits
     function void step(stim_t s);
       longint k;

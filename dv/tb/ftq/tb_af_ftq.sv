@@ -60,6 +60,7 @@ module tb_af_ftq;
   logic [   `AF_RAS_CKPT_W-1:0] ftq_rs_ras;
   logic [                  1:0] ftq_upd_valid;
   logic [          2*UPD_W-1:0] ftq_upd_rec;
+  logic [                  1:0] ftq_upd_skip;
   logic [                  1:0] bpu_upd_take;
   logic [                  1:0] ftq_fetch_valid;
   logic [            PTR_W-1:0] ftq_fetch_idx;
@@ -122,6 +123,7 @@ module tb_af_ftq;
       .ftq_rs_ras        (ftq_rs_ras),
       .ftq_upd_valid     (ftq_upd_valid),
       .ftq_upd_rec       (ftq_upd_rec),
+      .ftq_upd_skip      (ftq_upd_skip),
       .bpu_upd_take      (bpu_upd_take),
       .ftq_fetch_valid   (ftq_fetch_valid),
       .ftq_fetch_idx     (ftq_fetch_idx),
@@ -423,6 +425,9 @@ module tb_af_ftq;
               ftq_upd_rec[i*UPD_W+:UPD_W],
               model.updq[i]
               ));
+        check(ftq_upd_skip[i] === model.skipped(model.updq[i]), $sformatf(
+              "skip bit of update record %0d %b, expected %b", i, ftq_upd_skip[i],
+              model.skipped(model.updq[i])));
       end
     end
 
