@@ -182,6 +182,8 @@ module af_fetch_chk #(
     end
   end
 
+  c_cut : cover property (@(posedge clk) disable iff (!rst_n) bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF);
+
   a_no_tail_after_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail |-> fetch_ic_ftq_idx != cut_idx)

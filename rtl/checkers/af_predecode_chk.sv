@@ -24,7 +24,8 @@ module af_predecode_chk (
     input logic [                 `AF_PC_W-1:0] pd_dec_pc,
     input logic                                 pd_dec_done,
     input logic                                 pd_dec_entry_done,
-    input logic                                 work
+    input logic                                 work,
+    input logic                                 cut_close
 );
 
   localparam int LANES = `AF_DEC_LANES;
@@ -129,6 +130,14 @@ module af_predecode_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pd_dec_valid && (pd_dec_inst_valid == '0) |-> pd_dec_done || pd_dec_entry_done);
 
+  // An entry whose straddler an override took away ends with an empty group
+  a_cut_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cut_close |=> pd_dec_valid && pd_dec_inst_valid == '0 && pd_dec_entry_done && !pd_dec_done)
+  else $error("af_predecode_chk: entry cut by an override not closed by an empty group");
+
+  c_cut_close : cover property (@(posedge clk) disable iff (!rst_n) cut_close);
+
   // Track the last access taken that was not a tail
   logic             prior_valid;
   logic [PTR_W-1:0] prior_idx;
@@ -175,5 +184,6 @@ bind af_predecode af_predecode_chk u_predecode_chk (
     .pd_dec_pc        (pd_dec_pc),
     .pd_dec_done      (pd_dec_done),
     .pd_dec_entry_done(pd_dec_entry_done),
-    .work             (work)
+    .work             (work),
+    .cut_close        (cut_close)
 );
