@@ -85,6 +85,9 @@ module af_fetch_chk #(
   wire last_discarded = bpu_ovr_valid && last_ovr_dist != '0 && !last_ovr_dist[PTR_W-1];
   wire accept_discarded = bpu_ovr_valid && accept_ovr_dist != '0 && !accept_ovr_dist[PTR_W-1];
 
+  // An override that ends an entry below 15 takes its need for a tail away
+  wire ovr_cut = bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF;
+
   always_ff @(posedge clk) begin
     if (!rst_n || rs_valid || fetch_ic_kill || (last_discarded && !(accept && !accept_discarded))) begin
       last_valid <= 1'b0;
@@ -95,9 +98,11 @@ module af_fetch_chk #(
     end else if (accept && !accept_discarded) begin
       last_valid <= 1'b1;
       last_tail  <= fetch_ic_tail;
-      last_end   <= fetch_ic_end_off;
+      last_end   <= (ovr_cut && fetch_ic_ftq_idx == bpu_ovr_idx) ? bpu_ovr_end_off : fetch_ic_end_off;
       last_idx   <= fetch_ic_ftq_idx;
       last_block <= ic_block;
+    end else if (ovr_cut && last_idx == bpu_ovr_idx) begin
+      last_end <= bpu_ovr_end_off;
     end
   end
 
@@ -174,27 +179,32 @@ module af_fetch_chk #(
       rst_n && rs_valid |=> !bpu_ovr_valid [* 2])
   else $error("af_fetch_chk: override in cycle 1 or 2 of a restart");
 
-  // No tail access of an entry after an override moved its end below 15
+  // No tail access of the first entry after a restart once an override
+  // moved its end below 15. Later entries are read from the FTQ after their
+  // override, so their range is the FTQ's.
+  logic first_seen;
+  logic [PTR_W-1:0] first_idx;
   logic cut_valid;
-  logic [PTR_W-1:0] cut_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n || rs_valid) begin
-      cut_valid <= 1'b0;
-    end else if (bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF) begin
-      cut_valid <= 1'b1;
-      cut_idx   <= bpu_ovr_idx;
-    end else if (fetch_ic_valid && !fetch_ic_tail && fetch_ic_ftq_idx != cut_idx) begin
-      cut_valid <= 1'b0;
+      first_seen <= 1'b0;
+      cut_valid  <= 1'b0;
+    end else begin
+      if (fetch_ic_valid && fetch_ic_first && !fetch_ic_tail) begin
+        first_seen <= 1'b1;
+        first_idx  <= fetch_ic_ftq_idx;
+      end
+      if (first_seen && ovr_cut && bpu_ovr_idx == first_idx) cut_valid <= 1'b1;
     end
   end
 
-  c_cut : cover property (@(posedge clk) disable iff (!rst_n) bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF);
+  c_first_cut : cover property (@(posedge clk) disable iff (!rst_n) first_seen && ovr_cut && bpu_ovr_idx == first_idx);
 
   a_no_tail_after_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail |-> fetch_ic_ftq_idx != cut_idx)
-  else $error("af_fetch_chk: tail access of an entry whose override ends it below 15");
+      rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail && fetch_ic_first |-> fetch_ic_ftq_idx != first_idx)
+  else $error("af_fetch_chk: tail access of a first entry whose override ends it below 15");
 
   // Range of an entry access. After a spilling hit an entry that ends at
   // halfword 0 is accessed from halfword 1, and holds no instruction.
