@@ -236,10 +236,14 @@ Allocation
 The FTQ keeps two entries free for a restart. An ordinary pair is written
 only while at least four entries are free; the first pair after a restart
 needs two. The update queue holds 40 records, and a slot is reserved for
-every live FTQ entry: a write of n entries is allowed only while the
-queued updates plus the live entries plus n are at most 40. So a commit
-record always finds a slot, and commit never waits. Both rules are
-combined in ``ftq_alloc_ok`` and ``ftq_restart_ok``.
+every live FTQ entry: the first pair after a restart is allowed only while
+the queued updates plus the live entries plus 2 are at most 40, and an
+ordinary pair only while they plus 4 are at most 40, so that a restart pair
+always fits. So a commit record always finds a slot, and commit never
+waits. Both rules are combined in ``ftq_alloc_ok`` and ``ftq_restart_ok``,
+which are worked out one cycle ahead. In an override's cycle they still
+describe the tail before the override, which is at or above the new one, so
+P1's pair of that cycle is allowed on the old tail.
 
 Restart
 ~~~~~~~
@@ -557,8 +561,9 @@ the cycle in which the override is presented, also when a restart comes in
 that cycle. P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
-made for the stored target. For the same reason the next lookup never
-follows the link of a return entry and compares all blocks instead.
+made for the stored target. For the same reason the next lookup compares
+all blocks after a last entry that is a return whose return-stack target
+differs from its stored target.
 
 The metadata that P1 and P2 write into the FTQ:
 
@@ -798,15 +803,17 @@ block, and the other bank with the block of port 1's target, whether or not
 a pair forms. The table addresses then wait for no pair decision. A training lookup or write that
 has waited four cycles takes its bank, and P1 writes nothing in that cycle.
 This is never done while P1's first pair after a restart is due, because
-fetch control starts that entry as soon as the FTQ has room, so the wait
-then goes on. A lookup never meets a write of the same bank, because each
+fetch control starts that entry as soon as the FTQ has room, nor in an
+override's cycle, so the wait then goes on. A lookup never meets a write of the same bank, because each
 bank has one port.
 
 The trainer holds one record from its lookup to its write, or to the cycle
 after ``trn_valid`` when no need flag is set, and is free to start the next
 record in the cycle after that. The committed return stack takes every call
-and return record when the record is taken: a taken call pushes its exit PC
-plus twice its hw_len and a taken return pops. A record is taken
+and return record when the record is taken. It follows the FTQ's exit of
+the record (``AF_UPD_PRED_TAKEN`` and ``AF_UPD_PRED_KIND``, which a redirect
+set to the resolved exit): a taken call pushes the record's exit PC plus
+twice its hw_len, and a taken return pops. A record is taken
 (``bpu_upd_take``) when the L0 takes it and, when it needs training of the
 main tables, when the trainer is free to start it. Record 1 is taken with
 record 0 only when both are skipped by the main tables and record 0 changes
@@ -816,14 +823,19 @@ Clear walk
 ~~~~~~~~~~
 
 After reset every RAM of the main tables is written with zeros, one row of
-every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. The BTB
-clears sets ``walk_row`` and ``walk_row`` + 256 of both banks in one cycle,
-and the indirect table writes only while ``walk_row`` is below 128. P1 writes
-its first pair in the first cycle after the walk. The FTQ offers no room
-during the walk (``bpu_walk``), so fetch control also waits for that cycle
-to start its first entry. A flush during the walk only changes the address
-at which P1 starts. The useful bits
-and the round-robin pointers are reset with the other control state.
+every RAM per cycle, for 256 cycles. The BTB clears sets ``walk_row`` and
+``walk_row`` + 256 of both banks in one cycle, and the indirect table writes
+only while ``walk_row`` is below 128. The useful bits and the round-robin
+pointers are reset with the other control state.
+
+The restart bus is held during the walk, and the FTQ offers no room
+(``bpu_walk``). A flush during the walk only records its target and
+privilege level. In the first cycle after the walk the prediction pipeline
+presents one restart (``boot_rs_valid``), a trap flush naming the FTQ tail,
+to the recorded target and level, or to ``reset_pc`` at machine level when
+no flush came, with no checkpoint to restore. A back-end flush in that cycle
+wins over it. P1 writes its first pair in the next cycle, and fetch control
+starts its first entry with it.
 
 Micro-op cache
 --------------
@@ -1690,6 +1702,10 @@ uq_bnd_valid        1       uq     Internal restart from the boundary check
 uq_bnd_ftq_idx      5       uq     The entry that failed the check.
 uq_bnd_target       P       uq     The address after the previous entry's last
                                    micro-op.
+boot_rs_valid       1       bpu    Restart that ends the clear walk (registered).
+boot_rs_target      P       bpu    Its target: the last flush of the walk, else
+                                   reset_pc.
+boot_rs_priv        2       bpu    Its privilege level.
 =================== ======= ====== =================================================
 
 Status

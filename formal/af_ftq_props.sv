@@ -335,7 +335,7 @@ module af_ftq_props (
   wire [C+1:0] reserved_pair = {2'b00, updq_count} + live + 2'd2;
   always @* begin
     if (check) begin
-      assert (ftq_alloc_ok == (live <= DEPTH - 4 && reserved_pair <= UPDQ_DEPTH));
+      assert (ftq_alloc_ok == (live <= DEPTH - 4 && reserved_pair + 2'd2 <= UPDQ_DEPTH));
       assert (ftq_restart_ok == (live <= DEPTH - 2 && reserved_pair <= UPDQ_DEPTH));
     end
   end

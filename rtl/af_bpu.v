@@ -19,6 +19,15 @@ module af_bpu #(
     input wire [`AF_PC_W-1:0] rs_target,
     input wire ctrl_dual_dis,
 
+    // Back-end flush, recorded during the clear walk, and the restart that
+    // ends the walk
+    input wire flush_valid,
+    input wire [`AF_PC_W-1:0] flush_target,
+    input wire [`AF_PRIV_W-1:0] flush_priv,
+    output wire boot_rs_valid,
+    output wire [`AF_PC_W-1:0] boot_rs_target,
+    output wire [`AF_PRIV_W-1:0] boot_rs_priv,
+
     // FTQ state and restart checkpoints
     input wire [`AF_FTQ_PTR_W-1:0] ftq_tail,
     input wire ftq_alloc_ok,
@@ -406,10 +415,12 @@ module af_bpu #(
 
   // Follow the last entry's link in the next lookup, else compare all blocks.
   // Any L0 write since that entry was read also falls back to the compare,
-  // and so does a return, whose target comes from the return stack while its
-  // link was made for the stored target.
+  // and so does a return whose stack target differs from the stored target,
+  // for which the link was made.
   wire l0_written = |l0_wr_valid;
-  wire last_link_valid = pair ? l0_e2_link_valid && !ret1 : l0_hit1 && l0_e1_link_valid && !ret0;
+  wire ret1_link_ok = !ret1 || l0_e2_target == ras_top1;
+  wire last_link_valid = pair ? l0_e2_link_valid && ret1_link_ok :
+      l0_hit1 && l0_e1_link_valid && ret_link_ok;
   wire [IDX_W-1:0] last_link = pair ? l0_e2_link : l0_e1_link;
 
   // Restore the history. A redirect takes the checkpoint of its entry and, when
@@ -645,7 +656,7 @@ module af_bpu #(
       .clk           (clk),
       .rst_n         (rst_n),
       .walk_done     (walk_done_reg),
-      .restart_due   (restart_reg),
+      .p1_must_run   (restart_reg || ovr_valid_reg),
       .ftq_upd_valid (ftq_upd_valid),
       .ftq_upd_skip  (ftq_upd_skip),
       .ftq_upd_rec   (ftq_upd_rec),
@@ -681,6 +692,31 @@ module af_bpu #(
   // Clear every table RAM after reset
   assign walk_valid = !walk_done_reg;
   assign bpu_walk = !walk_done_reg;
+
+  // Record a flush during the walk, and present one trap flush to its target,
+  // or to reset_pc, in the first cycle after the walk. The restart bus is held
+  // during the walk, so fetch control starts with P1.
+  reg boot_pending_reg;
+  reg [PC_W-1:0] boot_target_reg;
+  reg [`AF_PRIV_W-1:0] boot_priv_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boot_pending_reg <= 1'b1;
+      boot_target_reg <= reset_pc;
+      boot_priv_reg <= `AF_PRIV_M;
+    end else begin
+      if (walk_done_reg) boot_pending_reg <= 1'b0;
+      if (!walk_done_reg && flush_valid) begin
+        boot_target_reg <= flush_target;
+        boot_priv_reg <= flush_priv;
+      end
+    end
+  end
+
+  assign boot_rs_valid = walk_done_reg && boot_pending_reg;
+  assign boot_rs_target = boot_target_reg;
+  assign boot_rs_priv = boot_priv_reg;
   assign walk_row = walk_row_reg;
 
   // Table RAM writes, seen by the checkers and the reference-model monitor

@@ -6,7 +6,7 @@ module af_bpu_train (
     input wire clk,
     input wire rst_n,
     input wire walk_done,
-    input wire restart_due,
+    input wire p1_must_run,
 
     // Update records
     input wire [1:0] ftq_upd_valid,
@@ -113,9 +113,12 @@ module af_bpu_train (
       // Train the main tables unless the FTQ marked the record skipped
       assign need[u] = !ftq_upd_skip[u];
 
-      // Name the committed return-stack operation
-      assign is_call[u] = taken && kind == `AF_KIND_CALL;
-      assign is_ret[u] = taken && kind == `AF_KIND_RET;
+      // Name the committed return-stack operation from the FTQ's exit, which
+      // a redirect has set to the resolved one
+      wire pred_taken = rec[`AF_UPD_PRED_TAKEN];
+      wire [KIND_W-1:0] pred_kind = rec[`AF_UPD_PRED_KIND];
+      assign is_call[u] = pred_taken && pred_kind == `AF_KIND_CALL;
+      assign is_ret[u] = pred_taken && pred_kind == `AF_KIND_RET;
       assign push_pc[u*PC_W+:PC_W] = {block, off, 1'b0} + {{(PC_W - HW_LEN_W - 1) {1'b0}}, hw_len, 1'b0};
     end
   endgenerate
@@ -164,8 +167,9 @@ module af_bpu_train (
   wire need_any = btb_wr_need || tage_wr_need || itt_wr_need;
   wire waiting = state_reg == ST_READ || (state_reg == ST_WRITE && need_any);
   // Never force the first pair after a restart, because fetch control starts
-  // that entry itself as soon as the FTQ has room
-  assign trn_force = waiting && wait_reg >= FORCE_WAIT && !restart_due;
+  // that entry itself as soon as the FTQ has room, nor P1's pair in an
+  // override's cycle
+  assign trn_force = waiting && wait_reg >= FORCE_WAIT && !p1_must_run;
   wire bank_ok = trn_force || !p1_reads[block_reg[0]];
   wire read_go = state_reg == ST_READ && bank_ok;
   wire write_go = state_reg == ST_WRITE && need_any && bank_ok;

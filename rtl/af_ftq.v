@@ -93,6 +93,10 @@ module af_ftq (
   localparam [PTR_W-1:0] RESTART_MAX_LIVE = DEPTH - 2;
   localparam [UPDQ_CNT_W:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
 
+  // Keep two more update-queue slots back for an ordinary pair, so that the
+  // first pair after a restart always fits
+  localparam [UPDQ_CNT_W:0] UPDQ_ALLOC_RESERVED = `AF_UPDQ_DEPTH - 4;
+
   // Entry fields
   reg  [      PC_W-1:0] start_pc_reg                              [0:DEPTH-1];
   reg  [     OFF_W-1:0] end_off_reg                               [0:DEPTH-1];
@@ -321,6 +325,8 @@ module af_ftq (
   generate
     for (take_count = 0; take_count < 3; take_count = take_count + 1) begin : g_take
       localparam [1:0] TAKE = take_count;
+      localparam [UPDQ_CNT_W+1:0] PAIR_ROOM = 2;
+      localparam [BUDGET_W-1:0] PAIR_BUDGET = 2;
       localparam [UPDQ_CNT_W+1:0] ROOM_LIMIT = `AF_UPDQ_DEPTH - 2 + take_count;
 
       // Count the records that stay queued
@@ -358,7 +364,7 @@ module af_ftq (
             ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
             ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
           end
-          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED) &&
               pick_commits(ovr_alloc_live, cmt_count);
           ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
               pick_commits(ovr_restart_live, cmt_count);
@@ -370,7 +376,8 @@ module af_ftq (
       wire ovr_restart_ok = bpu_wr_valid[1] ? ovr_restart_by_count[2] :
           bpu_wr_valid[0] ? ovr_restart_by_count[1] : ovr_restart_by_count[0];
       wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-      wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
+      wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
+          pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
           flush_tail_restart_live, cmt_count
       );
@@ -380,13 +387,15 @@ module af_ftq (
       reg [2:0] p1_restart_by_count;
       reg [2:0] live_step;
       reg p1_room;
+      reg p1_alloc_room;
       integer writes;
 
       always @* begin
         live_step = 3'd2 - {1'b0, cmt_count};
         for (writes = 0; writes < 3; writes = writes + 1) begin
           p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_by_count[writes] = p1_room && alloc_live_by_step[live_step+writes[2:0]];
+          p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
+          p1_alloc_by_count[writes] = p1_alloc_room && alloc_live_by_step[live_step+writes[2:0]];
           p1_restart_by_count[writes] = p1_room && restart_live_by_step[live_step+writes[2:0]];
         end
       end
@@ -403,10 +412,14 @@ module af_ftq (
       wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
       wire flush_low_ok = (rel_wide >= commit_wide);
       wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
-      wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
+      wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
+      wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
+      wire flush_alloc_room = !flush_alloc_budget[BUDGET_W-1] && (rel_wide <= flush_alloc_budget);
+      wire redir_alloc_room = !redir_alloc_budget[BUDGET_W-1] && (rel_wide <= redir_alloc_budget);
+      wire flush_alloc_ok = flush_low_ok && flush_alloc_room && (rel_wide <= alloc_limit + commit_wide);
       wire flush_restart_ok = flush_low_ok && flush_room &&
           (rel_wide <= restart_limit + commit_wide);
-      wire redir_alloc_ok = redir_low_ok && redir_room &&
+      wire redir_alloc_ok = redir_low_ok && redir_alloc_room &&
           (rel_wide + 1'b1 <= alloc_limit + commit_wide);
       wire redir_restart_ok = redir_low_ok && redir_room &&
           (rel_wide + 1'b1 <= restart_limit + commit_wide);

@@ -101,18 +101,28 @@ module af_ifu #(
   wire [`AF_PRIV_W-1:0]    cur_priv;
 
   // Restart bus: a flush wins over a redirect, and both over the internal
-  // restart, which is a trap flush at the current privilege level
-  wire                    bnd_restart = uq_bnd_valid && !flush_valid && !redir_valid;
-  wire                    rs_valid = rst_n & (flush_valid | redir_valid | uq_bnd_valid);
-  wire                    rs_flush = flush_valid | bnd_restart;
-  wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_valid ? flush_kind : `AF_FLUSH_TRAP;
-  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_valid ? flush_ftq_idx : redir_valid ? redir_ftq_idx : uq_bnd_ftq_idx;
+  // restarts, which are trap flushes. The bus is held during the clear walk,
+  // and the prediction pipeline ends the walk with its own restart.
+  wire                    bpu_walk;
+  wire                    boot_rs_valid;
+  wire [PC_W-1:0]         boot_rs_target;
+  wire [`AF_PRIV_W-1:0]   boot_rs_priv;
+  wire [`AF_FTQ_PTR_W-1:0] ftq_tail;
+  wire                    flush_live = flush_valid && !bpu_walk;
+  wire                    boot_restart = boot_rs_valid && !flush_live;
+  wire                    bnd_restart = uq_bnd_valid && !flush_live && !redir_valid && !boot_rs_valid;
+  wire                    rs_valid = rst_n & (flush_live | redir_valid | uq_bnd_valid | boot_rs_valid);
+  wire                    rs_flush = flush_live | bnd_restart | boot_restart;
+  wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_live ? flush_kind : `AF_FLUSH_TRAP;
+  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_live ? flush_ftq_idx : redir_valid ? redir_ftq_idx :
+                                        boot_rs_valid ? ftq_tail[`AF_FTQ_IDX_W-1:0] : uq_bnd_ftq_idx;
   wire [`AF_OFF_W-1:0]    rs_pc_off = redir_pc_off;
   wire [2:0]              rs_hw_len = redir_hw_len;
   wire [`AF_KIND_W-1:0]   rs_kind = redir_kind;
   wire                    rs_taken = redir_taken;
-  wire [PC_W-1:0]         rs_target = flush_valid ? flush_target : redir_valid ? redir_target : uq_bnd_target;
-  wire [`AF_PRIV_W-1:0]   rs_priv = flush_valid ? flush_priv : cur_priv;
+  wire [PC_W-1:0]         rs_target = flush_live ? flush_target : redir_valid ? redir_target :
+                                      boot_rs_valid ? boot_rs_target : uq_bnd_target;
+  wire [`AF_PRIV_W-1:0]   rs_priv = flush_live ? flush_priv : boot_restart ? boot_rs_priv : cur_priv;
   wire [1:0]              cmt_valid_in = rst_n ? cmt_valid : 2'b00;
 
   // Hold every outgoing request low while in reset. The registers behind
@@ -145,7 +155,6 @@ module af_ifu #(
   wire [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   wire [1:0]              bpu_verify;
   wire [1:0]              bpu_verify_quiet;
-  wire                    bpu_walk;
   wire [1:0]              ftq_upd_skip;
   wire                    bpu_ovr_valid;
   wire [PTR_W-1:0]            bpu_ovr_idx;
@@ -154,7 +163,6 @@ module af_ifu #(
   wire [2:0]              bpu_ovr_kind;
   wire [PC_W-1:0]            bpu_ovr_target;
   wire [`AF_META_W-1:0]   bpu_ovr_meta;
-  wire [PTR_W-1:0]            ftq_tail;
   wire                    ftq_alloc_ok;
   wire                    ftq_restart_ok;
   wire [PC_W-1:0]            ftq_rs_start_pc;
@@ -324,6 +332,12 @@ module af_ifu #(
       .bpu_verify     (bpu_verify),
       .bpu_verify_quiet(bpu_verify_quiet),
       .bpu_walk       (bpu_walk),
+      .flush_valid    (flush_valid),
+      .flush_target   (flush_target),
+      .flush_priv     (flush_priv),
+      .boot_rs_valid  (boot_rs_valid),
+      .boot_rs_target (boot_rs_target),
+      .boot_rs_priv   (boot_rs_priv),
       .bpu_ovr_valid  (bpu_ovr_valid),
       .bpu_ovr_idx    (bpu_ovr_idx),
       .bpu_ovr_end_off(bpu_ovr_end_off),

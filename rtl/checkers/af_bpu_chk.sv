@@ -348,7 +348,8 @@ module af_bpu_chk #(
     if (!rst_n || rs_valid) begin
       follow_ok <= 1'b0;
     end else if (bpu_wr_valid[0]) begin
-      follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid && !ret1 : l0_hit1 && l0_e1_link_valid && !ret0) &&
+      follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid && (!ret1 || l0_e2_target == top1) :
+                    l0_hit1 && l0_e1_link_valid && (!ret0 || l0_e1_target == ras_top)) &&
           l0_wr_valid == 2'b00;
       follow_idx <= bpu_wr_valid[1] ? l0_e2_link : l0_e1_link;
     end else if (l0_wr_valid != 2'b00 || bpu_ovr_valid) begin

@@ -217,7 +217,7 @@ module af_ftq_chk (
   a_alloc_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
     ftq_alloc_ok == (!bpu_walk && tail_off <= PTR_W'(DEPTH - 4) &&
-                     int'(updq_count) + int'(tail_off) + 2 <= UPDQ_DEPTH))
+                     int'(updq_count) + int'(tail_off) + 4 <= UPDQ_DEPTH))
   else $error("af_ftq_chk: alloc_ok does not match the free entries and the walk");
 
   a_restart_rule :

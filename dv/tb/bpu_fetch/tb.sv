@@ -107,6 +107,13 @@ module tb;
       .rs_taken       (rs_taken),
       .rs_target      (rs_target),
       .ctrl_dual_dis  (ctrl_dual_dis),
+      // The testbench drives the restart bus itself, also during the walk
+      .flush_valid    (1'b0),
+      .flush_target   ('0),
+      .flush_priv     ('0),
+      .boot_rs_valid  (),
+      .boot_rs_target (),
+      .boot_rs_priv   (),
       .ftq_tail       (ftq_tail),
       .ftq_alloc_ok   (ftq_alloc_ok),
       .ftq_restart_ok (ftq_restart_ok),
@@ -158,6 +165,7 @@ module tb;
       .bpu_wr_end_off    (bpu_wr_end_off),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
+      .bpu_ovr_end_off   (bpu_ovr_end_off),
       .fetch_uc_valid    (fetch_uc_valid),
       .uc_fetch_ready    (uc_fetch_ready),
       .fetch_uc_pc       (fetch_uc_pc),
@@ -739,17 +747,20 @@ module tb;
                 fail($sformatf("entry %0d hit on %h, which no record trains", e, s));
               end else begin
                 // A return takes its target from the return stack. P2 also
-                // writes the L0, and a decision with no exit (a conditional
-                // exit predicted not taken, or a start offset above the exit)
-                // leaves a fall-through entry of the block.
+                // writes the L0: a decision with no exit (a conditional exit
+                // predicted not taken, or a start offset above the exit)
+                // leaves a fall-through entry of the block, and a jump or
+                // call may carry the indirect table's target.
                 logic fall;
+                logic any_target;
                 fall = end_off === 4'd15 && taken === 1'b0 && kind === `AF_KIND_NONE &&
                     target === next_block(s);
+                any_target = prog_taken[b] && prog_kind[b] != `AF_KIND_COND;
                 if (!fall && (end_off !== prog_end(
                         b
                     ) || taken !== prog_taken[b] ||
                         kind !== (prog_taken[b] ? prog_kind[b] : `AF_KIND_NONE) ||
-                        (!(prog_taken[b] && prog_kind[b] == `AF_KIND_RET) &&
+                        (!any_target &&
                          target !== (prog_taken[b] ? prog_target[b] : next_block(
                         s
                     )))))
@@ -861,6 +872,16 @@ module tb;
           end
         end
         if (fetch_ic_kill) last_end15 <= 1'b0;
+
+        // An override that ends the last accessed entry below 15 leaves it
+        // without a straddler, also for an access in the override's cycle
+        if (bpu_ovr_valid && bpu_ovr_end_off != 4'd15) begin
+          if (fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail) begin
+            if (fetch_ic_ftq_idx == bpu_ovr_idx) last_end15 <= 1'b0;
+          end else if (last_idx == bpu_ovr_idx) begin
+            last_end15 <= 1'b0;
+          end
+        end
       end
     end
   end

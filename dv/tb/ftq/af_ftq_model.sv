@@ -110,7 +110,7 @@ package af_ftq_model_pkg;
     endfunction
 
     function bit alloc_ok();
-      return (DEPTH - live() >= 4) && (updq.size() + live() + 2 <= UPDQ_DEPTH);
+      return (DEPTH - live() >= 4) && (updq.size() + live() + 4 <= UPDQ_DEPTH);
     endfunction
 
     function bit restart_ok();

@@ -868,7 +868,9 @@ module tb_af_ftq;
             "a slot stays reserved for every live entry");
     end
     settle();
-    check(model.updq.size() + model.live() == UPDQ_DEPTH, "reservation fills the update queue");
+    // Ordinary pairs leave the two slots of a restart pair free
+    check(model.updq.size() + model.live() == UPDQ_DEPTH - 2,
+          "reservation fills the update queue up to the restart pair");
     check(ftq_alloc_ok === 1'b0, "allocation stops while the update queue is reserved");
     drain();
   endtask
