@@ -494,6 +494,7 @@ module af_bpu #(
   wire ovr0 = p2_valid_reg[0] && p2_override[0];
   wire ovr1 = p2_valid_reg[1] && !p2_override[0] && p2_override[1];
   wire p2_ovr = (ovr0 || ovr1) && !rs_valid;
+
   wire sel = !ovr0;
   wire [1:0] pass_count = !p2_valid_reg[0] || p2_override[0] ? 2'd0 :
       p2_valid_reg[1] && !p2_override[1] ? 2'd2 : 2'd1;
@@ -525,12 +526,24 @@ module af_bpu #(
   assign ras_fix_op = rs_valid ? rs_op : sel_op;
   assign ras_fix_addr = rs_valid ? rs_push : sel_push_pc;
 
-  // Compute the next state
+  // Pick P1's own advance last, because it arrives latest. A restart wins over
+  // an override, and both over P1.
+  wire p2_ovr_any = ovr0 || ovr1;
+  wire p1_advance = p1_fire && !p2_ovr_any;
+  wire [HIST_W-1:0] ovr_hist = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
+  wire [PC_W-1:0] pc_held = rs_valid ? rs_target : p2_ovr_any ? sel_target : pc_p1;
+  wire [HIST_W-1:0] hist_held = rs_valid ? (ckpt_live_reg ? rs_hist : hist_p1) :
+      p2_ovr_any ? ovr_hist : hist_p1;
+
+  always @* begin
+    pc_next = p1_advance ? (pair ? target1 : target0) : pc_held;
+    hist_next = p1_advance ? (pair ? hist2 : hist1) : hist_held;
+  end
+
+  // Compute the rest of the next state
   always @* begin
     restart_next = restart_reg;
     ckpt_live_next = ckpt_live_reg;
-    pc_next = pc_p1;
-    hist_next = hist_p1;
     cam_next = cam_p1 || l0_written;
     link_next = link_reg;
 
@@ -538,21 +551,15 @@ module af_bpu #(
       // Restart on the target. Before the first write after reset the FTQ holds
       // no checkpoint, so a flush then changes only the start address.
       restart_next = 1'b1;
-      pc_next = rs_target;
       cam_next = 1'b1;
-      if (ckpt_live_reg) hist_next = rs_hist;
     end else if (p2_ovr) begin
       // Continue at the override's target with the entry's checkpoint after
       // its new exit. The pair written in this cycle is discarded.
-      pc_next = sel_target;
-      hist_next = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
       cam_next = 1'b1;
     end else if (p1_fire) begin
       // Advance past the written entries
       restart_next = 1'b0;
       ckpt_live_next = 1'b1;
-      pc_next = pair ? target1 : target0;
-      hist_next = pair ? hist2 : hist1;
       cam_next = !last_link_valid || l0_written;
       link_next = last_link;
     end

@@ -54,6 +54,8 @@ module af_ifu_chk #(
     input logic [`AF_PRIV_W-1:0]                       rs_priv,
     input logic [`AF_PRIV_W-1:0]                       cur_priv,
     input logic                                        uq_bnd_valid,
+    input logic                                        bpu_walk,
+    input logic                                        boot_rs_valid,
     input logic [`AF_FTQ_IDX_W-1:0]                    uq_bnd_ftq_idx,
     input logic [`AF_PC_W-1:0]                         uq_bnd_target,
     input logic                                        bpu_ovr_valid,
@@ -160,11 +162,16 @@ module af_ifu_chk #(
   a_bnd_on_bus: assert property (@(posedge clk) disable iff (!rst_n)
       uq_bnd_valid |-> rs_valid);
   a_bnd_below: assert property (@(posedge clk) disable iff (!rst_n)
-      uq_bnd_valid && !flush_valid && !redir_valid |->
+      uq_bnd_valid && !flush_valid && !redir_valid && !boot_rs_valid |->
           rs_flush && rs_flush_kind == `AF_FLUSH_TRAP && rs_ftq_idx == uq_bnd_ftq_idx &&
           rs_target == uq_bnd_target && rs_priv == cur_priv);
+  // The clear walk holds the bus, and its end is a trap flush
   a_port_first: assert property (@(posedge clk) disable iff (!rst_n)
-      (flush_valid || redir_valid) |-> rs_valid && rs_flush == flush_valid);
+      (flush_valid && !bpu_walk || redir_valid) |-> rs_valid && rs_flush == flush_valid);
+  a_walk_held: assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_walk |-> !rs_valid);
+  a_boot_on_bus: assert property (@(posedge clk) disable iff (!rst_n)
+      boot_rs_valid |-> rs_valid && rs_flush);
 
   // Micro-op cache offers stay until taken, apart from restarts and overrides
   a_uc_offer_held: assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,6 +244,8 @@ bind af_ifu af_ifu_chk #(
     .rs_priv(rs_priv),
     .cur_priv(cur_priv),
     .uq_bnd_valid(uq_bnd_valid),
+    .bpu_walk(bpu_walk),
+    .boot_rs_valid(boot_rs_valid),
     .uq_bnd_ftq_idx(uq_bnd_ftq_idx),
     .uq_bnd_target(uq_bnd_target),
     .bpu_ovr_valid(bpu_ovr_valid),
