@@ -546,6 +546,9 @@ belong to the discarded pair and are dropped. A restart in the P2 cycle
 wins, and no override is then presented. The decision meets the P1 loop
 only at its end, as the select of the next-state muxes, because P2 has time
 to spare and the P1 loop has none.
+
+The QUIET bit of an override that removes a taken exit (d above e) is set,
+as for a decision without exit, because the entry then has no exit up to e.
 The first entry after a restart is read earlier (see Restart), and an
 override of it is handled as described under First entry after a restart.
 

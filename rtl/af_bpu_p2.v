@@ -171,7 +171,7 @@ module af_bpu_p2 (
   wire [OFF_W-1:0] next_off = p2_end_off + 1'b1;
 
   assign p2_override = !pass;
-  assign p2_quiet = !has_exit || exit_quiet;
+  assign p2_quiet = !has_exit || above || exit_quiet;
   assign p2_new_end_off = above ? p2_end_off : exit_end | {OFF_W{!has_exit}};
   assign p2_new_taken = !above && has_exit;
   assign p2_new_kind = (above || !has_exit) ? `AF_KIND_NONE : exit_kind;
