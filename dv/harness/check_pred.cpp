@@ -53,7 +53,7 @@ struct Sample {
   unsigned ftq_rs_ras;
   unsigned wr_valid;
   FtqWrite written[2];
-  unsigned verify;
+  unsigned verify, verify_quiet;
   bool ovr_valid;
   unsigned ovr_idx, ovr_end_off, ovr_kind;
   bool ovr_taken;
@@ -100,12 +100,14 @@ struct Pending {
 // Override or verify count that P2 registered for the next cycle
 struct Expected {
   bool valid = false;
-  unsigned verify = 0;
+  unsigned verify = 0, verify_quiet = 0;
   bool override = false;
   unsigned idx = 0;
   Verdict verdict;
   uint32_t meta = 0;
   std::string decision;
+  unsigned first = 0;
+  std::string passed;
 };
 
 class PredCheck : public TbCheck {
@@ -238,6 +240,13 @@ class PredCheck : public TbCheck {
     }
     if (!sample.rs_valid && sample.verify != expected.verify)
       fail("bpu_verify: expected " + num(expected.verify) + ", seen " + num(sample.verify));
+
+    // QUIET of each passed entry, whose other bits are free
+    const unsigned passed_mask = (1u << expected.verify) - 1;
+    if (!sample.rs_valid && (sample.verify_quiet & passed_mask) != expected.verify_quiet)
+      fail("bpu_verify_quiet of " + num(expected.verify) + " passed entries from FTQ index " + num(expected.first) +
+           ": expected " + num(expected.verify_quiet) + ", seen " + num(sample.verify_quiet & passed_mask) +
+           " (decisions " + expected.passed + ")");
     if (sample.ovr_valid != expected.override) {
       fail("FTQ index " + num(expected.idx) + " override: expected " + num(expected.override) + ", seen " +
            num(sample.ovr_valid) + (expected.override ? " (decision " + expected.decision + ")" : std::string()));
@@ -341,24 +350,33 @@ class PredCheck : public TbCheck {
 
     bool overridden = false;
     if (!sample.rs_valid && !sample.ovr_valid && pending_count_) {
+      FtqWrite entries[2];
+      TableRows rows[2];
+      for (unsigned i = 0; i < pending_count_; i++) {
+        entries[i] = pending_[i].entry;
+        rows[i] = pending_[i].rows;
+      }
+      const PairVerdict result = verify_pair(model_.tables, entries, rows, pending_count_);
       Expected &expected = expected_;
       expected.valid = true;
-      for (unsigned i = 0; i < pending_count_ && !overridden; i++) {
-        const Pending &pending = pending_[i];
-        const FtqWrite &entry = pending.entry;
-        const Decision decision =
-            afref::decide(model_.tables, pending.rows, offset_of(entry.start_pc), entry.ras_top);
-        const Verdict verdict = compare(entry.start_pc, entry.end_off, entry.taken, entry.kind, entry.target, decision);
-        if (verdict.pass) {
-          expected.verify++;
-          verified_++;
-          continue;
-        }
+      expected.verify = result.verify;
+      expected.verify_quiet = result.verify_quiet;
+      expected.first = pending_[0].slot;
+      for (unsigned i = 0; i < result.verify; i++) {
+        const FtqWrite &entry = entries[i];
+        expected.passed += (i ? "; " : "") +
+                           afref::decide(model_.tables, rows[i], offset_of(entry.start_pc), entry.ras_top).str();
+      }
+      verified_ += result.verify;
+      if (result.override) {
+        const FtqWrite &entry = entries[result.entry];
+        const Decision &decision = result.decision;
+        const Verdict &verdict = result.verdict;
         overridden = true;
         expected.override = true;
-        expected.idx = pending.slot;
+        expected.idx = pending_[result.entry].slot;
         expected.verdict = verdict;
-        expected.meta = (entry.meta & ~kMetaQuiet) | (decision.quiet ? kMetaQuiet : 0);
+        expected.meta = result.meta;
         expected.decision = decision.str();
         pending_override_request_ = verdict.l0;
 
@@ -649,7 +667,7 @@ L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const
 
 }  // namespace
 
-extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
+extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
   Sample sample;
   sample.rst_n = rst_n;
   sample.reset_pc = bits(reset_pc, 0, 39);
@@ -683,6 +701,7 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
     sample.cmt_addr[i] = bits(ras_cmt_addr, 39 * i, 39);
   }
   sample.verify = unsigned(bits(bpu_verify, 0, 2));
+  sample.verify_quiet = unsigned(bits(bpu_verify_quiet, 0, 2));
   sample.ovr_valid = bpu_ovr_valid;
   sample.ovr_idx = unsigned(bits(bpu_ovr_idx, 0, 6));
   sample.ovr_end_off = unsigned(bits(bpu_ovr_end_off, 0, 4));

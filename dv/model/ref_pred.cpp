@@ -748,6 +748,29 @@ Verdict compare(uint64_t start_pc, unsigned end_off, bool taken, unsigned kind, 
   return verdict;
 }
 
+PairVerdict verify_pair(const RefTables &tables, const FtqWrite entries[2], const TableRows rows[2], unsigned count) {
+  PairVerdict result;
+  for (unsigned i = 0; i < count; i++) {
+    const FtqWrite &entry = entries[i];
+    const Decision decision = decide(tables, rows[i], offset_of(entry.start_pc), entry.ras_top);
+    const Verdict verdict = compare(entry.start_pc, entry.end_off, entry.taken, entry.kind, entry.target, decision);
+    if (verdict.pass) {
+      result.verify_quiet |= unsigned(decision.quiet) << i;
+      result.verify++;
+      continue;
+    }
+
+    // Overridden entry, which ends the pair
+    result.override = true;
+    result.entry = i;
+    result.decision = decision;
+    result.verdict = verdict;
+    result.meta = (entry.meta & ~kMetaQuiet) | (decision.quiet ? kMetaQuiet : 0);
+    break;
+  }
+  return result;
+}
+
 bool training_skipped(const UpdateRecord &record) {
   if (!(record.meta & kMetaQuiet)) return false;
   if (!record.taken && !record.pred_taken) return true;

@@ -318,6 +318,19 @@ struct FtqWrite {
   std::string str() const;
 };
 
+// P2 on the pair that P1 wrote in the cycle before
+struct PairVerdict {
+  unsigned verify = 0;
+  // QUIET of passed entry i in bit i, as on bpu_verify_quiet
+  unsigned verify_quiet = 0;
+  bool override = false;
+  unsigned entry = 0;
+  Decision decision;
+  Verdict verdict;
+  uint32_t meta = 0;
+};
+PairVerdict verify_pair(const RefTables &tables, const FtqWrite entries[2], const TableRows rows[2], unsigned count);
+
 // P1 with its L0, return stack, speculative history and the FTQ checkpoints
 class RefPredictor {
  public:

@@ -397,6 +397,57 @@ void decision_cases() {
         "no branch at or after the start offset falls through");
 }
 
+FtqWrite entry(unsigned start_off, unsigned end_off, unsigned kind, uint64_t target) {
+  FtqWrite result;
+  result.start_pc = block_pc(kBlock, start_off);
+  result.end_off = end_off;
+  result.taken = true;
+  result.kind = kind;
+  result.target = target;
+  result.meta = 1u;
+  return result;
+}
+
+// Jump at 9 is quiet from offset 4, the conditional branch at 3 has counter 5 and is not
+void pair_verify_cases() {
+  printf("== P2 on a pair\n");
+  RefTables tables;
+  tables.reset();
+  tables.set_way(0, 1, 0, way(3, 2, kKindCond, 0x80000100));
+  tables.set_way(0, 1, 2, way(9, 2, kKindJump, 0x80000200));
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 5), false);
+  const TableRows rows[2] = {tables.read(kBlock, kHistory), tables.read(kBlock, kHistory)};
+
+  // Pass both entries
+  FtqWrite entries[2] = {entry(4, 10, kKindJump, 0x80000200), entry(0, 4, kKindCond, 0x80000100)};
+  PairVerdict result = verify_pair(tables, entries, rows, 2);
+  check(!result.override && result.verify == 2 && result.verify_quiet == 1,
+        "both passed, QUIET of entry 0 alone in bit 0");
+  check(verify_pair(tables, entries, rows, 1).verify == 1 && verify_pair(tables, entries, rows, 1).verify_quiet == 1,
+        "a single entry passed with its QUIET");
+
+  // Override of entry 1 after a passed entry 0
+  entries[1] = entry(0, 10, kKindJump, 0x80000200);
+  result = verify_pair(tables, entries, rows, 2);
+  check(result.override && result.entry == 1 && result.verify == 1 && result.verify_quiet == 1,
+        "entry 0 passed with QUIET before the override of entry 1");
+  check(result.verdict.end_off == 4 && result.meta == 1u, "override metadata with QUIET clear for counter 5");
+
+  // Override of entry 0 decides nothing of entry 1
+  entries[0] = entry(0, 10, kKindJump, 0x80000200);
+  entries[1] = entry(4, 10, kKindJump, 0x80000200);
+  result = verify_pair(tables, entries, rows, 2);
+  check(result.override && result.entry == 0 && result.verify == 0 && result.verify_quiet == 0,
+        "override of entry 0 passes nothing");
+
+  // Quiet override: a fall-through entry passes the quiet jump
+  entries[0] = entry(4, 15, kKindNone, block_pc(kBlock + 1, 0));
+  entries[0].taken = false;
+  result = verify_pair(tables, entries, rows, 1);
+  check(result.override && result.verdict.end_off == 10 && result.meta == (1u | kMetaQuiet),
+        "override to the quiet jump sets QUIET in its metadata");
+}
+
 void compare_cases() {
   printf("== compare and override\n");
   const uint64_t start = block_pc(kBlock, 0);
@@ -601,6 +652,7 @@ void return_stack_cases() {
   predictor.ras.committed[0] = block_pc(0x301, 0);
   check(predictor.predict(false, out) == 2 && out[0].target == block_pc(0x301, 0), "stored target equals the top");
   check((out[1].meta & kMetaHistAdj) && ((out[1].meta >> kMetaHistTop) & 3) == 0, "second entry marks HIST_ADJ");
+  check(!(out[0].meta & kMetaQuiet) && !(out[1].meta & kMetaQuiet), "P1 writes QUIET as 0");
 }
 
 }  // namespace
@@ -614,6 +666,7 @@ int main() {
   index_cases();
   decision_cases();
   compare_cases();
+  pair_verify_cases();
   table_training_cases();
   return_stack_cases();
   printf("%u passed, %u failed\n", passed, failed);
