@@ -22,6 +22,7 @@ using namespace afref;
 // Cycles of a run after which a monitor that never reported is taken as not bound
 constexpr unsigned kMonitorGrace = 200;
 constexpr unsigned kWalkRows = 256;
+constexpr unsigned kIttRows = 128;
 
 uint64_t bits(const svBitVecVal *vector, unsigned low, unsigned width) {
   uint64_t value = 0;
@@ -170,8 +171,10 @@ class PredCheck : public TbCheck {
     check_presented(sample);
     const unsigned count = compare_writes(sample);
     decide(sample, count);
-    train(sample);
+
+    // Apply the restore ahead of the slots that the cycle's committed calls free
     if (sample.rs_valid) restart(sample);
+    train(sample);
     previous_ = sample;
     have_previous_ = true;
   }
@@ -220,12 +223,27 @@ class PredCheck : public TbCheck {
         fail("P1 runs after " + num(walk_rows_) + " rows of the clear walk, expected " + num(kWalkRows));
       return;
     }
-    if (sample.walk_row != walk_rows_) fail("clear walk row " + num(sample.walk_row) + ", expected " + num(walk_rows_));
-    bool zero = sample.bim_data == 0 && sample.itt_data == 0;
+    const unsigned row = walk_rows_;
+    if (sample.walk_row != row) fail("clear walk row " + num(sample.walk_row) + ", expected " + num(row));
+
+    // Every RAM row of both banks, the indirect table's 128 rows in the first half
+    const bool itt_row = row < kIttRows;
+    bool zero = sample.bim_data == 0 && (!itt_row || sample.itt_data == 0);
     for (unsigned i = 0; i < 9; i++) zero = zero && sample.btb_data[i] == 0;
-    for (unsigned t = 0; t < 4; t++) zero = zero && sample.tag_data[t] == 0;
-    if (sample.btb_en != 3 || sample.bim_en != 3 || sample.tag_en != 0xff || sample.itt_en != 3 || !zero)
-      fail("clear walk row " + num(sample.walk_row) + " does not write zeros into every RAM of both banks");
+    bool rows = sample.btb_set == (row & 0xff) && sample.bim_row == (row & 0xff) && (!itt_row || sample.itt_row == row);
+    for (unsigned t = 0; t < 4; t++) {
+      zero = zero && sample.tag_data[t] == 0;
+      rows = rows && sample.tag_row[t] == row;
+    }
+    const unsigned itt_en = itt_row ? 3 : 0;
+    if (sample.btb_en != 3 || sample.bim_en != 3 || sample.tag_en != 0xff || sample.itt_en != itt_en ||
+        sample.useful_en != 0 || !zero || !rows)
+      fail("clear walk row " + num(row) + ": expected enables BTB 3 bimodal 3 tagged ff useful 0 indirect " +
+           num(itt_en) + ", rows " + num(row & 0xff) + " " + num(row & 0xff) + " " + num(row) +
+           (itt_row ? " " + num(row) : std::string()) + " and zero data, seen enables " + num(sample.btb_en) + " " +
+           num(sample.bim_en) + " " + hex(sample.tag_en) + " " + hex(sample.useful_en) + " " + num(sample.itt_en) +
+           ", rows " + num(sample.btb_set) + " " + num(sample.bim_row) + " " + num(sample.tag_row[0]) + " " +
+           num(sample.itt_row) + (zero ? "" : ", data not zero"));
     walk_rows_++;
   }
 
@@ -355,6 +373,7 @@ class PredCheck : public TbCheck {
       for (unsigned i = 0; i < pending_count_; i++) {
         entries[i] = pending_[i].entry;
         rows[i] = pending_[i].rows;
+        model_.tables.take_useful(rows[i]);
       }
       const PairVerdict result = verify_pair(model_.tables, entries, rows, pending_count_);
       Expected &expected = expected_;
@@ -383,9 +402,18 @@ class PredCheck : public TbCheck {
         // P1 restarts from the entry's checkpoints and its new exit
         const uint64_t exit = block_pc(block_of(entry.start_pc), decision.off);
         const unsigned op = ras_op(verdict.kind, verdict.taken);
-        model_.restore(verdict.target, entry.hist, entry.ras, exit, op, exit + 2 * decision.len, verdict.taken);
+        const uint64_t push = (exit + 2 * decision.len) & kPcMask;
+        if (!sample.fix_valid || sample.fix_ckpt != entry.ras || sample.fix_op != op ||
+            (op == kRasPush && sample.fix_addr != push))
+          fail("return-stack restore in P2 for the override of FTQ index " + num(expected.idx) +
+               ": expected checkpoint " + hex(entry.ras) + " operation " + num(op) + " address " + hex(push) +
+               ", seen valid " + num(sample.fix_valid) + " checkpoint " + hex(sample.fix_ckpt) + " operation " +
+               num(sample.fix_op) + " address " + hex(sample.fix_addr));
+        model_.restore(verdict.target, entry.hist, entry.ras, exit, op, push, verdict.taken);
       }
     }
+    if (!sample.rs_valid && !overridden && sample.fix_valid)
+      fail("return-stack restore with no restart and no override in P2, checkpoint " + hex(sample.fix_ckpt));
 
     pending_count_ = 0;
     if (sample.rs_valid || overridden) return;
@@ -415,6 +443,10 @@ class PredCheck : public TbCheck {
       skipped[i] = training_skipped(sample.records[i]);
     }
     const bool first_change = model_.l0.would_change(offered[0]);
+    if (sample.walk_valid && sample.upd_take) {
+      fail("update record taken during the clear walk");
+      return;
+    }
     if (sample.upd_take > 2 || sample.upd_take > unsigned(__builtin_popcount(sample.upd_valid))) {
       fail("update records taken: " + num(sample.upd_take) + " of valid " + num(sample.upd_valid));
       return;

@@ -416,6 +416,12 @@ static bool slot_hit(const TagSlot &slot, unsigned tag, unsigned off) {
 
 static unsigned bimodal_counter(uint32_t row, unsigned off) { return (row >> (2 * off)) & 3; }
 
+void RefTables::take_useful(TableRows &rows) const {
+  const TableIndex &index = rows.index;
+  for (unsigned t = 0; t < kTaggedTables; t++)
+    for (unsigned s = 0; s < 2; s++) rows.useful[t][s] = useful_[index.bank][t][index.tag_row[t]][s];
+}
+
 Direction RefTables::direction(const TableRows &rows, unsigned off) const {
   Direction result;
   int hits[kTaggedTables];
@@ -485,7 +491,7 @@ TrainWrite RefTables::train(const TableRows &rows, const Exit &exit) const {
     way.off = exit.off;
     way.kind = exit.kind;
     way.len = exit.len;
-    if (exit.kind != kKindRet) way.target = exit.target & kPcMask & ~1ull;
+    if (exit.kind != kKindRet || found < 0) way.target = exit.target & kPcMask & ~1ull;
   } else if (exit.kind != kKindCond && found >= 0) {
     result.ways[found] = BtbWay();
   }
@@ -765,7 +771,8 @@ PairVerdict verify_pair(const RefTables &tables, const FtqWrite entries[2], cons
     result.entry = i;
     result.decision = decision;
     result.verdict = verdict;
-    result.meta = (entry.meta & ~kMetaQuiet) | (decision.quiet ? kMetaQuiet : 0);
+    const bool removes_exit = decision.end_off > entry.end_off;
+    result.meta = (entry.meta & ~kMetaQuiet) | (decision.quiet || removes_exit ? kMetaQuiet : 0);
     break;
   }
   return result;

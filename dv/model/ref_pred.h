@@ -216,6 +216,8 @@ class RefTables {
   explicit RefTables(unsigned useful_reset_log = 14) : useful_reset_log_(useful_reset_log) {}
   void reset();
   TableRows read(uint64_t block, uint64_t history) const;
+  // Useful bits as they are one cycle after the read
+  void take_useful(TableRows &rows) const;
   Direction direction(const TableRows &rows, unsigned off) const;
   TrainWrite train(const TableRows &rows, const Exit &exit) const;
   void write(const TrainWrite &write);

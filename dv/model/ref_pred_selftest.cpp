@@ -446,6 +446,21 @@ void pair_verify_cases() {
   result = verify_pair(tables, entries, rows, 1);
   check(result.override && result.verdict.end_off == 10 && result.meta == (1u | kMetaQuiet),
         "override to the quiet jump sets QUIET in its metadata");
+
+  // Removed exit: QUIET is set, although the jump's decision is not quiet
+  tables.set_slot(0, 1, 3, 1, slot(0xe, 3, 1), false);
+  IttRow itt;
+  itt.valid = true;
+  itt.tag = 2;
+  itt.target = 0x80000300;
+  itt.conf = 3;
+  tables.set_itt(0, 6, itt);
+  const TableRows not_taken[2] = {tables.read(kBlock, kHistory), tables.read(kBlock, kHistory)};
+  entries[0] = entry(0, 4, kKindCond, 0x80000100);
+  result = verify_pair(tables, entries, not_taken, 1);
+  check(result.override && result.verdict.end_off == 4 && !result.verdict.taken && !result.decision.quiet &&
+            result.meta == (1u | kMetaQuiet),
+        "override that removes a taken exit sets QUIET");
 }
 
 void compare_cases() {
@@ -502,6 +517,19 @@ UpdateRecord main_record(unsigned off, unsigned hw_len, unsigned kind, bool take
   UpdateRecord result = record(block_pc(kBlock, 0), off, hw_len, kind, taken, target);
   result.hist = kHistory;
   return result;
+}
+
+void return_way_cases() {
+  printf("== BTB ways of returns\n");
+  RefTables tables;
+  tables.reset();
+  TableRows rows = tables.read(kBlock, kHistory);
+  TrainWrite write = tables.train(rows, record_exit(main_record(1, 1, kKindRet, true, 0x80000600)));
+  check(write.btb && write.ways[0] == way(1, 1, kKindRet, 0x80000600), "a new return way takes the target");
+  tables.write(write);
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(1, 1, kKindRet, true, 0x80000700)));
+  check(!write.btb, "a return way keeps its old target");
 }
 
 void table_training_cases() {
@@ -668,6 +696,7 @@ int main() {
   compare_cases();
   pair_verify_cases();
   table_training_cases();
+  return_way_cases();
   return_stack_cases();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
