@@ -123,6 +123,7 @@ class PredCheck : public TbCheck {
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
+    quiet_passed_ = quiet_records_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
@@ -138,13 +139,15 @@ class PredCheck : public TbCheck {
   }
 
   std::string summary() override {
-    char text[480];
+    char text[560];
     snprintf(text, sizeof text,
              "prediction: %lu entries compared (%lu pairs), %lu port-1 and %lu port-2 L0 hits, %lu L0 writes "
              "(%lu allocations), %lu restarts, %lu checkpoints, %lu P1 writes with CTRL bit 1 set, %lu entries "
-             "verified, %lu overrides, %lu trainings (%lu records skipped), %lu table writes",
+             "verified (%lu QUIET), %lu overrides, %lu trainings (%lu records skipped, %lu records QUIET), %lu "
+             "table writes",
              compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_,
-             dual_disabled_, verified_, overrides_, trainings_, skipped_, table_writes_);
+             dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
+             table_writes_);
     return text;
   }
 
@@ -165,8 +168,12 @@ class PredCheck : public TbCheck {
       trainer_ = Trainer();
       walk_rows_ = 0;
       have_previous_ = false;
+      tracking_ = false;
+      head_ = end_ = 0;
+      restart_seen_ = false;
       in_reset_ = false;
     }
+    truncate(sample);
     walk(sample);
     check_presented(sample);
     const unsigned count = compare_writes(sample);
@@ -191,6 +198,7 @@ class PredCheck : public TbCheck {
   unsigned long cycle_ = 0, polls_ = 0, calls_ = 0;
   bool in_reset_ = true;
   unsigned long compared_ = 0, pairs_ = 0, writes_ = 0, allocs_ = 0, restarts_ = 0, checkpoints_ = 0;
+  unsigned long quiet_passed_ = 0;
   unsigned long dual_disabled_ = 0, verified_ = 0, overrides_ = 0, trainings_ = 0, table_writes_ = 0, skipped_ = 0;
   bool slot_written_[kFtqSlots] = {};
   unsigned walk_rows_ = 0;
@@ -381,12 +389,14 @@ class PredCheck : public TbCheck {
       expected.verify = result.verify;
       expected.verify_quiet = result.verify_quiet;
       expected.first = pending_[0].slot;
+      for (unsigned i = 0; i < result.verify; i++) settle(pending_[i].slot, (result.verify_quiet >> i) & 1);
       for (unsigned i = 0; i < result.verify; i++) {
         const FtqWrite &entry = entries[i];
         expected.passed += (i ? "; " : "") +
                            afref::decide(model_.tables, rows[i], offset_of(entry.start_pc), entry.ras_top).str();
       }
       verified_ += result.verify;
+      quiet_passed_ += __builtin_popcount(result.verify_quiet);
       if (result.override) {
         const FtqWrite &entry = entries[result.entry];
         const Decision &decision = result.decision;
@@ -397,6 +407,7 @@ class PredCheck : public TbCheck {
         expected.verdict = verdict;
         expected.meta = result.meta;
         expected.decision = decision.str();
+        settle(expected.idx, (result.meta & kMetaQuiet) != 0);
         pending_override_request_ = verdict.l0;
 
         // P1 restarts from the entry's checkpoints and its new exit
@@ -419,6 +430,7 @@ class PredCheck : public TbCheck {
     if (sample.rs_valid || overridden) return;
     if (count) {
       model_.advance(written_, count, written_tail_);
+      track(written_tail_, count);
       for (unsigned i = 0; i < count; i++) {
         slot_written_[(written_tail_ + i) % kFtqSlots] = true;
         pending_[i] = pending_next_[i];
@@ -428,6 +440,74 @@ class PredCheck : public TbCheck {
   }
 
   L0Request pending_override_request_;
+
+  // QUIET that the FTQ must hold for each live entry, by six-bit FTQ pointer
+  struct Tracked {
+    uint64_t start_pc = 0;
+    bool settled = false, quiet = false;
+  };
+  Tracked tracked_[2 * kFtqSlots];
+  unsigned head_ = 0, end_ = 0;
+  bool tracking_ = false, restart_seen_ = false, restart_flush_ = false;
+  unsigned long quiet_records_ = 0;
+
+  static unsigned pointer(unsigned value) { return value & (2 * kFtqSlots - 1); }
+  unsigned live() const { return pointer(end_ - head_); }
+
+  // Entries P1 wrote and the model kept
+  void track(unsigned tail, unsigned count) {
+    if (!tracking_) {
+      head_ = end_ = tail;
+      tracking_ = true;
+    }
+    if (pointer(tail - head_) > live()) {
+      fail("FTQ write at pointer " + num(tail) + " outside the live entries " + num(head_) + " to " + num(end_));
+      return;
+    }
+    for (unsigned i = 0; i < count; i++) tracked_[pointer(tail + i)] = Tracked{written_[i].start_pc, false, false};
+    end_ = pointer(tail + count);
+  }
+
+  void settle(unsigned slot, bool quiet) {
+    tracked_[pointer(slot)].settled = true;
+    tracked_[pointer(slot)].quiet = quiet;
+  }
+
+  // Tail of the cycle after a restart: a redirect keeps entry k and clears its QUIET, a flush drops k
+  void truncate(const Sample &sample) {
+    if (!restart_seen_) return;
+    restart_seen_ = false;
+    if (!tracking_) return;
+    const unsigned tail = pointer(sample.ftq_tail);
+    if (pointer(tail - head_) > live()) {
+      fail("FTQ tail " + num(tail) + " after a restart lies outside the live entries " + num(head_) + " to " +
+           num(end_));
+      return;
+    }
+    end_ = tail;
+    if (!restart_flush_ && live()) tracked_[pointer(tail - 1)].quiet = false;
+  }
+
+  // Record at the head against the entry the model tracked there
+  void retire(const UpdateRecord &record) {
+    if (!tracking_) return;
+    if (!live()) {
+      fail("update record with no live FTQ entry: " + record.str());
+      return;
+    }
+    const Tracked &entry = tracked_[head_];
+    const bool quiet = (record.meta & kMetaQuiet) != 0;
+    if ((entry.start_pc & kPcMask) != (record.start_pc & kPcMask))
+      fail("update record of FTQ pointer " + num(head_) + ": expected start " + hex(entry.start_pc) + ", seen " +
+           record.str());
+    else if (!entry.settled)
+      fail("update record of FTQ pointer " + num(head_) + " before P2 passed or overrode it: " + record.str());
+    else if (quiet != entry.quiet)
+      fail("update record of FTQ pointer " + num(head_) + " QUIET: expected " + num(entry.quiet) + ", seen " +
+           num(quiet) + " for " + record.str());
+    quiet_records_ += quiet;
+    head_ = pointer(head_ + 1);
+  }
 
   // Record takes, L0 writes, the training of the main tables and the committed return stack
   void train(const Sample &sample) {
@@ -468,6 +548,8 @@ class PredCheck : public TbCheck {
 
     for (unsigned i = 0; i < sample.upd_take; i++) {
       const UpdateRecord &record = sample.records[i];
+      retire(record);
+      if (!error_.empty()) return;
       if (skipped[i]) {
         skipped_++;
       } else if (trainer_.active) {
@@ -676,6 +758,8 @@ class PredCheck : public TbCheck {
                       sample.rs_pc_off, sample.rs_hw_len, sample.rs_kind, sample.rs_taken);
     pending_checkpoint_ = model_.written();
     pending_flush_ = sample.rs_flush;
+    restart_seen_ = true;
+    restart_flush_ = sample.rs_flush;
     pending_hist_ = sample.ftq_rs_hist;
     pending_ras_ = sample.ftq_rs_ras;
   }
