@@ -216,6 +216,8 @@ class RefTables {
   explicit RefTables(unsigned useful_reset_log = 14) : useful_reset_log_(useful_reset_log) {}
   void reset();
   TableRows read(uint64_t block, uint64_t history) const;
+  // Useful bits as they are one cycle after the read
+  void take_useful(TableRows &rows) const;
   Direction direction(const TableRows &rows, unsigned off) const;
   TrainWrite train(const TableRows &rows, const Exit &exit) const;
   void write(const TrainWrite &write);
@@ -317,6 +319,19 @@ struct FtqWrite {
   bool operator!=(const FtqWrite &other) const { return !(*this == other); }
   std::string str() const;
 };
+
+// P2 on the pair that P1 wrote in the cycle before
+struct PairVerdict {
+  unsigned verify = 0;
+  // QUIET of passed entry i in bit i, as on bpu_verify_quiet
+  unsigned verify_quiet = 0;
+  bool override = false;
+  unsigned entry = 0;
+  Decision decision;
+  Verdict verdict;
+  uint32_t meta = 0;
+};
+PairVerdict verify_pair(const RefTables &tables, const FtqWrite entries[2], const TableRows rows[2], unsigned count);
 
 // P1 with its L0, return stack, speculative history and the FTQ checkpoints
 class RefPredictor {
