@@ -315,11 +315,11 @@ module af_ftq (
     end
   end
 
-  // Work out both flags for each update take count, because the take comes
-  // late from the L0 training and is picked last. P1's write count, which
-  // comes late from the L0 lookup, is picked just before it.
-  wire [2:0] alloc_by_take;
-  wire [2:0] restart_by_take;
+  // Work out both flags for each update take count and P1 write count. The
+  // take comes from registered training state and the L0's change of record
+  // 0, and P1's write count comes latest, from the L0 lookup.
+  wire [8:0] alloc_by_take;
+  wire [8:0] restart_by_take;
 
   genvar take_count;
   generate
@@ -371,10 +371,6 @@ module af_ftq (
         end
       end
 
-      wire ovr_alloc_ok = bpu_wr_valid[1] ? ovr_alloc_by_count[2] :
-          bpu_wr_valid[0] ? ovr_alloc_by_count[1] : ovr_alloc_by_count[0];
-      wire ovr_restart_ok = bpu_wr_valid[1] ? ovr_restart_by_count[2] :
-          bpu_wr_valid[0] ? ovr_restart_by_count[1] : ovr_restart_by_count[0];
       wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
       wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
           pick_commits(flush_tail_alloc_live, cmt_count);
@@ -400,10 +396,6 @@ module af_ftq (
         end
       end
 
-      wire p1_alloc_ok = bpu_wr_valid[1] ? p1_alloc_by_count[2] :
-          bpu_wr_valid[0] ? p1_alloc_by_count[1] : p1_alloc_by_count[0];
-      wire p1_restart_ok = bpu_wr_valid[1] ? p1_restart_by_count[2] :
-          bpu_wr_valid[0] ? p1_restart_by_count[1] : p1_restart_by_count[0];
 
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
@@ -424,31 +416,46 @@ module af_ftq (
       wire redir_restart_ok = redir_low_ok && redir_room &&
           (rel_wide + 1'b1 <= restart_limit + commit_wide);
 
-      // Pick the case
-      assign alloc_by_take[take_count] = !restart ? (bpu_ovr_valid ? ovr_alloc_ok : p1_alloc_ok) :
-          !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok : flush_alloc_ok;
-      assign restart_by_take[take_count] = !restart ?
-          (bpu_ovr_valid ? ovr_restart_ok : p1_restart_ok) :
-          !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok : flush_restart_ok;
+      // Pick the case for every P1 write count. A restart writes nothing, so
+      // its flags stand in every column.
+      wire restart_alloc_ok = !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok :
+          flush_alloc_ok;
+      wire restart_restart_ok = !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok :
+          flush_restart_ok;
+      genvar count;
+      for (count = 0; count < 3; count = count + 1) begin : g_count
+        assign alloc_by_take[take_count*3+count] = restart ? restart_alloc_ok :
+            bpu_ovr_valid ? ovr_alloc_by_count[count] : p1_alloc_by_count[count];
+        assign restart_by_take[take_count*3+count] = restart ? restart_restart_ok :
+            bpu_ovr_valid ? ovr_restart_by_count[count] : p1_restart_by_count[count];
+      end
     end
   endgenerate
 
-  // Pick the take count last
+  // Pick the take count, then P1's write count last, because the write count
+  // comes latest from P1's lookup
+  reg [2:0] alloc_by_count;
+  reg [2:0] restart_by_count;
+
   always @* begin
     case (bpu_upd_take)
       2'd0: begin
-        alloc_ok_next   = alloc_by_take[0];
-        restart_ok_next = restart_by_take[0];
+        alloc_by_count   = alloc_by_take[2:0];
+        restart_by_count = restart_by_take[2:0];
       end
       2'd1: begin
-        alloc_ok_next   = alloc_by_take[1];
-        restart_ok_next = restart_by_take[1];
+        alloc_by_count   = alloc_by_take[5:3];
+        restart_by_count = restart_by_take[5:3];
       end
       default: begin
-        alloc_ok_next   = alloc_by_take[2];
-        restart_ok_next = restart_by_take[2];
+        alloc_by_count   = alloc_by_take[8:6];
+        restart_by_count = restart_by_take[8:6];
       end
     endcase
+    alloc_ok_next = bpu_wr_valid[1] ? alloc_by_count[2] : bpu_wr_valid[0] ? alloc_by_count[1] :
+        alloc_by_count[0];
+    restart_ok_next = bpu_wr_valid[1] ? restart_by_count[2] :
+        bpu_wr_valid[0] ? restart_by_count[1] : restart_by_count[0];
   end
 
   always @(posedge clk) begin
