@@ -445,6 +445,27 @@ module af_bpu_chk #(
   ))
   else $error("af_bpu_chk: P2 verified more entries than P1 wrote two cycles earlier");
 
+  // An override names an entry that P1 wrote two cycles earlier, with no
+  // restart and no other override since
+  a_ovr_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && bpu_ovr_valid |-> $past(
+      bpu_wr_valid[0], 2
+  ) && !$past(
+      rs_valid, 2
+  ) && !$past(
+      rs_valid
+  ) && !$past(
+      bpu_ovr_valid
+  ) && (bpu_ovr_idx == $past(
+      wr_base, 2
+  ) || ($past(
+      bpu_wr_valid[1], 2
+  ) && bpu_ovr_idx == $past(
+      wr_base, 2
+  ) + 1'b1)))
+  else $error("af_bpu_chk: override of an entry that P2 did not decide in the cycle before");
+
   a_restart_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && rs_valid |-> bpu_verify == 2'd0)

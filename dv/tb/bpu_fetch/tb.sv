@@ -594,6 +594,8 @@ module tb;
   logic exp_ras_known;
   logic [5:0] take_wait;
   int overrides;
+  int first_overrides;
+  logic [PTR_W-1:0] first_ptr;
   logic exp_ckpt;
   logic [1:0] exp_priv;
   logic [PTR_W-1:0] exp_idx;
@@ -664,6 +666,7 @@ module tb;
               !(rs_kind inside {`AF_KIND_CALL, `AF_KIND_RET});
         end
         exp_idx <= rs_flush ? rs_ptr : rs_ptr + 1'b1;
+        first_ptr <= rs_flush ? rs_ptr : rs_ptr + 1'b1;
         exp_first_due <= 1'b1;
         first_due_cycle <= cycle + 1;
         first_target <= rs_target;
@@ -697,6 +700,7 @@ module tb;
                      bpu_ovr_end_off, bpu_ovr_taken, bpu_ovr_kind, bpu_ovr_target);
           ob = prog_index(w_start[5'(bpu_ovr_idx)]);
           overrides <= overrides + 1;
+          if (bpu_ovr_idx == first_ptr) first_overrides <= first_overrides + 1;
           s = bpu_ovr_target;
           h = q_hist[5'(bpu_ovr_idx)];
           r = q_ras[5'(bpu_ovr_idx)];
@@ -988,6 +992,7 @@ module tb;
     pairs = 0;
     train_on = 1'b0;
     overrides = 0;
+    first_overrides = 0;
     make_program();
     accesses = 0;
     tails = 0;
@@ -1121,14 +1126,15 @@ module tb;
     wait_cycles(100);
 
     ok = errors == 0 && writes > 1000 && accesses > 1000 && tails > 10 && restarts > 100 &&
-        hits > 1000 && (DUAL_TAKEN_EN == 0 || pairs > 100) &&
+        hits > 1000 && (DUAL_TAKEN_EN == 0 || pairs > 100) && overrides > 20 && first_overrides > 3 &&
         (UOP_CACHE_EN == 0 || (uc_hits > 1000 && kills > 10));
     $display(
         "tb: %0d writes, %0d L0 hits, %0d pairs, %0d accesses, %0d tails, %0d restarts, %0d errors",
         writes, hits, pairs, accesses, tails, restarts, errors);
     $display("tb: %0d lookups, %0d micro-op cache hits, %0d first hits with kill", lookups, uc_hits,
              kills);
-    $display("tb: %0d P2 overrides", overrides);
+    $display("tb: %0d P2 overrides, %0d of the first entry after a restart", overrides,
+             first_overrides);
     // Checker assertions report through $error and the exit status
     if (ok) $display("tb: testbench checks passed");
     else $fatal(1, "tb: testbench checks failed");
