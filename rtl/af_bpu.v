@@ -301,13 +301,6 @@ module af_bpu #(
   wire [HIST_W-1:0] trn_rd_hist;
   wire [1:0] p1_reads;
 
-  // P1 runs from its own registers. An override loads them at the end of P2,
-  // where the decision has time to spare, so that no select of the P1 loop
-  // waits for it.
-  wire [PC_W-1:0] pc_p1 = pc_reg;
-  wire [HIST_W-1:0] hist_p1 = hist_reg;
-  wire cam_p1 = cam_reg;
-
   // Decide the P1 write. A forced training access of a bank stops P1 for
   // that cycle.
   wire dual_on = (DUAL_TAKEN_EN != 0) && !ctrl_dual_dis;
@@ -317,13 +310,13 @@ module af_bpu #(
 
   // Look up the P1 PC. The restart bus stays off the lookup, which is dropped
   // by p1_fire in a restart cycle.
-  wire [BLOCK_W-1:0] pc_block = pc_p1[PC_W-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] pc_block = pc_reg[PC_W-1:BLOCK_LSB];
 
   assign l0_rd1_valid = walk_done_reg;
-  assign l0_rd1_cam = cam_p1;
+  assign l0_rd1_cam = cam_reg;
   assign l0_rd1_idx = link_reg;
   assign l0_rd1_block = pc_block;
-  assign l0_rd1_off = pc_p1[BLOCK_LSB-1:1];
+  assign l0_rd1_off = pc_reg[BLOCK_LSB-1:1];
   assign l0_rd2_en = dual_on;
 
   // Name the return-stack operation of each port's entry
@@ -349,7 +342,7 @@ module af_bpu #(
   wire same_block = target1_block == pc_block;
   wire pair = l0_hit2 && ret_link_ok && (target1_block[0] != pc_block[0] || same_block);
 
-  wire [PC_W-1:0] start0 = pc_p1;
+  wire [PC_W-1:0] start0 = pc_reg;
   wire [OFF_W-1:0] end0 = l0_hit1 ? l0_e1_end_off : LAST_OFF;
   wire taken0 = l0_hit1 && l0_e1_taken;
   wire [KIND_W-1:0] kind0 = l0_hit1 ? l0_e1_kind : `AF_KIND_NONE;
@@ -370,7 +363,7 @@ module af_bpu #(
   always @* begin
     meta1 = l0_meta(1'b1, l0_hit2_idx);
     meta1[`AF_META_HIST_ADJ] = taken0;
-    meta1[`AF_META_HIST_TOP] = taken0 ? hist_p1[HIST_W-1:HIST_W-2] : 2'b00;
+    meta1[`AF_META_HIST_TOP] = taken0 ? hist_reg[HIST_W-1:HIST_W-2] : 2'b00;
   end
 
   // Checkpoint the history before each block. The exit instruction starts
@@ -379,7 +372,7 @@ module af_bpu #(
   wire [OFF_W-1:0] exit1_off = l0_e2_end_off + 1'b1 - l0_e2_hw_len;
   wire [PC_W-1:0] exit0_pc = {pc_block, exit0_off, 1'b0};
   wire [PC_W-1:0] exit1_pc = {target1_block, exit1_off, 1'b0};
-  wire [HIST_W-1:0] hist0 = hist_p1;
+  wire [HIST_W-1:0] hist0 = hist_reg;
   wire [HIST_W-1:0] hist1 = taken0 ? hist_shift(hist0, exit0_pc) : hist0;
   wire [HIST_W-1:0] hist2 = taken1 ? hist_shift(hist1, exit1_pc) : hist1;
 
@@ -400,7 +393,7 @@ module af_bpu #(
       assign tbl_rd_en[b] = p1_reads[b] || trn_rd_en[b];
       assign tbl_rd_block[b*BLOCK_W+:BLOCK_W] = !p1_reads[b] ? trn_rd_block :
           p1_here ? pc_block : {target1_block[BLOCK_W-1:1], b[0]};
-      assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_p1 : trn_rd_hist;
+      assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_reg : trn_rd_hist;
     end
   endgenerate
 
@@ -527,13 +520,15 @@ module af_bpu #(
   assign ras_fix_addr = rs_valid ? rs_push : sel_push_pc;
 
   // Pick P1's own advance last, because it arrives latest. A restart wins over
-  // an override, and both over P1.
+  // an override, and both over P1. The override loads P1's PC and history at
+  // the end of P2, where the decision has time to spare, so no select at the
+  // start of the P1 loop waits for it.
   wire p2_ovr_any = ovr0 || ovr1;
   wire p1_advance = p1_fire && !p2_ovr_any;
   wire [HIST_W-1:0] ovr_hist = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
-  wire [PC_W-1:0] pc_held = rs_valid ? rs_target : p2_ovr_any ? sel_target : pc_p1;
-  wire [HIST_W-1:0] hist_held = rs_valid ? (ckpt_live_reg ? rs_hist : hist_p1) :
-      p2_ovr_any ? ovr_hist : hist_p1;
+  wire [PC_W-1:0] pc_held = rs_valid ? rs_target : p2_ovr_any ? sel_target : pc_reg;
+  wire [HIST_W-1:0] hist_held = rs_valid ? (ckpt_live_reg ? rs_hist : hist_reg) :
+      p2_ovr_any ? ovr_hist : hist_reg;
 
   always @* begin
     pc_next = p1_advance ? (pair ? target1 : target0) : pc_held;
@@ -544,7 +539,7 @@ module af_bpu #(
   always @* begin
     restart_next = restart_reg;
     ckpt_live_next = ckpt_live_reg;
-    cam_next = cam_p1 || l0_written;
+    cam_next = cam_reg || l0_written;
     link_next = link_reg;
 
     if (rs_valid) begin
