@@ -1401,9 +1401,10 @@ units, wired in ``af_bpu`` under these names, and carry the clear walk too.
 During the walk ``btb_wr_set`` is ``walk_row`` with bit 8 clear, and the
 write also covers the set 256 above it.
 
-A unit takes only the signals it uses. ``af_btb`` takes no history, and
-``af_itt`` takes neither trn_off nor trn_len but takes ``btb_trn_hit`` and
-``btb_trn_same_target``, as does ``af_tage`` for ``btb_trn_hit``.
+A unit takes only the signals it uses. ``af_btb`` takes no history,
+``af_tage`` takes neither trn_len nor trn_target, and ``af_itt`` takes
+neither trn_off nor trn_len. ``btb_trn_hit`` goes to ``af_tage`` and
+``af_itt``, and ``btb_trn_same_target`` to ``af_itt``.
 
 The direction predictor shows a training write in the cycle of ``trn_wr``.
 ``bim_wr_en`` has the written bank's bit set, ``bim_wr_row`` is the block's
