@@ -44,6 +44,7 @@ module af_ras (
   reg [PTR_W-1:0] wptr_reg;
   reg [SP_W-1:0] sp_reg;
   reg [PTR_W-1:0] bos_reg;
+  reg top_live_reg;
 
   // Speculative pool. Bit 0 of an address is always zero and is not stored.
   reg [ADDR_W-1:0] slot_addr_reg[0:SLOTS-1];
@@ -58,10 +59,9 @@ module af_ras (
   wire addr_unused = ^{ras_p1_addr[PC_W], ras_p1_addr[0], ras_fix_addr[0], ras_cmt_addr[PC_W],
                        ras_cmt_addr[0]};
 
-  // Test the current top and follow its link twice
-  wire [PTR_W-1:0] live_count = wptr_reg - bos_reg;
-  wire [PTR_W-1:0] top_dist = top_reg - bos_reg;
-  wire top_live = top_dist < live_count;
+  // Follow the current top's link twice. The live test of the top is kept
+  // in a register to keep the pointer compare off the P1 path.
+  wire top_live = top_live_reg;
   wire [SLOT_W-1:0] top_slot = top_reg[SLOT_W-1:0];
   wire [PTR_W-1:0] top_link = slot_link_reg[top_slot];
   wire pop_live = top_live && slot_link_valid_reg[top_slot];
@@ -100,6 +100,8 @@ module af_ras (
   // Apply entry 1's operation. A pop after a push follows the link that the
   // push writes in this cycle, which is the old top.
   wire [PTR_W-1:0] pop1_top = push0 ? (top_live ? top_reg : wptr_inc) : pop0 ? pop2_top : pop_top;
+  wire pop1_live = push0 ? top_live : pop0 ? pop2_live : pop_live;
+  wire p1_top_live = push1 || (pop1 ? pop1_live : top1_live);
   wire [PTR_W-1:0] p1_top = push1 ? wptr1 : pop1 ? pop1_top : top1;
   wire [PTR_W-1:0] p1_wptr = push1 ? wptr1 + 1'b1 : wptr1;
   wire [SP_W-1:0] p1_sp = push1 ? sp1 + 1'b1 : pop1 ? sp1 - 1'b1 : sp1;
@@ -115,29 +117,35 @@ module af_ras (
   wire fix_pop_live = fix_top_live && slot_link_valid_reg[fix_slot];
   wire fix_push = ras_fix_op == OP_PUSH;
   wire fix_pop = ras_fix_op == OP_POP;
-  wire [PTR_W-1:0] fix_pop_top = fix_pop_live ? slot_link_reg[fix_slot] : fix_wptr;
+  wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
+  wire [PTR_W-1:0] fix_pop_top = fix_pop_live ? fix_link : fix_wptr;
   wire [PTR_W-1:0] fixed_top = fix_push ? fix_wptr : fix_pop ? fix_pop_top : fix_top;
   wire [PTR_W-1:0] fixed_wptr = fix_push ? fix_wptr + 1'b1 : fix_wptr;
   wire [SP_W-1:0] fixed_sp = fix_push ? fix_sp + 1'b1 : fix_pop ? fix_sp - 1'b1 : fix_sp;
+  wire fixed_top_live = fix_push || (fix_pop ? fix_pop_live : fix_top_live);
 
   // Select the new state before the frees
   reg [PTR_W-1:0] spec_top;
   reg [PTR_W-1:0] spec_wptr;
   reg [SP_W-1:0] spec_sp;
+  reg spec_top_live;
 
   always @* begin
     if (ras_fix_valid) begin
-      spec_top  = fixed_top;
+      spec_top = fixed_top;
       spec_wptr = fixed_wptr;
-      spec_sp   = fixed_sp;
+      spec_sp = fixed_sp;
+      spec_top_live = fixed_top_live;
     end else if (ras_p1_valid) begin
-      spec_top  = p1_top;
+      spec_top = p1_top;
       spec_wptr = p1_wptr;
-      spec_sp   = p1_sp;
+      spec_sp = p1_sp;
+      spec_top_live = p1_top_live;
     end else begin
-      spec_top  = top_reg;
+      spec_top = top_reg;
       spec_wptr = wptr_reg;
-      spec_sp   = sp_reg;
+      spec_sp = sp_reg;
+      spec_top_live = top_live;
     end
   end
 
@@ -164,8 +172,30 @@ module af_ras (
   wire free_second = cmt_push0 && cmt_push1;
   wire [PTR_W-1:0] bos_inc = bos_reg + 1'b1;
 
-  wire top_freed = (free_first && spec_top == bos_reg) || (free_second && spec_top == bos_inc);
+  // Find whether the new top names a freed slot. The restore's candidates are
+  // compared before its late checkpoint selects one, to keep the slot read
+  // off the compare.
+  reg [SLOTS-1:0] link_first;
+  reg [SLOTS-1:0] link_second;
+
+  integer f;
+  always @* begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      link_first[f]  = slot_link_reg[f] == bos_reg;
+      link_second[f] = slot_link_reg[f] == bos_inc;
+    end
+  end
+
+  wire fix_link_freed = (free_first && link_first[fix_slot]) ||
+      (free_second && link_second[fix_slot]);
+  wire fix_wptr_freed = (free_first && fix_wptr == bos_reg) || (free_second && fix_wptr == bos_inc);
+  wire fix_top_freed = (free_first && fix_top == bos_reg) || (free_second && fix_top == bos_inc);
+  wire fixed_top_freed = fix_push ? fix_wptr_freed :
+      fix_pop ? (fix_pop_live ? fix_link_freed : fix_wptr_freed) : fix_top_freed;
+  wire spec_top_freed = (free_first && spec_top == bos_reg) || (free_second && spec_top == bos_inc);
+  wire top_freed = ras_fix_valid ? fixed_top_freed : spec_top_freed;
   wire [PTR_W-1:0] top_next = top_freed ? spec_wptr : spec_top;
+  wire top_live_next = spec_top_live && !top_freed;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc + 1'b1 : free_first ? bos_inc : bos_reg;
 
   // Write the slots and clear every link that names a freed slot
@@ -237,17 +267,19 @@ module af_ras (
   // Update the pointers
   always @(posedge clk) begin
     if (!rst_n) begin
-      top_reg  <= {PTR_W{1'b0}};
+      top_reg <= {PTR_W{1'b0}};
       wptr_reg <= {PTR_W{1'b0}};
-      sp_reg   <= {SP_W{1'b0}};
-      bos_reg  <= {PTR_W{1'b0}};
-      csp_reg  <= {SP_W{1'b0}};
+      sp_reg <= {SP_W{1'b0}};
+      bos_reg <= {PTR_W{1'b0}};
+      top_live_reg <= 1'b0;
+      csp_reg <= {SP_W{1'b0}};
     end else begin
-      top_reg  <= top_next;
+      top_reg <= top_next;
       wptr_reg <= spec_wptr;
-      sp_reg   <= spec_sp;
-      bos_reg  <= bos_next;
-      csp_reg  <= csp_next;
+      sp_reg <= spec_sp;
+      bos_reg <= bos_next;
+      top_live_reg <= top_live_next;
+      csp_reg <= csp_next;
     end
   end
 

@@ -22,6 +22,7 @@ module af_ras_chk (
     input logic [ `AF_RAS_PTR_W-1:0] wptr,
     input logic [  `AF_RAS_SP_W-1:0] sp,
     input logic [ `AF_RAS_PTR_W-1:0] bos,
+    input logic                      top_live_flag,
     input logic [ `AF_RAS_PTR_W-1:0] link         [`AF_RAS_SLOTS],
     input logic [ `AF_RAS_SLOTS-1:0] link_valid,
     input logic [      `AF_PC_W-2:0] stack_addr   [`AF_RAS_DEPTH],
@@ -96,6 +97,11 @@ module af_ras_chk (
   a_cmt_op :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> cmt_op0 != 2'd3 && cmt_op1 != 2'd3)
   else $error("af_ras_chk: committed operation code 3");
+
+  // The registered live flag of the top follows the pointers
+  a_top_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> top_live_flag == top_live)
+  else $error("af_ras_chk: top live flag %0d, pointers say %0d", top_live_flag, top_live);
 
   // Pool bounds
   a_live_bound :
@@ -283,6 +289,7 @@ bind af_ras af_ras_chk u_ras_chk (
     .wptr         (wptr_reg),
     .sp           (sp_reg),
     .bos          (bos_reg),
+    .top_live_flag(top_live_reg),
     .link         (slot_link_reg),
     .link_valid   (slot_link_valid_reg),
     .stack_addr   (stack_addr_reg),
