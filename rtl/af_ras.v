@@ -45,6 +45,8 @@ module af_ras (
   reg [SP_W-1:0] sp_reg;
   reg [PTR_W-1:0] bos_reg;
   reg top_live_reg;
+  reg [PTR_W-1:0] below_reg;
+  reg below_live_reg;
 
   // Speculative pool. Bit 0 of an address is always zero and is not stored.
   reg [ADDR_W-1:0] slot_addr_reg[0:SLOTS-1];
@@ -59,16 +61,20 @@ module af_ras (
   wire addr_unused = ^{ras_p1_addr[PC_W], ras_p1_addr[0], ras_fix_addr[0], ras_cmt_addr[PC_W],
                        ras_cmt_addr[0]};
 
-  // Follow the current top's link twice. The live test of the top is kept
-  // in a register to keep the pointer compare off the P1 path.
+  // Follow the current top's link twice. The live test of the top and the
+  // top that a pop leaves (below_reg) are kept in registers, so that ras_top
+  // and ras_second each take one slot read.
   wire top_live = top_live_reg;
   wire [SLOT_W-1:0] top_slot = top_reg[SLOT_W-1:0];
-  wire [PTR_W-1:0] top_link = slot_link_reg[top_slot];
-  wire pop_live = top_live && slot_link_valid_reg[top_slot];
-  wire [PTR_W-1:0] pop_top = pop_live ? top_link : wptr_reg;
-  wire [SLOT_W-1:0] link_slot = top_link[SLOT_W-1:0];
+  wire pop_live = below_live_reg;
+  wire [PTR_W-1:0] pop_top = below_reg;
+  wire [SLOT_W-1:0] link_slot = below_reg[SLOT_W-1:0];
+  wire [PTR_W-1:0] link2 = slot_link_reg[link_slot];
   wire pop2_live = pop_live && slot_link_valid_reg[link_slot];
-  wire [PTR_W-1:0] pop2_top = pop2_live ? slot_link_reg[link_slot] : wptr_reg;
+  wire [PTR_W-1:0] pop2_top = pop2_live ? link2 : wptr_reg;
+  wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
+  wire [PTR_W-1:0] link3 = slot_link_reg[pop2_slot];
+  wire pop3_live = pop2_live && slot_link_valid_reg[pop2_slot];
 
   // Read the top and the address below it
   wire [SP_W-1:0] sp_below = sp_reg - 1'b1;
@@ -118,6 +124,9 @@ module af_ras (
   wire fix_push = ras_fix_op == OP_PUSH;
   wire fix_pop = ras_fix_op == OP_POP;
   wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
+  wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
+  wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
+  wire fix_pop2_live = fix_pop_live && slot_link_valid_reg[fix_link_slot];
   wire [PTR_W-1:0] fix_pop_top = fix_pop_live ? fix_link : fix_wptr;
   wire [PTR_W-1:0] fixed_top = fix_push ? fix_wptr : fix_pop ? fix_pop_top : fix_top;
   wire [PTR_W-1:0] fixed_wptr = fix_push ? fix_wptr + 1'b1 : fix_wptr;
@@ -196,6 +205,51 @@ module af_ras (
   wire top_freed = ras_fix_valid ? fixed_top_freed : spec_top_freed;
   wire [PTR_W-1:0] top_next = top_freed ? spec_wptr : spec_top;
   wire top_live_next = spec_top_live && !top_freed;
+
+  // Find the link of the new top, as the slot writes and frees leave it
+  reg [PTR_W-1:0] p1_below;
+  reg p1_below_live;
+
+  always @* begin
+    if (push1) begin
+      p1_below = top1;
+      p1_below_live = top1_live;
+    end else if (pop1) begin
+      p1_below = pop0 ? link3 : push0 ? below_reg : link2;
+      p1_below_live = pop0 ? pop3_live : push0 ? below_live_reg : pop2_live;
+    end else begin
+      p1_below = pop0 ? link2 : push0 ? top_reg : below_reg;
+      p1_below_live = pop0 ? pop2_live : push0 ? top_live : below_live_reg;
+    end
+  end
+
+  wire p1_below_freed = (free_first && p1_below == bos_reg) || (free_second && p1_below == bos_inc);
+  wire fix_link2_freed = (free_first && link_first[fix_link_slot]) ||
+      (free_second && link_second[fix_link_slot]);
+  wire [PTR_W-1:0] fixed_below = fix_push ? fix_top : fix_pop ? fix_link2 : fix_link;
+  wire fixed_below_live = fix_push ? fix_top_live && !fix_top_freed :
+      fix_pop ? fix_pop2_live && !fix_link2_freed : fix_pop_live && !fix_link_freed;
+  wire idle_below_freed = (free_first && below_reg == bos_reg) ||
+      (free_second && below_reg == bos_inc);
+
+  reg [PTR_W-1:0] spec_below;
+  reg spec_below_live;
+
+  always @* begin
+    if (ras_fix_valid) begin
+      spec_below = fixed_below;
+      spec_below_live = fixed_below_live;
+    end else if (ras_p1_valid) begin
+      spec_below = p1_below;
+      spec_below_live = p1_below_live && !p1_below_freed;
+    end else begin
+      spec_below = below_reg;
+      spec_below_live = below_live_reg && !idle_below_freed;
+    end
+  end
+
+  wire below_live_next = spec_below_live && !top_freed;
+  wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc + 1'b1 : free_first ? bos_inc : bos_reg;
 
   // Write the slots and clear every link that names a freed slot
@@ -272,6 +326,8 @@ module af_ras (
       sp_reg <= {SP_W{1'b0}};
       bos_reg <= {PTR_W{1'b0}};
       top_live_reg <= 1'b0;
+      below_reg <= {PTR_W{1'b0}};
+      below_live_reg <= 1'b0;
       csp_reg <= {SP_W{1'b0}};
     end else begin
       top_reg <= top_next;
@@ -279,6 +335,8 @@ module af_ras (
       sp_reg <= spec_sp;
       bos_reg <= bos_next;
       top_live_reg <= top_live_next;
+      below_reg <= below_next;
+      below_live_reg <= below_live_next;
       csp_reg <= csp_next;
     end
   end

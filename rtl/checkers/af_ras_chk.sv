@@ -23,6 +23,8 @@ module af_ras_chk (
     input logic [  `AF_RAS_SP_W-1:0] sp,
     input logic [ `AF_RAS_PTR_W-1:0] bos,
     input logic                      top_live_flag,
+    input logic [ `AF_RAS_PTR_W-1:0] below,
+    input logic                      below_live,
     input logic [ `AF_RAS_PTR_W-1:0] link         [`AF_RAS_SLOTS],
     input logic [ `AF_RAS_SLOTS-1:0] link_valid,
     input logic [      `AF_PC_W-2:0] stack_addr   [`AF_RAS_DEPTH],
@@ -102,6 +104,19 @@ module af_ras_chk (
   a_top_live :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> top_live_flag == top_live)
   else $error("af_ras_chk: top live flag %0d, pointers say %0d", top_live_flag, top_live);
+
+  // The registered pop target is the top's link, or wptr
+  a_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> below_live == pop_live && below == pop_top)
+  else
+    $error(
+        "af_ras_chk: pop target %0d (live %0d), pointers say %0d (live %0d)",
+        below,
+        below_live,
+        pop_top,
+        pop_live
+    );
 
   // Pool bounds
   a_live_bound :
@@ -290,6 +305,8 @@ bind af_ras af_ras_chk u_ras_chk (
     .sp           (sp_reg),
     .bos          (bos_reg),
     .top_live_flag(top_live_reg),
+    .below        (below_reg),
+    .below_live   (below_live_reg),
     .link         (slot_link_reg),
     .link_valid   (slot_link_valid_reg),
     .stack_addr   (stack_addr_reg),
