@@ -61,9 +61,9 @@ module af_ras (
   wire addr_unused = ^{ras_p1_addr[PC_W], ras_p1_addr[0], ras_fix_addr[0], ras_cmt_addr[PC_W],
                        ras_cmt_addr[0]};
 
-  // Follow the current top's link twice. The live test of the top and the
-  // top that a pop leaves (below_reg) are kept in registers, so that ras_top
-  // and ras_second each take one slot read.
+  // Follow the links below the top. The top's live test and the top that a
+  // pop leaves (below_reg) are kept in registers, so that ras_top and
+  // ras_second each take one slot read.
   wire top_live = top_live_reg;
   wire [SLOT_W-1:0] top_slot = top_reg[SLOT_W-1:0];
   wire pop_live = below_live_reg;
