@@ -62,6 +62,10 @@ module af_ras_chk (
   wire [PTR_W-1:0] fix_wptr = ras_fix_ckpt[`AF_RAS_WPTR];
   wire [SP_W-1:0] fix_sp = ras_fix_ckpt[`AF_RAS_SP];
 
+  // Ignore bit 0 of the addresses
+  wire addr_unused = ^{ras_p1_addr[PC_W], ras_p1_addr[0], ras_fix_addr[0], ras_cmt_addr[PC_W],
+                       ras_cmt_addr[0]};
+
   // Pool distances from bos
   wire [PTR_W-1:0] live_count = wptr - bos;
   wire [PTR_W-1:0] behind = wptr - top;
