@@ -130,6 +130,8 @@ module af_tage #(
   reg [TABLES-1:0] hit;
   reg [TABLES-1:0] hit_slot;
   reg [TABLES*3-1:0] hit_ctr;
+  reg [TABLES-1:0] hit_msb;
+  reg [TABLES-1:0] hit_useful;
   reg [1:0] slot_hit;
 
   integer table_index;
@@ -145,104 +147,111 @@ module af_tage #(
       hit[table_index] = |slot_hit;
       hit_slot[table_index] = !slot_hit[0];
       hit_ctr[table_index*3+:3] = trn_tag_data[table_index*32+hit_slot[table_index]*SLOT_BITS+13+:3];
+      hit_msb[table_index] = hit_ctr[table_index*3+2];
+      hit_useful[table_index] = trn_useful[table_index*2+hit_slot[table_index]];
     end
   end
 
-  // Provider, alternate and their predictions
-  reg provider_found;
-  reg [1:0] provider;
-  reg provider_taken;
-  reg alt_taken;
-  reg alt_found;
-
-  wire [1:0] bim_ctr = trn_bim_data[trn_off*2+:2];
+  // Provider, alternate and the tables above the provider, one-hot
+  reg [TABLES-1:0] provider;
+  reg [TABLES-1:0] alternate;
+  reg [TABLES-1:0] above_provider;
+  reg [TABLES-1:0] saturated;
+  reg seen_one;
+  reg seen_two;
 
   always @* begin
-    provider_found = 1'b0;
-    provider = 2'd0;
-    provider_taken = bim_ctr[1];
-    alt_found = 1'b0;
-    alt_taken = bim_ctr[1];
+    seen_one = 1'b0;
+    seen_two = 1'b0;
     for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
-      if (hit[table_index]) begin
-        if (!provider_found) begin
-          provider_found = 1'b1;
-          provider = table_index[1:0];
-          provider_taken = hit_ctr[table_index*3+2];
-        end else if (!alt_found) begin
-          alt_found = 1'b1;
-          alt_taken = hit_ctr[table_index*3+2];
-        end
-      end
+      provider[table_index] = hit[table_index] && !seen_one;
+      alternate[table_index] = hit[table_index] && seen_one && !seen_two;
+      seen_two = seen_two || (seen_one && hit[table_index]);
+      seen_one = seen_one || hit[table_index];
+      above_provider[table_index] = !seen_one;
+      saturated[table_index] = trn_taken ? &hit_ctr[table_index*3+:3] : ~|hit_ctr[table_index*3+:3];
     end
   end
 
-  // Compute the new rows
+  wire [1:0] bim_ctr = trn_bim_data[trn_off*2+:2];
+  wire provider_found = |hit;
+  wire provider_taken = provider_found ? |(provider & hit_msb) : bim_ctr[1];
+  wire alt_taken = |alternate ? |(alternate & hit_msb) : bim_ctr[1];
+  wire mispredict = provider_taken != trn_taken;
+  wire bim_saturated = trn_taken ? &bim_ctr : ~|bim_ctr;
+
+  // Pick the lowest table above the provider with a slot whose useful bit is
+  // clear, and in it an invalid slot first, then the lower slot
+  reg [TABLES-1:0] can_allocate;
+  reg [TABLES-1:0] allocate;
+  reg [TABLES-1:0] victim;
+  reg [1:0] free;
+  reg [1:0] empty;
+  reg lower_found;
+
+  always @* begin
+    lower_found = 1'b0;
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      free = ~trn_useful[table_index*2+:2];
+      empty = free & ~{trn_tag_data[table_index*32+SLOT_BITS], trn_tag_data[table_index*32]};
+      victim[table_index] = empty[0] ? 1'b0 : empty[1] ? 1'b1 : !free[0];
+      can_allocate[table_index] = above_provider[table_index] && |free;
+      allocate[table_index] = can_allocate[table_index] && !lower_found;
+      lower_found = lower_found || can_allocate[table_index];
+    end
+  end
+
+  wire allocated = |can_allocate;
+
+  reg [TABLES-1:0] reset_needed;
+
+  always @* begin
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      reset_needed[table_index] = |trn_useful[table_index*2+:2];
+    end
+  end
+
+  // Decide what changes. A tagged or useful change needs a conditional exit
+  // with a BTB way; without the way only the bimodal counter can move.
+  wire trn_full = trn_cond && btb_trn_hit;
+  wire bim_change = trn_cond && (btb_trn_hit ? !provider_found && !bim_saturated :
+      trn_taken && bim_ctr != 2'd2);
+  wire [TABLES-1:0] provider_step = provider & ~saturated;
+  wire [TABLES-1:0] provider_useful = provider & {TABLES{alt_taken != provider_taken}};
+  wire [TABLES-1:0] useful_reset = {TABLES{mispredict && !allocated}} & above_provider;
+  wire [TABLES-1:0] tag_change = {TABLES{trn_full}} &
+      (provider_step | ({TABLES{mispredict}} & allocate));
+  wire [TABLES-1:0] useful_change = {TABLES{trn_full}} &
+      ((provider_useful & ~(hit_useful ^ {TABLES{mispredict}})) | (useful_reset & reset_needed));
+  // Compute the new rows, written only where a change flag is set
+  reg [1:0] new_bim_ctr;
   reg [31:0] new_bim;
   reg [TABLES*32-1:0] new_tag;
   reg [TABLES*2-1:0] new_useful;
-  reg allocated;
-  reg [1:0] free;
-  reg [1:0] empty;
-  reg victim;
-
-  wire [2:0] provider_ctr = hit_ctr[provider*3+:3];
-  wire provider_slot = hit_slot[provider];
-  wire mispredict = provider_taken != trn_taken;
+  reg [2:0] new_ctr;
 
   always @* begin
+    if (!btb_trn_hit) new_bim_ctr = 2'd2;
+    else if (trn_taken) new_bim_ctr = bim_ctr + 2'd1;
+    else new_bim_ctr = bim_ctr - 2'd1;
     new_bim = trn_bim_data;
+    new_bim[trn_off*2+:2] = new_bim_ctr;
+
     new_tag = trn_tag_data;
     new_useful = trn_useful;
-    allocated = 1'b0;
-    free = 2'b00;
-    empty = 2'b00;
-    victim = 1'b0;
-
-    if (trn_cond && !btb_trn_hit) begin
-      // No BTB way: a taken exit starts its counter weakly taken
-      if (trn_taken) new_bim[trn_off*2+:2] = 2'd2;
-    end else if (trn_cond) begin
-      // Move the provider's counter
-      if (provider_found) begin
-        if (trn_taken && provider_ctr != 3'd7) begin
-          new_tag[provider*32+provider_slot*SLOT_BITS+13+:3] = provider_ctr + 3'd1;
-        end else if (!trn_taken && provider_ctr != 3'd0) begin
-          new_tag[provider*32+provider_slot*SLOT_BITS+13+:3] = provider_ctr - 3'd1;
-        end
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      new_ctr = trn_taken ? hit_ctr[table_index*3+:3] + 3'd1 : hit_ctr[table_index*3+:3] - 3'd1;
+      if (allocate[table_index]) begin
+        new_tag[table_index*32+victim[table_index]*SLOT_BITS+:SLOT_BITS] = {
+          trn_taken ? 3'd4 : 3'd3, trn_off, trn_tag[table_index*TAG_W+:TAG_W], 1'b1
+        };
       end else begin
-        if (trn_taken && bim_ctr != 2'd3) new_bim[trn_off*2+:2] = bim_ctr + 2'd1;
-        else if (!trn_taken && bim_ctr != 2'd0) new_bim[trn_off*2+:2] = bim_ctr - 2'd1;
+        new_tag[table_index*32+hit_slot[table_index]*SLOT_BITS+13+:3] = new_ctr;
       end
-
-      // Train the provider's useful bit where the alternate disagrees
-      if (provider_found && alt_taken != provider_taken) begin
-        new_useful[provider*2+provider_slot] = !mispredict;
-      end
-
-      // Allocate above a wrong provider in the lowest table with a free slot
-      if (mispredict) begin
-        for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-          if ((!provider_found || table_index > provider) && !allocated) begin
-            free   = ~trn_useful[table_index*2+:2];
-            empty  = free & ~{trn_tag_data[table_index*32+SLOT_BITS], trn_tag_data[table_index*32]};
-            victim = empty[0] ? 1'b0 : empty[1] ? 1'b1 : !free[0];
-            if (|free) begin
-              allocated = 1'b1;
-              new_tag[table_index*32+victim*SLOT_BITS+:SLOT_BITS] = {
-                trn_taken ? 3'd4 : 3'd3, trn_off, trn_tag[table_index*TAG_W+:TAG_W], 1'b1
-              };
-              new_useful[table_index*2+victim] = 1'b0;
-            end
-          end
-        end
-        if (!allocated) begin
-          for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-            if (!provider_found || table_index > provider) begin
-              new_useful[table_index*2+:2] = 2'b00;
-            end
-          end
-        end
+      if (useful_reset[table_index]) begin
+        new_useful[table_index*2+:2] = 2'b00;
+      end else begin
+        new_useful[table_index*2+hit_slot[table_index]] = !mispredict;
       end
     end
   end
@@ -254,18 +263,6 @@ module af_tage #(
   always @(posedge clk) begin
     if (!rst_n) count_reg <= {COUNT_W{1'b0}};
     else if (trn_valid && trn_cond) count_reg <= count_reg + 1'b1;
-  end
-
-  // Compare the new rows with the rows read
-  wire bim_change = new_bim != trn_bim_data;
-  reg [TABLES-1:0] tag_change;
-  reg [TABLES-1:0] useful_change;
-
-  always @* begin
-    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-      tag_change[table_index] = new_tag[table_index*32+:32] != trn_tag_data[table_index*32+:32];
-      useful_change[table_index] = new_useful[table_index*2+:2] != trn_useful[table_index*2+:2];
-    end
   end
 
   // Hold the result until its write
