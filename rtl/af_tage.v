@@ -54,7 +54,7 @@ module af_tage #(
   localparam OFF_W = `AF_OFF_W;
   localparam COUNT_W = TAGE_U_RESET_LOG;
 
-  // Held training result
+  // Hold the training result until its write
   reg hold_bank_reg;
   reg [BIM_ROW_W-1:0] hold_bim_row_reg;
   reg [31:0] hold_bim_data_reg;
@@ -72,7 +72,7 @@ module af_tage #(
   wire [TABLES-1:0] tag_write = {TABLES{write}} & hold_tag_change_reg;
   wire [TABLES-1:0] useful_write = {TABLES{write}} & hold_useful_change_reg;
 
-  // Banks
+  // Build the two banks
   wire [2*16-1:0] bank_taken;
   wire [2*16-1:0] bank_quiet;
   wire [2*32-1:0] bank_bim_data;
@@ -117,7 +117,7 @@ module af_tage #(
   assign tage_rd_taken = bank_taken;
   assign tage_rd_quiet = bank_quiet;
 
-  // Rows of the training lookup
+  // Select the rows of the training lookup
   wire [31:0] trn_bim_data = bank_bim_data[trn_bank*32+:32];
   wire [BIM_ROW_W-1:0] trn_bim_row = bank_bim_row[trn_bank*BIM_ROW_W+:BIM_ROW_W];
   wire [TABLES*32-1:0] trn_tag_data = bank_tag_data[trn_bank*TABLES*32+:TABLES*32];
@@ -152,7 +152,7 @@ module af_tage #(
     end
   end
 
-  // Provider, alternate and the tables above the provider, one-hot
+  // Mark provider, alternate and the tables above the provider, one-hot
   reg [TABLES-1:0] provider;
   reg [TABLES-1:0] alternate;
   reg [TABLES-1:0] above_provider;
@@ -203,6 +203,7 @@ module af_tage #(
 
   wire allocated = |can_allocate;
 
+  // Find the rows with a useful bit set
   reg [TABLES-1:0] reset_needed;
 
   always @* begin
@@ -211,8 +212,8 @@ module af_tage #(
     end
   end
 
-  // Decide what changes. A tagged or useful change needs a conditional exit
-  // with a BTB way; without the way only the bimodal counter can move.
+  // Decide what changes. Without a BTB way only the bimodal counter of a
+  // conditional exit can move.
   wire trn_full = trn_cond && btb_trn_hit;
   wire bim_change = trn_cond && (btb_trn_hit ? !provider_found && !bim_saturated :
       trn_taken && bim_ctr != 2'd2);
@@ -223,6 +224,7 @@ module af_tage #(
       (provider_step | ({TABLES{mispredict}} & allocate));
   wire [TABLES-1:0] useful_change = {TABLES{trn_full}} &
       ((provider_useful & ~(hit_useful ^ {TABLES{mispredict}})) | (useful_reset & reset_needed));
+
   // Compute the new rows, written only where a change flag is set
   reg [1:0] new_bim_ctr;
   reg [31:0] new_bim;
@@ -265,7 +267,7 @@ module af_tage #(
     else if (trn_valid && trn_cond) count_reg <= count_reg + 1'b1;
   end
 
-  // Hold the result until its write
+  // Register the new rows
   always @(posedge clk) begin
     if (trn_valid) begin
       hold_bank_reg <= trn_bank;

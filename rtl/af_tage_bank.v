@@ -62,8 +62,8 @@ module af_tage_bank (
     end
   endfunction
 
-  // Address inside the bank. Bit 0 of the block is the bank, and the hashes
-  // use b[23:0] alone.
+  // Take the address inside the bank. Bit 0 of the block is the bank, and
+  // the hashes use b[23:0] alone.
   wire [23:0] b = rd_block[24:1];
   /* verilator lint_off UNUSEDSIGNAL */
   wire block_unused = ^{rd_block[`AF_BLOCK_W-1:25], rd_block[0]};
@@ -104,7 +104,8 @@ module af_tage_bank (
     else p2_reg <= rd_en;
   end
 
-  // Bimodal RAMs, rows 0-255 and 256-511. The walk clears both halves.
+  // Build the bimodal RAMs, rows 0-255 and 256-511. The walk clears both
+  // halves in one cycle.
   wire [31:0] bim_lo_data;
   wire [31:0] bim_hi_data;
   wire bim_rd_hi = b[BIM_ROW_W-1];
@@ -134,7 +135,7 @@ module af_tage_bank (
 
   assign rd_bim_data = bim_row_reg[BIM_ROW_W-1] ? bim_hi_data : bim_lo_data;
 
-  // Tagged RAMs, two slots a row
+  // Build the tagged RAMs, two slots a row
   wire [TABLES*32-1:0] tag_data;
 
   generate
@@ -153,7 +154,7 @@ module af_tage_bank (
     end
   endgenerate
 
-  // Useful bits, two per row
+  // Keep two useful bits a row
   reg [1:0] useful_reg[0:TABLES*ROWS-1];
   reg [TABLES*2-1:0] useful_hold_reg;
   wire [TABLES*2-1:0] useful_now;
@@ -187,7 +188,7 @@ module af_tage_bank (
 
   assign rd_useful = p2_reg ? useful_now : useful_hold_reg;
 
-  // Decode every slot: tag match and one-hot offset
+  // Decode every slot's tag match and offset, one-hot
   reg [TABLES*2-1:0] slot_match;
   reg [TABLES*2-1:0] slot_msb;
   reg [TABLES*2-1:0] slot_sat;
@@ -213,7 +214,7 @@ module af_tage_bank (
     end
   end
 
-  // Provider and alternate at every offset
+  // Find provider and alternate at every offset
   reg [15:0] taken;
   reg [15:0] quiet;
   reg [TABLES-1:0] hit;
@@ -244,7 +245,7 @@ module af_tage_bank (
       bim_msb = rd_bim_data[2*off+1];
       bim_sat = rd_bim_data[2*off+1] == rd_bim_data[2*off];
 
-      // Provider: the highest hit. Alternate: the next lower hit, else bimodal.
+      // Take the highest hit, then the next lower hit or else the bimodal
       above   = 1'b0;
       for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
         provider[table_index] = hit[table_index] && !above;
