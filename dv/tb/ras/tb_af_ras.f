@@ -1,0 +1,5 @@
+--timescale 1ns/1ps
++incdir+rtl/include
+rtl/af_ras.v
+dv/tb/ras/ras_model.sv
+dv/tb/ras/tb_af_ras.sv

@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
++incdir+rtl/include
+rtl/af_ram_sp_256x32.v
+rtl/af_tage.v
+dv/tb/tage/tage_model.sv
+dv/tb/tage/tb_af_tage.sv
