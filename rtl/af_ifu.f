@@ -10,6 +10,7 @@ rtl/af_itt.v
 rtl/af_regs.v
 rtl/af_tage_bank.v
 rtl/af_tage.v
+rtl/af_ras.v
 rtl/af_l0_btb.v
 rtl/af_bpu.v
 rtl/af_ftq_updq.v
