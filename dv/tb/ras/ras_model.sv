@@ -32,9 +32,10 @@ package ras_model_pkg;
       reset();
     endfunction
 
-    // Clear the control state; slot contents are left as they are
     function void reset();
       foreach (stack[i]) stack[i] = '0;
+      foreach (slot_addr[i]) slot_addr[i] = '0;
+      foreach (slot_link[i]) slot_link[i] = '0;
       foreach (slot_linked[i]) slot_linked[i] = 1'b0;
       commit_sp = '0;
       bos       = '0;
@@ -83,13 +84,6 @@ package ras_model_pkg;
       return top_addr(apply(c, OP_POP, '0, 1'b0));
     endfunction
 
-    // Two checkpoints are equivalent when they agree on wptr and sp and on a
-    // live top; every top that names no live slot behaves the same
-    function bit same_ckpt(ckpt_t expected, ckpt_t seen);
-      if (expected.wptr != seen.wptr || expected.sp != seen.sp) return 1'b0;
-      if (live(expected.top, expected.wptr)) return seen.top == expected.top;
-      return !live(seen.top, expected.wptr);
-    endfunction
 
     // Free the oldest slot after its push has committed
     function void free_slot();

@@ -77,6 +77,7 @@ module tb_af_ras;
   int       pops;
   int       restores;
   int       commits;
+  int       depth;
   int       max_depth;
 
   // Stimulus of the current cycle
@@ -144,12 +145,12 @@ module tb_af_ras;
     if (ras_second !== model.second_addr(model.state)) begin
       mismatch("ras_second", ras_second, model.second_addr(model.state));
     end
-    if ($isunknown(ras_ckpt) || !model.same_ckpt(model.state, ras_ckpt)) begin
+    if (ras_ckpt !== model.state) begin
       mismatch("ras_ckpt", ras_ckpt, model.state);
     end
     if (p1_valid) begin
       expected1 = model.apply(model.state, p1_op[0], p1_addr[0], 1'b0);
-      if ($isunknown(ras_ckpt1) || !model.same_ckpt(expected1, ras_ckpt1)) begin
+      if (ras_ckpt1 !== expected1) begin
         mismatch("ras_ckpt1", ras_ckpt1, expected1);
       end
     end
@@ -219,9 +220,14 @@ module tb_af_ras;
     if (!rst_n) begin
       model.reset();
       path.delete();
+      depth = 0;
     end else begin
       model.clock(p1_valid, p1_op, p1_addr, fix_valid, fix_ckpt, fix_op, fix_addr, cmt_op, cmt_addr);
-      if (int'(model.commit_sp) > max_depth) max_depth = model.commit_sp;
+      for (int r = 0; r < 2; r++) begin
+        if (cmt_op[r] == OP_PUSH) depth++;
+        if (cmt_op[r] == OP_POP && depth > 0) depth--;
+      end
+      if (depth > max_depth) max_depth = depth;
     end
     cycle++;
     #1;

@@ -87,7 +87,7 @@ package tage_model_pkg;
   class tage_model;
     int unsigned period;
     bit   [31:0] bim         [2][512];
-    bit   [31:0] tagged      [2][TABLES][256];
+    bit   [31:0] tag_rows    [2][TABLES][256];
     bit   [ 1:0] useful      [2][TABLES][256];
     int unsigned cond_count;
     read_t       rd          [2];
@@ -100,13 +100,20 @@ package tage_model_pkg;
     int          useful_drops;
     int          bim_only;
     int          clears;
-    int          quiet_taken;
-    int          quiet_not_taken;
+
+    function void clear_stats();
+      foreach (allocs[t]) allocs[t] = 0;
+      alloc_fails  = 0;
+      useful_sets  = 0;
+      useful_drops = 0;
+      bim_only     = 0;
+      clears       = 0;
+    endfunction
 
     function new(int unsigned reset_log);
       period = 1 << reset_log;
       foreach (bim[b, r]) bim[b][r] = '0;
-      foreach (tagged[b, t, r]) tagged[b][t][r] = '0;
+      foreach (tag_rows[b, t, r]) tag_rows[b][t][r] = '0;
       reset();
     endfunction
 
@@ -127,7 +134,7 @@ package tage_model_pkg;
       for (int t = 0; t < TABLES; t++) begin
         rd[bank].idx[t]     = table_idx(block, hist, t);
         rd[bank].tag[t]     = table_tag(block, hist, t);
-        rd[bank].tag_row[t] = tagged[bank][t][rd[bank].idx[t]];
+        rd[bank].tag_row[t] = tag_rows[bank][t][rd[bank].idx[t]];
         rd[bank].useful[t]  = useful[bank][t][rd[bank].idx[t]];
       end
     endfunction
@@ -297,7 +304,7 @@ package tage_model_pkg;
         hold.use_need[t] = hold.use_new[t] != r.useful[t];
         hold.need |= hold.tag_need[t] | hold.use_need[t];
       end
-      if (hold.clear && any_useful()) hold.need = 1'b1;
+      if (hold.clear) hold.need = 1'b1;
     endfunction
 
     // Write ports expected for a training write
@@ -333,13 +340,13 @@ package tage_model_pkg;
         for (int b = 0; b < 2; b++) begin
           bim[b][walk_row]       = '0;
           bim[b][256+walk_row]   = '0;
-          for (int t = 0; t < TABLES; t++) tagged[b][t][walk_row] = '0;
+          for (int t = 0; t < TABLES; t++) tag_rows[b][t][walk_row] = '0;
         end
       end
       if (trn_wr && hold.active) begin
         if (hold.bim_need) bim[hold.bank][hold.bim_idx] = hold.bim_new;
         for (int t = 0; t < TABLES; t++) begin
-          if (hold.tag_need[t]) tagged[hold.bank][t][hold.idx[t]] = hold.tag_new[t];
+          if (hold.tag_need[t]) tag_rows[hold.bank][t][hold.idx[t]] = hold.tag_new[t];
           if (hold.use_need[t]) useful[hold.bank][t][hold.idx[t]] = hold.use_new[t];
         end
         if (hold.clear) foreach (useful[b, t, r]) useful[b][t][r] = '0;

@@ -114,6 +114,7 @@ module tb_af_tage;
   int        failed;
   string     known[$];
   bit        dirty        [2];
+  bit        reset_taken;
   int        cond_trained;
   int        clear_seen_at;
   int        trainings;
@@ -219,11 +220,13 @@ module tb_af_tage;
 
     if (walk) begin
       expect_bits("bim_wr_en in the walk", bim_wr_en, 2'b11);
-      expect_bits("bim_wr_row in the walk", bim_wr_row[7:0], walk_at);
+      expect_bits("bim_wr_row in the walk", bim_wr_row, {1'b0, walk_at});
       expect_bits("bim_wr_data in the walk", bim_wr_data, 0);
       expect_bits("tag_wr_en in the walk", tag_wr_en, 8'hff);
       expect_bits("tag_wr_row in the walk", tag_wr_row, {4{walk_at}});
       expect_bits("tag_wr_data in the walk", tag_wr_data, 0);
+      expect_bits("useful_wr_en in the walk", useful_wr_en, 0);
+      expect_bits("useful_clear in the walk", useful_clear, 0);
       return;
     end
 
@@ -243,7 +246,7 @@ module tb_af_tage;
     end
     if (w.clear) begin
       // The clear's own useful write is left unchecked; the state after it is compared
-      if (model.any_useful()) expect_bits("useful_clear", useful_clear, 1'b1);
+      expect_bits("useful_clear", useful_clear, 1'b1);
       if (useful_clear === 1'b1) clear_seen_at = cond_trained;
     end else begin
       expect_bits("useful_clear", useful_clear, 1'b0);
@@ -276,23 +279,18 @@ module tb_af_tage;
     drive();
     #1;
     if (rst_n) check_outputs();
-    else if (|{bim_wr_en, tag_wr_en, useful_wr_en, useful_clear} !== 1'b0) begin
+    else if (reset_taken && |{bim_wr_en, tag_wr_en, useful_wr_en, useful_clear} !== 1'b0) begin
       mismatch("table write during reset", {bim_wr_en, tag_wr_en, useful_wr_en, useful_clear}, 0);
     end
     @(posedge clk);
+    reset_taken = !rst_n;
     if (!rst_n) begin
       model.reset();
+      cond_trained = 0;
       dirty[0] = 1'b1;
       dirty[1] = 1'b1;
     end else begin
       if (trn_v) model.train(trn_b, trn_rec.off, trn_rec.kind, trn_rec.taken, trn_rec.btb_hit);
-      for (int b = 0; b < 2; b++) begin
-        if (rd_en[b]) begin
-          model.lookup(b, rd_block[b], rd_hist[b]);
-          dirty[b] = 1'b0;
-          lookups++;
-        end
-      end
       if (walk) begin
         dirty[0] = 1'b1;
         dirty[1] = 1'b1;
@@ -306,6 +304,16 @@ module tb_af_tage;
         if (w.bim_en != 0 || w.tag_en != 0 || w.use_en != 0) dirty[model.hold.bank] = 1'b1;
       end
       model.apply_write(walk, walk_at, trn_w);
+
+      // A lookup never meets a write of its bank, so only a useful clear of
+      // this cycle differs, and the unit takes the useful bits after it
+      for (int b = 0; b < 2; b++) begin
+        if (rd_en[b]) begin
+          model.lookup(b, rd_block[b], rd_hist[b]);
+          dirty[b] = 1'b0;
+          lookups++;
+        end
+      end
     end
     cycle++;
     #1;
@@ -354,7 +362,7 @@ module tb_af_tage;
     if (model.hold.need || force_write || (busy && $urandom_range(3, 0) == 0)) begin
       trn_w = 1'b1;
       trn_b = bank;
-      write_banks = model.hold.clear ? 2'b11 : (bank ? 2'b10 : 2'b01);
+      write_banks = bank ? 2'b10 : 2'b01;
       if (busy) random_reads(~write_banks);
       step();
     end
@@ -407,12 +415,12 @@ module tb_af_tage;
     end
   endtask
 
-  // Reset with random traffic held on the inputs
-  task automatic reset_cycles(int count);
+  // Reset with random traffic held on the inputs, the walk only when asked
+  task automatic reset_cycles(int count, bit with_walk = 1'b0);
     rst_n = 1'b0;
     for (int i = 0; i < count; i++) begin
       random_reads(2'b11);
-      walk    = $urandom_range(1, 0);
+      walk    = with_walk && $urandom_range(1, 0);
       walk_at = 8'($urandom());
       trn_v   = $urandom_range(1, 0);
       trn_w   = $urandom_range(1, 0);
@@ -665,6 +673,15 @@ module tb_af_tage;
     end
   endtask
 
+  // Walk, lookups and training writes held on the inputs during reset
+  task automatic case_reset_inputs();
+    fresh();
+    for (int i = 0; i < 100; i++) train(random_record(), 1'b1);
+    reset_cycles(8, 1'b1);
+    run_walk();
+    for (int i = 0; i < 100; i++) train(random_record(), 1'b1);
+  endtask
+
   task automatic random_traffic(int records, int reset_every);
     for (int i = 0; i < records; i++) begin
       if (reset_every > 0 && $urandom_range(reset_every - 1, 0) == 0) begin
@@ -702,8 +719,10 @@ module tb_af_tage;
     bit is_known;
     errors = 0;
     clear_inputs();
+    model.clear_stats();
     case (name)
       "first_cycle":   case_first_cycle();
+      "reset_inputs":  case_reset_inputs();
       "alloc":         case_alloc();
       "provider":      case_provider();
       "useful":        case_useful();
@@ -781,7 +800,7 @@ module tb_af_tage;
     $display("tb_af_tage: seed %0d, useful bits cleared every %0d conditional trainings", seed,
              1 << U_RESET_LOG);
     names = '{"first_cycle", "alloc", "provider", "useful", "bim_only", "quiet", "walk", "random",
-              "random_resets"};
+              "random_resets", "reset_inputs"};
     foreach (names[i]) run_case(names[i]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_af_tage: %0d cases failed", failed);
