@@ -754,7 +754,9 @@ every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. The BTB
 clears sets ``walk_row`` and ``walk_row`` + 256 of both banks in one cycle,
 and the indirect table writes only while ``walk_row`` is below 128. A flush
 during the walk only changes the address at which P1 starts. The useful bits
-and the round-robin pointers are reset with the other control state.
+and the round-robin pointers are reset with the other control state. While
+``rst_n`` is low the direction predictor ignores ``tbl_rd_en``,
+``walk_valid`` and ``trn_wr``, and writes nothing.
 
 Micro-op cache
 --------------

@@ -66,8 +66,12 @@ module af_tage #(
   reg [TABLES-1:0] hold_useful_change_reg;
   reg hold_clear_reg;
 
+  // Take no lookup, walk cycle or write in reset
+  wire [1:0] rd_en = tbl_rd_en & {2{rst_n}};
+  wire walk = walk_valid && rst_n;
+
   // Write the held rows into their bank
-  wire write = trn_wr && tage_wr_need;
+  wire write = trn_wr && tage_wr_need && rst_n;
   wire [1:0] bank_write = {write && hold_bank_reg, write && !hold_bank_reg};
   wire [TABLES-1:0] tag_write = {TABLES{write}} & hold_tag_change_reg;
   wire [TABLES-1:0] useful_write = {TABLES{write}} & hold_useful_change_reg;
@@ -88,10 +92,10 @@ module af_tage #(
       af_tage_bank u_bank (
           .clk           (clk),
           .rst_n         (rst_n),
-          .rd_en         (tbl_rd_en[bank]),
+          .rd_en         (rd_en[bank]),
           .rd_block      (tbl_rd_block[bank*BLOCK_W+:BLOCK_W]),
           .rd_hist       (tbl_rd_hist[bank*HIST_W+:HIST_W]),
-          .walk_valid    (walk_valid),
+          .walk_valid    (walk),
           .walk_row      (walk_row),
           .bim_wr        (bank_write[bank] && hold_bim_change_reg),
           .bim_wr_row    (hold_bim_row_reg),
@@ -302,13 +306,13 @@ module af_tage #(
       |hold_useful_change_reg || hold_clear_reg;
 
   // Show the writes, the walk's included
-  assign bim_wr_en = walk_valid ? 2'b11 : bank_write & {2{hold_bim_change_reg}};
-  assign bim_wr_row = walk_valid ? {1'b0, walk_row} : hold_bim_row_reg;
-  assign bim_wr_data = walk_valid ? 32'd0 : hold_bim_data_reg;
-  assign tag_wr_en = walk_valid ? {2 * TABLES{1'b1}} :
+  assign bim_wr_en = walk ? 2'b11 : bank_write & {2{hold_bim_change_reg}};
+  assign bim_wr_row = walk ? {1'b0, walk_row} : hold_bim_row_reg;
+  assign bim_wr_data = walk ? 32'd0 : hold_bim_data_reg;
+  assign tag_wr_en = walk ? {2 * TABLES{1'b1}} :
       {tag_write & {TABLES{hold_bank_reg}}, tag_write & {TABLES{!hold_bank_reg}}};
-  assign tag_wr_row = walk_valid ? {TABLES{walk_row}} : hold_tag_row_reg;
-  assign tag_wr_data = walk_valid ? {TABLES * 32{1'b0}} : hold_tag_data_reg;
+  assign tag_wr_row = walk ? {TABLES{walk_row}} : hold_tag_row_reg;
+  assign tag_wr_data = walk ? {TABLES * 32{1'b0}} : hold_tag_data_reg;
   assign useful_wr_en = {
     useful_write & {TABLES{hold_bank_reg}}, useful_write & {TABLES{!hold_bank_reg}}
   };

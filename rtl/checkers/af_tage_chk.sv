@@ -59,6 +59,11 @@ module af_tage_chk (
   assert property (@(posedge clk) disable iff (!rst_n) trn_wr |-> !tbl_rd_en[trn_bank])
   else $error("af_tage_chk: training write in the bank of a lookup");
 
+  // Nothing is written in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> bank_write == 2'b00 && !useful_clear)
+  else $error("af_tage_chk: table write while in reset");
+
   // Clear walk alone
   a_walk_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
