@@ -69,35 +69,49 @@ module af_tage_bank (
   wire block_unused = ^{rd_block[`AF_BLOCK_W-1:25], rd_block[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Hash the row index and tag of every table
+  // Fold the history, which comes early, and hash the RAM row indexes
+  wire [TABLES*IDX_W-1:0] fold_idx;
+  wire [TABLES*IDX_W-1:0] fold_tag;
   wire [TABLES*IDX_W-1:0] idx_hash;
-  wire [TABLES*TAG_W-1:0] tag_hash;
 
   genvar t;
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_hash
       localparam integer LEN = 8 << t;
-      wire [IDX_W-1:0] fold_idx = fold(rd_hist, LEN, IDX_W);
-      wire [IDX_W-1:0] fold_tag = fold(rd_hist, LEN, TAG_W - 1);
 
-      assign idx_hash[t*IDX_W+:IDX_W] = b[7:0] ^ b[15:8] ^ fold_idx;
-      assign tag_hash[t*TAG_W+:TAG_W] = b[15:8] ^ b[23:16] ^ (fold_tag << 1);
+      assign fold_idx[t*IDX_W+:IDX_W] = fold(rd_hist, LEN, IDX_W);
+      assign fold_tag[t*IDX_W+:IDX_W] = fold(rd_hist, LEN, TAG_W - 1);
+      assign idx_hash[t*IDX_W+:IDX_W] = b[7:0] ^ b[15:8] ^ fold_idx[t*IDX_W+:IDX_W];
     end
   endgenerate
 
-  // Register the lookup's rows and tags for the compare
-  reg [BIM_ROW_W-1:0] bim_row_reg;
-  reg [TABLES*IDX_W-1:0] tag_row_reg;
-  reg [TABLES*TAG_W-1:0] tag_reg;
+  // Register the lookup's block bits and folds. The rows and tags are hashed
+  // again after the register, so that the late block sees no XOR before it.
+  reg [23:0] addr_reg;
+  reg [TABLES*IDX_W-1:0] fold_idx_reg;
+  reg [TABLES*IDX_W-1:0] fold_tag_reg;
   reg p2_reg;
 
   always @(posedge clk) begin
     if (rd_en) begin
-      bim_row_reg <= b[BIM_ROW_W-1:0];
-      tag_row_reg <= idx_hash;
-      tag_reg <= tag_hash;
+      addr_reg <= b;
+      fold_idx_reg <= fold_idx;
+      fold_tag_reg <= fold_tag;
     end
   end
+
+  wire [BIM_ROW_W-1:0] lookup_bim_row = addr_reg[BIM_ROW_W-1:0];
+  wire [TABLES*IDX_W-1:0] lookup_row;
+  wire [TABLES*TAG_W-1:0] lookup_tag;
+
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_rehash
+      assign lookup_row[t*IDX_W+:IDX_W] = addr_reg[7:0] ^ addr_reg[15:8] ^
+          fold_idx_reg[t*IDX_W+:IDX_W];
+      assign lookup_tag[t*TAG_W+:TAG_W] = addr_reg[15:8] ^ addr_reg[23:16] ^
+          (fold_tag_reg[t*IDX_W+:IDX_W] << 1);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) p2_reg <= 1'b0;
@@ -133,7 +147,7 @@ module af_tage_bank (
       .rd_data(bim_hi_data)
   );
 
-  assign rd_bim_data = bim_row_reg[BIM_ROW_W-1] ? bim_hi_data : bim_lo_data;
+  assign rd_bim_data = lookup_bim_row[BIM_ROW_W-1] ? bim_hi_data : bim_lo_data;
 
   // Build the tagged RAMs, two slots a row
   wire [TABLES*32-1:0] tag_data;
@@ -154,6 +168,29 @@ module af_tage_bank (
     end
   endgenerate
 
+  // Apply useful-bit writes and clears one cycle late, so that the late
+  // trn_wr stays off the 4,096 flip-flops. A lookup of the cycle before
+  // samples the bits in the cycle of a late clear, so the clear is forwarded.
+  reg [TABLES-1:0] useful_wr_reg;
+  reg [TABLES*IDX_W-1:0] useful_row_reg;
+  reg [TABLES*2-1:0] useful_data_reg;
+  reg useful_clear_reg;
+
+  always @(posedge clk) begin
+    useful_row_reg  <= tag_wr_row;
+    useful_data_reg <= useful_wr_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      useful_wr_reg <= {TABLES{1'b0}};
+      useful_clear_reg <= 1'b0;
+    end else begin
+      useful_wr_reg <= useful_wr;
+      useful_clear_reg <= useful_clear;
+    end
+  end
+
   // Keep two useful bits a row
   reg [1:0] useful_reg[0:TABLES*ROWS-1];
   reg [TABLES*2-1:0] useful_hold_reg;
@@ -164,11 +201,11 @@ module af_tage_bank (
   always @(posedge clk) begin
     for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
       for (row = 0; row < ROWS; row = row + 1) begin
-        if (!rst_n || useful_clear) begin
+        if (!rst_n || useful_clear_reg) begin
           useful_reg[table_index*ROWS+row] <= 2'b00;
-        end else if (useful_wr[table_index] &&
-                     tag_wr_row[table_index*IDX_W+:IDX_W] == row[IDX_W-1:0]) begin
-          useful_reg[table_index*ROWS+row] <= useful_wr_data[table_index*2+:2];
+        end else if (useful_wr_reg[table_index] &&
+                     useful_row_reg[table_index*IDX_W+:IDX_W] == row[IDX_W-1:0]) begin
+          useful_reg[table_index*ROWS+row] <= useful_data_reg[table_index*2+:2];
         end
       end
     end
@@ -176,7 +213,8 @@ module af_tage_bank (
 
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_useful
-      assign useful_now[t*2+:2] = useful_reg[t*ROWS+tag_row_reg[t*IDX_W+:IDX_W]];
+      assign useful_now[t*2+:2] = useful_reg[t*ROWS+lookup_row[t*IDX_W+:IDX_W]] &
+          {2{!useful_clear_reg}};
     end
   endgenerate
 
@@ -201,7 +239,7 @@ module af_tage_bank (
       for (slot = 0; slot < 2; slot = slot + 1) begin
         slot_match[table_index*2+slot] =
             tag_data[table_index*32+slot*SLOT_BITS+`AF_TAGE_VALID] &&
-            tag_data[table_index*32+slot*SLOT_BITS+1+:TAG_W] == tag_reg[table_index*TAG_W+:TAG_W];
+            tag_data[table_index*32+slot*SLOT_BITS+1+:TAG_W] == lookup_tag[table_index*TAG_W+:TAG_W];
         slot_msb[table_index*2+slot] = tag_data[table_index*32+slot*SLOT_BITS+15];
         slot_sat[table_index*2+slot] =
             &tag_data[table_index*32+slot*SLOT_BITS+13+:3] ||
@@ -269,9 +307,9 @@ module af_tage_bank (
 
   assign rd_taken = taken;
   assign rd_quiet = quiet;
-  assign rd_bim_row = bim_row_reg;
+  assign rd_bim_row = lookup_bim_row;
   assign rd_tag_data = tag_data;
-  assign rd_tag_row = tag_row_reg;
-  assign rd_tag = tag_reg;
+  assign rd_tag_row = lookup_row;
+  assign rd_tag = lookup_tag;
 
 endmodule
