@@ -155,13 +155,13 @@ module af_tage_bank (
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_tag_ram
       wire write = walk_valid || tag_wr[t];
+      wire [IDX_W-1:0] write_row = walk_valid ? walk_row : tag_wr_row[t*IDX_W+:IDX_W];
 
       af_ram_sp_256x32 u_ram (
-          .clk(clk),
-          .en(write || rd_en),
-          .wr_en(write),
-          .addr   (write ? (walk_valid ? walk_row : tag_wr_row[t*IDX_W+:IDX_W]) :
-                           idx_hash[t*IDX_W+:IDX_W]),
+          .clk    (clk),
+          .en     (write || rd_en),
+          .wr_en  (write),
+          .addr   (write ? write_row : idx_hash[t*IDX_W+:IDX_W]),
           .wr_data(walk_valid ? 32'd0 : tag_wr_data[t*32+:32]),
           .rd_data(tag_data[t*32+:32])
       );
@@ -266,6 +266,7 @@ module af_tage_bank (
   reg bim_msb;
   reg bim_sat;
 
+  integer lower;
   always @* begin
     for (off = 0; off < OFFS; off = off + 1) begin
       for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
@@ -292,9 +293,9 @@ module af_tage_bank (
       for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
         alt_taken[table_index] = bim_msb;
         alt_found = 1'b0;
-        for (slot = table_index - 1; slot >= 0; slot = slot - 1) begin
-          if (hit[slot] && !alt_found) begin
-            alt_taken[table_index] = msb[slot];
+        for (lower = table_index - 1; lower >= 0; lower = lower - 1) begin
+          if (hit[lower] && !alt_found) begin
+            alt_taken[table_index] = msb[lower];
             alt_found = 1'b1;
           end
         end
