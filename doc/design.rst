@@ -826,7 +826,9 @@ After reset every RAM of the main tables is written with zeros, one row of
 every RAM per cycle, for 256 cycles. The BTB clears sets ``walk_row`` and
 ``walk_row`` + 256 of both banks in one cycle, and the indirect table writes
 only while ``walk_row`` is below 128. The useful bits and the round-robin
-pointers are reset with the other control state.
+pointers are reset with the other control state. While ``rst_n`` is low the
+direction predictor ignores ``tbl_rd_en``, ``walk_valid`` and ``trn_wr``, and
+writes nothing.
 
 The restart bus is held during the walk, and the FTQ offers no room
 (``bpu_walk``). A flush during the walk only records its target and
