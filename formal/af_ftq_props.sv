@@ -207,6 +207,10 @@ module af_ftq_props (
       assume (bpu_verify != 2'd3);
       if (!rs_valid && !bpu_ovr_valid) assume (verified_off + bpu_verify <= live);
       if (override) assume (ovr_off >= verified_off && ovr_off < live);
+      // An override in the cycle of a restart names an entry that the
+      // restart discards
+      if (rs_valid && bpu_ovr_valid)
+        assume (ovr_off >= verified_off && ovr_off < live && ovr_off >= rs_off + !rs_flush);
     end
   end
 
