@@ -536,7 +536,9 @@ so fetch can read an entry written at the end of cycle t from cycle t + 3.
 In an override's cycle ``bpu_verify`` counts the entries passed ahead of the
 overridden one (1 when entry 0 passes and entry 1 is overridden), and the
 FTQ sets their QUIET bits (``bpu_verify_quiet``) but takes the verified
-pointer from the override.
+pointer from the override. The first entry after a restart is read earlier
+(see Restart), and an override of it is handled as described under First
+entry after a restart.
 
 The return stack, P1's PC and history and the all-tags compare are set for
 an override already in P2: ``ras_fix_*`` with the entry's checkpoint and the
@@ -549,8 +551,6 @@ to spare and the P1 loop has none.
 
 The QUIET bit of an override that removes a taken exit (d above e) is set,
 as for a decision without exit, because the entry then has no exit up to e.
-The first entry after a restart is read earlier (see Restart), and an
-override of it is handled as described under First entry after a restart.
 
 Every override also writes the L0 through request 2 with the decision: the
 block, end_off d, kind, taken and target, and as hw_len d - o + 1 for an exit
