@@ -221,6 +221,7 @@ module tb;
   logic [PTR_W-1:0] rs_ptr;
   logic room_stall;
   logic fetch_uc_first_cycle;
+  logic first_write_due;
   logic [1:0] hit_done;
   logic [PTR_W-1:0] hit_done_idx[2];
   logic done_ptr[2*DEPTH];
@@ -263,8 +264,10 @@ module tb;
       q_verified <= '0;
       q_fetch <= '0;
       q_fetched <= '0;
+      first_write_due <= 1'b1;
       for (int i = 0; i < 2 * DEPTH; i++) done_ptr[i] = 1'b0;
     end else if (rs_valid) begin
+      first_write_due <= 1'b1;
       for (int i = 0; i < 2 * DEPTH; i++) done_ptr[i] = 1'b0;
       if (rs_flush) begin
         ftq_tail <= rs_ptr;
@@ -286,7 +289,9 @@ module tb;
         if (bpu_wr_valid[e]) begin
           // Some entries are replaced by a taken-branch target with a random end,
           // so that fetch control also sees non-sequential entries.
-          if ($urandom_range(99) < jumble_pct && !(e == 0 && fetch_uc_first_cycle)) begin
+          // Fetch control starts the first entry after a restart from the
+          // restart bus, so that entry is never replaced
+          if ($urandom_range(99) < jumble_pct && !(e == 0 && (fetch_uc_first_cycle || first_write_due))) begin
             logic [P-1:0] pc;
             pc = rand_pc();
             // Taken exits in blocks of alternating parity, which are looked
@@ -308,6 +313,7 @@ module tb;
         end
       end
       ftq_tail <= wr_base + PTR_W'(bpu_wr_valid[0]) + PTR_W'(bpu_wr_valid[1]);
+      if (bpu_wr_valid[0]) first_write_due <= 1'b0;
       q_verified <= bpu_ovr_valid ? wr_base : q_verified + PTR_W'(bpu_verify);
       q_fetch <= q_fetch + PTR_W'(fetch_ftq_take);
       // An entry is fetched once it is accessed or hits, and every older one is
