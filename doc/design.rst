@@ -236,10 +236,14 @@ Allocation
 The FTQ keeps two entries free for a restart. An ordinary pair is written
 only while at least four entries are free; the first pair after a restart
 needs two. The update queue holds 40 records, and a slot is reserved for
-every live FTQ entry: a write of n entries is allowed only while the
-queued updates plus the live entries plus n are at most 40. So a commit
-record always finds a slot, and commit never waits. Both rules are
-combined in ``ftq_alloc_ok`` and ``ftq_restart_ok``.
+every live FTQ entry: the first pair after a restart is allowed only while
+the queued updates plus the live entries plus 2 are at most 40, and an
+ordinary pair only while they plus 4 are at most 40, so that a restart pair
+always fits. So a commit record always finds a slot, and commit never
+waits. Both rules are combined in ``ftq_alloc_ok`` and ``ftq_restart_ok``,
+which are worked out one cycle ahead. In an override's cycle they still
+describe the tail before the override, which is at or above the new one, so
+P1's pair of that cycle is allowed on the old tail.
 
 Restart
 ~~~~~~~
@@ -261,6 +265,13 @@ P1 writes or a restart comes. Only the
 pointers follow ``bpu_wr_valid`` and the restart, so the late restart
 signals stay off the entry write enables. A slot becomes live only when a
 P1 write moves the tail over it in the same cycle.
+
+The QUIET bit of the metadata is kept apart from the other fields. P1 writes
+it with its entry (as zero), an override with its metadata, and a passed
+entry takes it from ``bpu_verify_quiet`` in the cycle of ``bpu_verify``. A
+redirect for entry k clears k's QUIET bit, because k's predicted fields now
+hold the resolved exit and the skip rule of the main tables would otherwise
+drop the record of the mispredicted entry.
 
 Global history
 ~~~~~~~~~~~~~~
@@ -522,15 +533,37 @@ that P1 made during P2 and the second entry of an overridden first entry are
 discarded, so an override costs one cycle. The overridden entry is
 verified. A passed entry is counted on ``bpu_verify`` in the cycle after P2,
 so fetch can read an entry written at the end of cycle t from cycle t + 3.
-The first entry after a restart is read earlier (see Restart), and an
-override of it is handled as described under First entry after a restart.
+In an override's cycle ``bpu_verify`` counts the entries passed ahead of the
+overridden one (1 when entry 0 passes and entry 1 is overridden), and the
+FTQ sets their QUIET bits (``bpu_verify_quiet``) but takes the verified
+pointer from the override. The first entry after a restart is read earlier
+(see Restart), and an override of it is handled as described under First
+entry after a restart.
+
+The return stack, P1's PC and history and the all-tags compare are set for
+an override already in P2: ``ras_fix_*`` with the entry's checkpoint and the
+operation of its new exit, and P1's registers with the override's target
+and the checkpoint after the new exit. P1's operations of that P2 cycle
+belong to the discarded pair and are dropped. A restart in the P2 cycle
+wins, and no override is then presented. The decision meets the P1 loop
+only at its end, as the select of the next-state muxes, because P2 has time
+to spare and the P1 loop has none.
+
+The QUIET bit of an override that removes a taken exit (d above e) is set,
+as for a decision without exit, because the entry then has no exit up to e.
 
 Every override also writes the L0 through request 2 with the decision: the
-block, end_off d, kind, taken and target, and as hw_len the exit's length
-(1 for a decision without exit). P1 takes a return entry's target from the
+block, end_off d, kind, taken and target, and as hw_len d - o + 1 for an exit
+at offset o (1 for a decision without exit). This is the exit's length cut at
+the block end, as under Training, so that the exit PC of the new L0 entry is
+the exit's first halfword also for a straddling exit. The request is made in
+the cycle in which the override is presented, also when a restart comes in
+that cycle. P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
-made for the stored target.
+made for the stored target. For the same reason the next lookup compares
+all blocks after a last entry that is a return whose return-stack target
+differs from its stored target.
 
 The metadata that P1 and P2 write into the FTQ:
 
@@ -563,22 +596,46 @@ First entry after a restart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Fetch control starts the first entry after a restart before P2 decides it,
-so its override arrives when the entry may already be in fetch, in
-predecode or at the queue's alignment stage (the override is presented in
-cycle 3 of the latency plan). An override of that entry can only keep or
-lower its end_off. The units then do the following.
+so its override arrives when the entry may already be in fetch control, the
+instruction cache, predecode, decode, the micro-op cache output or at the
+queue's alignment stage (the override is presented in cycle 3 of the latency
+plan). An override of that entry can only keep or lower its end_off. P2
+presents no override in cycles 1 and 2 of a restart, because the entries that
+it decided in cycles 0 and 1 were discarded, so the first override after a
+restart names the first entry or a later one (asserted). The units then do
+the following.
 
 * Fetch control takes the new end_off for the entry and for
-  ``fetch_first_end_off``. When the new end_off is below 15, the entry has no
-  straddler: a tail access for it is not issued, or dropped, and its spill
-  state is cleared, so that the next block starts at its own start offset.
-* Predecode drops a carry of the entry when its new end_off is below 15.
+  ``fetch_first_end_off``, from the cycle after the override. When the new
+  end_off is below 15, the entry has no straddler. A tail access of the entry
+  that waits in fetch control is dropped, and one that is presented in the
+  override's cycle is not followed by a tail. The end-15 and spill state that
+  fetch control keeps for the entry is cleared, so the next entry is looked
+  up and accessed at its own start offset.
+* Predecode takes no access in the override's cycle. From the next cycle on
+  it ends the first entry's accesses at the new ``fetch_first_end_off``, also
+  for the groups of an access that it has started. When the new end_off is
+  below 15 and predecode holds a carry of the entry, it drops the carry and
+  ends the entry with an empty group that carries ``entry_done`` (``done``
+  clear), as soon as its output register is free and without waiting for an
+  access. A tail access of the entry that arrives later finds no carry, so it
+  is taken without a group, whatever its fault. An override that keeps end
+  15 keeps the carry, and the successor of a straddler that its tail access
+  completed still starts at halfword 1.
 * The queue writes no micro-op of that entry whose offset lies above the new
-  end_off, also when it arrives in the override's cycle. A trimmed micro-op
-  with an exception tag therefore does not stop the path. The queue writes
-  no micro-op of any other entry before P2 passed it, which fetch control
+  end_off, also when it arrives in the override's cycle. In that cycle the
+  FTQ read still shows the old fields, so for a decode-path group of the
+  overridden entry the queue takes the end offset, the taken bit and the
+  group target from ``bpu_ovr_end_off``, ``bpu_ovr_taken`` and
+  ``bpu_ovr_target``. It takes no micro-op cache entry in an override's cycle
+  (see Path switch), so a first hit offered in cycle 3 is taken in cycle 4
+  with the new end and reaches the lanes in cycle 5. A trimmed micro-op with
+  an exception tag therefore does not stop the path. The queue writes no
+  micro-op of any other entry before P2 passed it, which fetch control
   ensures by reading only passed entries.
-* A micro-op cache fill of that entry is dropped.
+* A micro-op cache fill of that entry is dropped. The fill buffer keeps the
+  index of the first override after each restart and treats every group
+  marked ``dec_uq_first`` of that entry as lost.
 
 An override names an entry younger than any that the back end can redirect,
 because the back end sees no micro-op of an entry before it is passed or,
@@ -613,22 +670,55 @@ writes slot wptr with link ``top`` and link-valid set when top names a live
 slot, then sets top to wptr and increments wptr and sp. A pop decrements sp
 and follows top's link when top names a live slot with its link valid, else
 sets top to wptr. When a slot is freed, every link that names it is cleared
-and a top that names it is set to wptr. The committed stack is circular, so
-a 33rd push overwrites the oldest address and a pop below the bottom reads
-whatever the position holds (zero after reset).
+and a top that names it is set to wptr. A live slot's valid link always
+names an older live slot (asserted), so a pop never reaches a freed slot.
+
+The committed stack has its own position, which starts at zero. A committed
+call increments the position, writes its address there and frees slot bos.
+A committed return decrements the position and writes nothing. The stack is
+circular, so a 33rd call overwrites the oldest address, and a return on an
+empty committed stack wraps the position from 0 to 31 and leaves every entry
+as it was. A pop below the bottom reads whatever the committed stack holds
+at the new sp. Every slot, link and committed entry is zero after reset, and
+so are the pointers.
 
 P1 reads the top and the entry below it (``ras_second``) from the current
-state. An entry exiting with a call pushes the address after the call
-(exit PC plus twice the exit's hw_len); an entry exiting with a return pops.
-P1 applies the operations of both entries of its pair in order, and the
-checkpoint of entry 1 is the state after entry 0's operation. A return in
-entry 1 after a call in entry 0 takes entry 0's pushed address, and one after
-a return in entry 0 takes ``ras_second``. The restore of a redirect loads the
+state. ``ras_second`` is the top address that a pop would leave: the address
+of the slot that top's link names when top names a live slot with its link
+valid, and the committed stack's entry at sp - 1 otherwise. An entry
+exiting with a call pushes the address after the call (exit PC plus twice
+the exit's hw_len); an entry exiting with a return pops. P1 applies the
+operations of both entries of its pair in order, and the checkpoint of
+entry 1 is the state after entry 0's operation. A return in entry 1 after a
+call in entry 0 takes entry 0's pushed address, and one after a return in
+entry 0 takes ``ras_second``. The restore of a redirect loads the
 checkpoint of entry k and applies the resolving instruction's operation when
 it is taken; a flush loads the checkpoint alone; an override loads the
-entry's checkpoint and applies the decision's operation. A restore wins over
-P1's operations of the same cycle. The pool cannot overflow, because at most
-40 entries are live in the FTQ and the update queue together.
+entry's checkpoint and applies the operation of the entry's new exit. An
+override that removes a taken exit (d above e) leaves the entry not taken,
+so it applies no operation and shifts no history. A restore wins over
+P1's operations of the same cycle. Operation code 3 is never used
+(asserted).
+
+Within a cycle the P1 operations or the restore are applied first, and the
+slots of the cycle's committed calls are freed after them. A link written in
+the same cycle that names a freed slot is therefore cleared, and a new top
+that names a freed slot is set to the new wptr. The live tests of the
+cycle's pops use bos as it was at the start of the cycle. Two committed
+operations in one cycle are applied in record order, so a call and a return
+of the same cycle leave the committed position where it was.
+
+The pool cannot overflow, because at most 40 entries are live in the FTQ and
+the update queue together, each with one push at most. With P1's pair, at
+most 42 slots are live, and ``wptr - bos`` never exceeds 42 (asserted). A
+committed call frees a slot that was allocated in an earlier cycle, so bos
+never passes wptr (asserted). The live test stays exact for a checkpoint that
+waits in the FTQ. Its wptr is at or after bos, because every committed call
+is older than the entry, and its top is at most 42 slots before its wptr
+(both asserted at every restore). Every seven-bit difference in the test
+therefore lies between -42 and 42. A top whose slot was freed after the
+checkpoint was taken gives a negative difference, which wraps above every
+live count, so the restored top reads the committed stack as it should.
 
 Training of the main tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -654,10 +744,14 @@ direction and target T:
 * Taken: a way with the block's tag and off o is rewritten with kind k,
   length n and target T (the old target for a return). Without such a way,
   the lowest invalid way is written, else the way named by the bank's 2-bit
-  round-robin pointer, which then advances.
+  round-robin pointer, which then advances. A newly written way takes T also
+  for a return.
 * Not taken and k not conditional: a way with the block's tag and off o is
-  cleared.
+  cleared, which writes all 72 bits of the way with zeros.
 * Not taken and k conditional: nothing.
+
+The pointer advances when the write that used it is made, not when the row
+is held.
 
 The tagged tables and the bimodal counters train conditional exits alone,
 with outcome d:
@@ -667,40 +761,83 @@ with outcome d:
   provider's useful bit is set when the provider was right and cleared when
   it was wrong.
 * When the provider was wrong, a slot is allocated in the lowest table above
-  the provider whose row has a slot with a clear useful bit (an invalid slot
-  first, then the lower slot), written valid with the row's tag, off o and
-  counter 4 for taken or 3 for not taken, useful bit clear. When no table
-  above the provider has such a slot, the useful bits of both slots of the
-  rows above the provider are cleared.
+  the provider whose row has a slot with a clear useful bit. Of the slots
+  with a clear useful bit, the lower invalid one is taken, else the lower
+  one. It is written valid with the row's tag, off o and counter 4 for taken
+  or 3 for not taken, useful bit clear. When no table above the provider has
+  such a slot, the useful bits of both slots of the rows above the provider
+  are cleared.
 * A conditional exit that has no BTB way in the training lookup trains its
   bimodal counter alone: the counter is set to 2 when d is taken (the BTB
   then allocates a way) and left as it is otherwise.
 * Every ``2**TAGE_U_RESET_LOG`` conditional trainings (default 2**14) clear
   every useful bit in one cycle, together with that training's write.
 
-The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
-target equal to T increments the confidence (saturating at 3), another
-target decrements it, and at confidence 0 the target is replaced by T. On a
-miss, when T differs from the BTB target read by the training lookup (or the
-branch was not in the BTB), the row is written valid with the tag, T and
-confidence 0.
+A conditional training is a training lookup of a record whose kind is
+conditional (``trn_valid`` with ``trn_kind`` 1), whatever it changes and
+whether or not its exit has a BTB way. Skipped records are not counted. The
+count starts at zero after reset, and the training that brings it to
+``2**TAGE_U_RESET_LOG``, and to every multiple of it, raises
+``tage_wr_need`` even when its rows are unchanged. Its write asserts
+``useful_clear``, and every useful bit of both banks is zero after that
+cycle, including the bits that the same write changes.
 
-A bank is free for training in a cycle when P1 reads nothing in it. A
-training lookup or write that has waited four cycles takes its bank, and P1
-writes nothing in that cycle. A lookup never meets a write of the same bank,
-because each bank has one port. The committed return stack takes every call
-and return record when the record is taken. A record is taken (``bpu_upd_take``)
-when the L0 takes it and, when it needs training of the main tables, when
-the trainer is free to start it. Record 1 is taken with record 0 only when
-both are skipped by the main tables and record 0 changes nothing in the L0.
+The rows and useful bits that a training or P2 uses are those of its lookup.
+The useful bits are taken in the cycle after the read, so a useful-bit clear
+made in the read cycle is already seen. The bimodal row, the tagged rows and
+the useful bits of both slots are computed once, from the rows read, and
+each is written only when it differs from what was read.
+
+The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
+target equal to T increments the confidence (saturating at 3). Another
+target decrements a confidence of 1 to 3, and replaces the target by T at
+confidence 0, where the confidence stays 0. On a miss, when T differs from
+the BTB target read by the training lookup (or the branch was not in the
+BTB), the row is written valid with the tag, T and confidence 0. The BTB
+reports this comparison on ``btb_trn_hit`` and ``btb_trn_same_target``.
+
+A bank is free for training in a cycle when P1 reads nothing in it. P1
+reads both banks in every cycle in which the FTQ has room for its pair, also
+in a restart cycle, whose lookup is then dropped: the bank of its first
+block, and the other bank with the block of port 1's target, whether or not
+a pair forms. The table addresses then wait for no pair decision. A training lookup or write that
+has waited four cycles takes its bank, and P1 writes nothing in that cycle.
+This is never done while P1's first pair after a restart is due, because
+fetch control starts that entry as soon as the FTQ has room, nor in an
+override's cycle, so the wait then goes on. A lookup never meets a write of the same bank, because each
+bank has one port.
+
+The trainer holds one record from its lookup to its write, or to the cycle
+after ``trn_valid`` when no need flag is set, and is free to start the next
+record in the cycle after that. The committed return stack takes every call
+and return record when the record is taken. It follows the FTQ's exit of
+the record (``AF_UPD_PRED_TAKEN`` and ``AF_UPD_PRED_KIND``, which a redirect
+set to the resolved exit): a taken call pushes the record's exit PC plus
+twice its hw_len, and a taken return pops. A record is taken
+(``bpu_upd_take``) when the L0 takes it and, when it needs training of the
+main tables, when the trainer is free to start it. Record 1 is taken with
+record 0 only when both are skipped by the main tables and record 0 changes
+nothing in the L0. No record is taken during the clear walk.
 
 Clear walk
 ~~~~~~~~~~
 
 After reset every RAM of the main tables is written with zeros, one row of
-every RAM per cycle, for 256 cycles. P1 then starts at ``reset_pc``. A flush
-during the walk only changes the address at which P1 starts. The useful bits
-and the round-robin pointers are reset with the other control state.
+every RAM per cycle, for 256 cycles. The BTB clears sets ``walk_row`` and
+``walk_row`` + 256 of both banks in one cycle, and the indirect table writes
+only while ``walk_row`` is below 128. The useful bits and the round-robin
+pointers are reset with the other control state. While ``rst_n`` is low the
+direction predictor ignores ``tbl_rd_en``, ``walk_valid`` and ``trn_wr``, and
+writes nothing.
+
+The restart bus is held during the walk, and the FTQ offers no room
+(``bpu_walk``). A flush during the walk only records its target and
+privilege level. In the first cycle after the walk the prediction pipeline
+presents one restart (``boot_rs_valid``), a trap flush naming the FTQ tail,
+to the recorded target and level, or to ``reset_pc`` at machine level when
+no flush came, with no checkpoint to restore. A back-end flush in that cycle
+wins over it. P1 writes its first pair in the next cycle, and fetch control
+starts its first entry with it.
 
 Micro-op cache
 --------------
@@ -1231,18 +1368,23 @@ btb_rd_target       2 x 4 x P   btb    Target (bit 0 zero).
 tage_rd_taken       2 x 16      tage   Prediction at each offset.
 tage_rd_quiet       2 x 16      tage   Training the predicted direction at this
                                        offset would change nothing (QUIET rule).
-itt_rd_hit          2           itt
+itt_rd_hit          2           itt    The row is valid and its tag matches.
 itt_rd_target       2 x P       itt
 itt_rd_conf         2 x 2       itt
 trn_valid           1           bpu    The read data of this cycle is a training
                                        lookup's; the tables compute and hold
                                        their new rows.
-trn_bank            1           bpu    Bank of the training lookup.
+trn_bank            1           bpu    Bank of the training lookup, held until
+                                       its write.
 trn_off             4           bpu    Record exit: first halfword offset,
 trn_len             3           bpu    length, kind, direction and target.
 trn_kind            3           bpu
 trn_taken           1           bpu
 trn_target          P           bpu
+btb_trn_hit         1           btb    In the trn_valid cycle, a valid way has
+                                       the block's tag and off trn_off.
+btb_trn_same_target 1           btb    That way's target equals trn_target (0
+                                       without such a way).
 btb_wr_need         1           btb    The held BTB row differs from the one read.
 tage_wr_need        1           tage   A held bimodal or tagged row, or a useful
                                        bit, differs.
@@ -1258,6 +1400,36 @@ and ``btb_wr_data`` (288); ``bim_wr_en`` (2), ``bim_wr_row`` (9) and
 and ``useful_wr_data`` (4 x 2), ``useful_clear`` (1); ``itt_wr_en`` (2),
 ``itt_wr_row`` (7) and ``itt_wr_data`` (49). They are outputs of the table
 units, wired in ``af_bpu`` under these names, and carry the clear walk too.
+During the walk ``btb_wr_set`` is ``walk_row`` with bit 8 clear, and the
+write also covers the set 256 above it.
+
+A unit takes only the signals it uses. ``af_btb`` takes no history,
+``af_tage`` takes neither trn_len nor trn_target, and ``af_itt`` takes
+neither trn_off nor trn_len. ``btb_trn_hit`` goes to ``af_tage`` and
+``af_itt``, and ``btb_trn_same_target`` to ``af_itt``.
+
+The direction predictor shows a training write in the cycle of ``trn_wr``.
+``bim_wr_en`` has the written bank's bit set, ``bim_wr_row`` is the block's
+``b[8:0]`` and ``bim_wr_data`` the whole new row. ``tag_wr_en`` and
+``useful_wr_en`` have bit 4b + t - 1 set for table t of bank b, and the row of
+table t is in bits 8t - 1 to 8t - 8 of ``tag_wr_row`` and ``useful_wr_row``,
+which are equal. ``useful_wr_data`` holds the two bits of a row, slot 0 in
+the lower bit. In a walk cycle every bit of ``bim_wr_en`` and ``tag_wr_en``
+is set, ``bim_wr_row`` is ``walk_row`` with bit 8 clear, every
+``tag_wr_row`` field is ``walk_row``, and the data is zero. The walk writes
+row ``walk_row`` of both bimodal RAMs of a bank, that is rows ``walk_row``
+and ``walk_row + 256``. The walk writes no useful bit.
+
+``tage_rd_quiet`` applies the QUIET rule with the predicted direction of its
+offset. For a taken prediction it is the rule of P2 decision. For a
+not-taken prediction the provider's counter, tagged or bimodal, must be 0,
+and the useful bit must not change (the provider is the bimodal
+counter, or the alternate also predicts not taken, or the useful bit is
+set). The BTB way is not part of it.
+
+The direction predictor also has the parameter ``TAGE_U_RESET_LOG``
+(default 14), the number of conditional trainings between useful-bit clears
+as a power of two.
 
 Return stack
 ~~~~~~~~~~~~
@@ -1301,6 +1473,12 @@ bpu_wr_hist         2 x 64  bpu
 bpu_wr_ras          2 x 19  bpu
 bpu_verify          2       bpu    P2 passes this many entries (0 to 2) at the
                                    verified pointer.
+bpu_verify_quiet    2       bpu    QUIET bits of the passed entries, entry 0 in
+                                   bit 0.
+bpu_walk            1       bpu    The clear walk runs. ftq_alloc_ok and
+                                   ftq_restart_ok read zero.
+ftq_upd_skip        2       ftq    The record is skipped by the main tables,
+                                   decided at commit and queued with it.
 bpu_ovr_valid       1       bpu    P2 overrides entry bpu_ovr_idx: its fields are
                                    rewritten and every younger entry is discarded.
 bpu_ovr_idx         I       bpu
@@ -1321,8 +1499,11 @@ ftq_upd_rec         2 x 251 ftq    Update records (fields in af_defines.vh).
 bpu_upd_take        2       bpu    Records taken this cycle (0 to 2).
 =================== ======= ====== =================================================
 
-The override is also seen by fetch, the instruction cache, predecode, decode
-and the queue, which drop work for entries younger than ``bpu_ovr_idx``.
+The override is also seen by fetch, the instruction cache, predecode, decode,
+the queue and the micro-op cache, which drop work for entries younger than
+``bpu_ovr_idx``. Fetch control and predecode also take ``bpu_ovr_end_off``,
+and the queue ``bpu_ovr_end_off``, ``bpu_ovr_taken`` and ``bpu_ovr_target``
+(see First entry after a restart).
 
 FTQ to fetch control and prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1524,6 +1705,10 @@ uq_bnd_valid        1       uq     Internal restart from the boundary check
 uq_bnd_ftq_idx      5       uq     The entry that failed the check.
 uq_bnd_target       P       uq     The address after the previous entry's last
                                    micro-op.
+boot_rs_valid       1       bpu    Restart that ends the clear walk (registered).
+boot_rs_target      P       bpu    Its target: the last flush of the walk, else
+                                   reset_pc.
+boot_rs_priv        2       bpu    Its privilege level.
 =================== ======= ====== =================================================
 
 Status

@@ -36,6 +36,8 @@ module af_ftq (
     input  wire [                 2*`AF_HIST_W-1:0] bpu_wr_hist,
     input  wire [             2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras,
     input  wire [                              1:0] bpu_verify,
+    input  wire [                              1:0] bpu_verify_quiet,
+    input  wire                                     bpu_walk,
     input  wire                                     bpu_ovr_valid,
     input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input  wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
@@ -50,6 +52,7 @@ module af_ftq (
     output wire [                   `AF_HIST_W-1:0] ftq_rs_hist,
     output wire [               `AF_RAS_CKPT_W-1:0] ftq_rs_ras,
     output wire [                              1:0] ftq_upd_valid,
+    output wire [                              1:0] ftq_upd_skip,
     output wire [                  2*`AF_UPD_W-1:0] ftq_upd_rec,
     input  wire [                              1:0] bpu_upd_take,
     output wire [                              1:0] ftq_fetch_valid,
@@ -90,6 +93,10 @@ module af_ftq (
   localparam [PTR_W-1:0] RESTART_MAX_LIVE = DEPTH - 2;
   localparam [UPDQ_CNT_W:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
 
+  // Keep two more update-queue slots back for an ordinary pair, so that the
+  // first pair after a restart always fits
+  localparam [UPDQ_CNT_W:0] UPDQ_ALLOC_RESERVED = `AF_UPDQ_DEPTH - 4;
+
   // Entry fields
   reg  [      PC_W-1:0] start_pc_reg                              [0:DEPTH-1];
   reg  [     OFF_W-1:0] end_off_reg                               [0:DEPTH-1];
@@ -97,6 +104,7 @@ module af_ftq (
   reg  [    KIND_W-1:0] kind_reg                                  [0:DEPTH-1];
   reg  [      PC_W-1:0] target_reg                                [0:DEPTH-1];
   reg  [    META_W-1:0] meta_reg                                  [0:DEPTH-1];
+  reg                   quiet_reg                                 [0:DEPTH-1];
   reg  [    HIST_W-1:0] hist_reg                                  [0:DEPTH-1];
   reg  [     RAS_W-1:0] ras_reg                                   [0:DEPTH-1];
 
@@ -118,7 +126,7 @@ module af_ftq (
 
   // Update queue
   wire [           1:0] updq_push;
-  wire [   2*UPD_W-1:0] updq_push_rec;
+  wire [           1:0] updq_push_skip;
   wire [UPDQ_CNT_W-1:0] updq_count;
 
   // Measure every pointer from the head
@@ -159,21 +167,23 @@ module af_ftq (
   wire restart = rs_valid;
   wire truncate = rs_valid & ~rs_flush;
   wire override = bpu_ovr_valid & ~rs_valid;
-  wire [1:0] write = bpu_wr_valid & {2{~rs_valid & ~bpu_ovr_valid}};
+  wire [1:0] write = bpu_wr_valid & {2{~rs_valid}};
 
   // Write P1's pair into the two slots at the tail whenever they are free,
   // whatever the restart, the override or P1 say. Only the pointers take the
   // late signals. A slot at or beyond the tail is dead and becomes live only
   // through a P1 write that moves the tail over it in the same cycle, so its
   // content is never seen before that write.
-  wire slot0_free = ~tail_off[PTR_W-1];
-  wire slot1_free = (tail_off <= RESTART_MAX_LIVE);
   wire [PTR_W-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
+  wire [PTR_W-1:0] wr_base = bpu_ovr_valid ? ovr_tail : tail_reg;
+  wire [PTR_W-1:0] wr_base_off = wr_base - head_reg;
+  wire slot0_free = ~wr_base_off[PTR_W-1];
+  wire slot1_free = (wr_base_off <= RESTART_MAX_LIVE);
 
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
   wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
-  wire [PTR_W-1:0] tail_plus1 = tail_reg + 1'b1;
-  wire [PTR_W-1:0] tail_plus2 = tail_reg + {{(PTR_W - 2) {1'b0}}, 2'd2};
+  wire [PTR_W-1:0] tail_plus1 = wr_base + 1'b1;
+  wire [PTR_W-1:0] tail_plus2 = wr_base + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   // Advance prefetch, never behind fetch. The result is formed for every
   // fetch take count and picked by fetch_ftq_take last, because the take
@@ -214,7 +224,7 @@ module af_ftq (
     verified_next = verified_reg + {{(PTR_W - 2) {1'b0}}, bpu_verify};
     fetch_next    = fetch_step;
     prefetch_next = prefetch_kept;
-    tail_next     = (wr_count == 2'd2) ? tail_plus2 : (wr_count == 2'd1) ? tail_plus1 : tail_reg;
+    tail_next     = (wr_count == 2'd2) ? tail_plus2 : (wr_count == 2'd1) ? tail_plus1 : wr_base;
 
     if (restart) begin
       tail_next     = rs_tail;
@@ -222,7 +232,6 @@ module af_ftq (
       fetch_next    = rs_fetch;
       prefetch_next = rs_fetch;
     end else if (override) begin
-      tail_next     = ovr_tail;
       verified_next = ovr_tail;
       prefetch_next = prefetch_ovr;
     end
@@ -252,6 +261,35 @@ module af_ftq (
     end
   endfunction
 
+  // Skip a record in the main tables when its entry was quiet and its
+  // resolved exit is the predicted one
+  /* verilator lint_off UNUSEDSIGNAL */
+  function skipped;
+    input [UPD_W-1:0] rec;
+    reg [OFF_W:0] reach;
+    reg [OFF_W-1:0] end_off;
+    reg [META_W-1:0] meta;
+    begin
+      reach = {1'b0, rec[`AF_UPD_OFF]} + {{(OFF_W - 2) {1'b0}}, rec[`AF_UPD_HWLEN]};
+      end_off = reach[OFF_W] ? {OFF_W{1'b1}} : reach[OFF_W-1:0] - 1'b1;
+      meta = rec[`AF_UPD_META];
+      skipped = meta[`AF_META_QUIET] && rec[`AF_UPD_TAKEN] == rec[`AF_UPD_PRED_TAKEN] &&
+          (!rec[`AF_UPD_TAKEN] || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
+           rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && end_off == rec[`AF_UPD_END_OFF]));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Merge the quiet bit into the metadata read at commit
+  function [META_W-1:0] with_quiet;
+    input [META_W-1:0] meta;
+    input quiet;
+    begin
+      with_quiet = meta;
+      with_quiet[`AF_META_QUIET] = quiet;
+    end
+  endfunction
+
   localparam [PTR_W:0] ALLOC_LIVE_LIMIT = DEPTH - 2;
   localparam [PTR_W:0] RESTART_LIVE_LIMIT = DEPTH;
 
@@ -277,50 +315,65 @@ module af_ftq (
     end
   end
 
-  // Work out both flags for each update take count, because the take comes
-  // late from the L0 training and is picked last. P1's write count, which
-  // comes late from the L0 lookup, is picked just before it.
-  wire [2:0] alloc_by_take;
-  wire [2:0] restart_by_take;
+  // Work out both flags for each update take count and P1 write count. The
+  // take comes from registered training state and the L0's change of record
+  // 0, and P1's write count comes latest, from the L0 lookup.
+  wire [8:0] alloc_by_take;
+  wire [8:0] restart_by_take;
 
   genvar take_count;
   generate
     for (take_count = 0; take_count < 3; take_count = take_count + 1) begin : g_take
       localparam [1:0] TAKE = take_count;
+      localparam [UPDQ_CNT_W+1:0] PAIR_ROOM = 2;
+      localparam [BUDGET_W-1:0] PAIR_BUDGET = 2;
       localparam [UPDQ_CNT_W+1:0] ROOM_LIMIT = `AF_UPDQ_DEPTH - 2 + take_count;
 
       // Count the records that stay queued
       wire [UPDQ_CNT_W:0] updq_kept = {1'b0, updq_count} - {{(UPDQ_CNT_W - 1) {1'b0}}, TAKE};
 
-      // Count an override, which discards P1's pair, and a flush beyond the tail
-      wire [UPDQ_CNT_W:0] ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span};
+      // Count an override, which keeps entries up to its own and P1's pair
+      // written after it, and a flush beyond the tail
       wire [UPDQ_CNT_W:0] flush_tail_reserved = updq_kept +
           {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, tail_off};
 
+      reg [2:0] ovr_alloc_by_count;
+      reg [2:0] ovr_restart_by_count;
       reg [2:0] ovr_alloc_live;
       reg [2:0] ovr_restart_live;
       reg [2:0] flush_tail_alloc_live;
       reg [2:0] flush_tail_restart_live;
+      reg [PTR_W-1:0] ovr_span_written;
+      reg [UPDQ_CNT_W:0] ovr_reserved;
       reg [PTR_W-1:0] ovr_live;
       reg [PTR_W-1:0] flush_tail_live;
       integer commits;
+      integer ovr_writes;
 
       always @* begin
         for (commits = 0; commits < 3; commits = commits + 1) begin
-          ovr_live                         = ovr_span - commits[PTR_W-1:0];
           flush_tail_live                  = tail_off - commits[PTR_W-1:0];
-          ovr_alloc_live[commits]          = (ovr_live <= ALLOC_MAX_LIVE);
-          ovr_restart_live[commits]        = (ovr_live <= RESTART_MAX_LIVE);
           flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
           flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
         end
+        for (ovr_writes = 0; ovr_writes < 3; ovr_writes = ovr_writes + 1) begin
+          ovr_span_written = ovr_span + ovr_writes[PTR_W-1:0];
+          ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span_written};
+          for (commits = 0; commits < 3; commits = commits + 1) begin
+            ovr_live                  = ovr_span_written - commits[PTR_W-1:0];
+            ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
+            ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
+          end
+          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED) &&
+              pick_commits(ovr_alloc_live, cmt_count);
+          ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+              pick_commits(ovr_restart_live, cmt_count);
+        end
       end
 
-      wire ovr_room = (ovr_reserved <= UPDQ_MAX_RESERVED);
-      wire ovr_alloc_ok = ovr_room && pick_commits(ovr_alloc_live, cmt_count);
-      wire ovr_restart_ok = ovr_room && pick_commits(ovr_restart_live, cmt_count);
       wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-      wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
+      wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
+          pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
           flush_tail_restart_live, cmt_count
       );
@@ -330,21 +383,19 @@ module af_ftq (
       reg [2:0] p1_restart_by_count;
       reg [2:0] live_step;
       reg p1_room;
+      reg p1_alloc_room;
       integer writes;
 
       always @* begin
         live_step = 3'd2 - {1'b0, cmt_count};
         for (writes = 0; writes < 3; writes = writes + 1) begin
           p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_by_count[writes] = p1_room && alloc_live_by_step[live_step+writes[2:0]];
+          p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
+          p1_alloc_by_count[writes] = p1_alloc_room && alloc_live_by_step[live_step+writes[2:0]];
           p1_restart_by_count[writes] = p1_room && restart_live_by_step[live_step+writes[2:0]];
         end
       end
 
-      wire p1_alloc_ok = bpu_wr_valid[1] ? p1_alloc_by_count[2] :
-          bpu_wr_valid[0] ? p1_alloc_by_count[1] : p1_alloc_by_count[0];
-      wire p1_restart_ok = bpu_wr_valid[1] ? p1_restart_by_count[2] :
-          bpu_wr_valid[0] ? p1_restart_by_count[1] : p1_restart_by_count[0];
 
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
@@ -353,39 +404,58 @@ module af_ftq (
       wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
       wire flush_low_ok = (rel_wide >= commit_wide);
       wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
-      wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
+      wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
+      wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
+      wire flush_alloc_room = !flush_alloc_budget[BUDGET_W-1] && (rel_wide <= flush_alloc_budget);
+      wire redir_alloc_room = !redir_alloc_budget[BUDGET_W-1] && (rel_wide <= redir_alloc_budget);
+      wire flush_alloc_ok = flush_low_ok && flush_alloc_room && (rel_wide <= alloc_limit + commit_wide);
       wire flush_restart_ok = flush_low_ok && flush_room &&
           (rel_wide <= restart_limit + commit_wide);
-      wire redir_alloc_ok = redir_low_ok && redir_room &&
+      wire redir_alloc_ok = redir_low_ok && redir_alloc_room &&
           (rel_wide + 1'b1 <= alloc_limit + commit_wide);
       wire redir_restart_ok = redir_low_ok && redir_room &&
           (rel_wide + 1'b1 <= restart_limit + commit_wide);
 
-      // Pick the case
-      assign alloc_by_take[take_count] = !restart ? (bpu_ovr_valid ? ovr_alloc_ok : p1_alloc_ok) :
-          !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok : flush_alloc_ok;
-      assign restart_by_take[take_count] = !restart ?
-          (bpu_ovr_valid ? ovr_restart_ok : p1_restart_ok) :
-          !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok : flush_restart_ok;
+      // Pick the case for every P1 write count. A restart writes nothing, so
+      // its flags stand in every column.
+      wire restart_alloc_ok = !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok :
+          flush_alloc_ok;
+      wire restart_restart_ok = !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok :
+          flush_restart_ok;
+      genvar count;
+      for (count = 0; count < 3; count = count + 1) begin : g_count
+        assign alloc_by_take[take_count*3+count] = restart ? restart_alloc_ok :
+            bpu_ovr_valid ? ovr_alloc_by_count[count] : p1_alloc_by_count[count];
+        assign restart_by_take[take_count*3+count] = restart ? restart_restart_ok :
+            bpu_ovr_valid ? ovr_restart_by_count[count] : p1_restart_by_count[count];
+      end
     end
   endgenerate
 
-  // Pick the take count last
+  // Pick the take count, then P1's write count last, because the write count
+  // comes latest from P1's lookup
+  reg [2:0] alloc_by_count;
+  reg [2:0] restart_by_count;
+
   always @* begin
     case (bpu_upd_take)
       2'd0: begin
-        alloc_ok_next   = alloc_by_take[0];
-        restart_ok_next = restart_by_take[0];
+        alloc_by_count   = alloc_by_take[2:0];
+        restart_by_count = restart_by_take[2:0];
       end
       2'd1: begin
-        alloc_ok_next   = alloc_by_take[1];
-        restart_ok_next = restart_by_take[1];
+        alloc_by_count   = alloc_by_take[5:3];
+        restart_by_count = restart_by_take[5:3];
       end
       default: begin
-        alloc_ok_next   = alloc_by_take[2];
-        restart_ok_next = restart_by_take[2];
+        alloc_by_count   = alloc_by_take[8:6];
+        restart_by_count = restart_by_take[8:6];
       end
     endcase
+    alloc_ok_next = bpu_wr_valid[1] ? alloc_by_count[2] : bpu_wr_valid[0] ? alloc_by_count[1] :
+        alloc_by_count[0];
+    restart_ok_next = bpu_wr_valid[1] ? restart_by_count[2] :
+        bpu_wr_valid[0] ? restart_by_count[1] : restart_by_count[0];
   end
 
   always @(posedge clk) begin
@@ -409,8 +479,8 @@ module af_ftq (
   end
 
   // Pick the write slots
-  wire [ IDX_W-1:0] wr_slot0 = tail_reg[IDX_W-1:0];
-  wire [ IDX_W-1:0] wr_slot1 = tail_reg[IDX_W-1:0] + 1'b1;
+  wire [ IDX_W-1:0] wr_slot0 = wr_base[IDX_W-1:0];
+  wire [ IDX_W-1:0] wr_slot1 = wr_base[IDX_W-1:0] + 1'b1;
   wire [ IDX_W-1:0] rs_slot = rs_ftq_idx;
   wire [ IDX_W-1:0] ovr_slot = bpu_ovr_idx[IDX_W-1:0];
 
@@ -478,6 +548,33 @@ module af_ftq (
     end
   end
 
+  // Set the quiet bit of every entry that P2 passes, also ahead of an
+  // overridden entry, and clear it for a redirected entry, whose predicted
+  // fields now hold the resolved ones. It sits apart from the metadata
+  // because the verified entries are written in the same cycle as P1's pair.
+  wire [IDX_W-1:0] verify_slot0 = verified_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] verify_slot1 = verified_reg[IDX_W-1:0] + 1'b1;
+
+  wire verify_write = !rs_valid;
+
+  always @(posedge clk) begin
+    for (s = 0; s < DEPTH; s = s + 1) begin
+      if (redir_valid_reg && redir_slot_reg == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= 1'b0;
+      end else if (slot0_free && wr_slot0 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_wr_meta[`AF_META_QUIET];
+      end else if (slot1_free && wr_slot1 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_wr_meta[META_W+`AF_META_QUIET];
+      end else if (bpu_ovr_valid && ovr_slot == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_ovr_meta[`AF_META_QUIET];
+      end else if (verify_write && bpu_verify != 2'd0 && verify_slot0 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_verify_quiet[0];
+      end else if (verify_write && bpu_verify == 2'd2 && verify_slot1 == s[IDX_W-1:0]) begin
+        quiet_reg[s] <= bpu_verify_quiet[1];
+      end
+    end
+  end
+
   // Build update records from the head pair
   wire [IDX_W-1:0] cmt_slot0 = head_reg[IDX_W-1:0];
   wire [IDX_W-1:0] cmt_slot1 = head_reg[IDX_W-1:0] + 1'b1;
@@ -493,7 +590,7 @@ module af_ftq (
   assign upd_rec0[`AF_UPD_PRED_TAKEN]  = cmt_held0 ? redir_taken_reg : taken_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_PRED_KIND]   = cmt_held0 ? redir_kind_reg : kind_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_PRED_TARGET] = cmt_held0 ? redir_target_reg : target_reg[cmt_slot0];
-  assign upd_rec0[`AF_UPD_META]        = meta_reg[cmt_slot0];
+  assign upd_rec0[`AF_UPD_META]        = with_quiet(meta_reg[cmt_slot0], quiet_reg[cmt_slot0] && !cmt_held0);
   assign upd_rec0[`AF_UPD_HIST]        = hist_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_RAS]         = ras_reg[cmt_slot0];
   assign upd_rec0[`AF_UPD_TAKEN]       = cmt_taken[0];
@@ -507,7 +604,7 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_PRED_TAKEN]  = cmt_held1 ? redir_taken_reg : taken_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_PRED_KIND]   = cmt_held1 ? redir_kind_reg : kind_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_PRED_TARGET] = cmt_held1 ? redir_target_reg : target_reg[cmt_slot1];
-  assign upd_rec1[`AF_UPD_META]        = meta_reg[cmt_slot1];
+  assign upd_rec1[`AF_UPD_META]        = with_quiet(meta_reg[cmt_slot1], quiet_reg[cmt_slot1] && !cmt_held1);
   assign upd_rec1[`AF_UPD_HIST]        = hist_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_RAS]         = ras_reg[cmt_slot1];
   assign upd_rec1[`AF_UPD_TAKEN]       = cmt_taken[1];
@@ -517,23 +614,34 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*PC_W-1:PC_W];
 
   assign updq_push                     = cmt_valid;
-  assign updq_push_rec                 = {upd_rec1, upd_rec0};
+  assign updq_push_skip                = {skipped(upd_rec1), skipped(upd_rec0)};
 
-  af_ftq_updq u_updq (
+  // Queue each record with its skip bit on top, so that the trainer reads the
+  // skip decision from a register
+  wire [2*UPD_W+1:0] updq_head;
+
+  af_ftq_updq #(
+      .UPD_W(UPD_W + 1)
+  ) u_updq (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(updq_push),
-      .push_rec  (updq_push_rec),
+      .push_rec  ({updq_push_skip[1], upd_rec1, updq_push_skip[0], upd_rec0}),
       .pop_count (bpu_upd_take),
       .head_valid(ftq_upd_valid),
-      .head_rec  (ftq_upd_rec),
+      .head_rec  (updq_head),
       .count     (updq_count)
   );
 
+  assign ftq_upd_rec  = {updq_head[2*UPD_W:UPD_W+1], updq_head[UPD_W-1:0]};
+  assign ftq_upd_skip = {updq_head[2*UPD_W+1], updq_head[UPD_W]};
+
   // Allocation state
   assign ftq_tail        = tail_reg;
-  assign ftq_alloc_ok    = alloc_ok_reg;
-  assign ftq_restart_ok  = restart_ok_reg;
+  // Offer no room during the clear walk, so that fetch control starts the
+  // first entry of a restart only once P1 can write it
+  assign ftq_alloc_ok    = alloc_ok_reg && !bpu_walk;
+  assign ftq_restart_ok  = restart_ok_reg && !bpu_walk;
 
   // Read the restart checkpoint
   assign ftq_rs_start_pc = start_pc_reg[rs_slot];

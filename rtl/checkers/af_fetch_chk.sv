@@ -17,6 +17,8 @@ module af_fetch_chk #(
     input logic [`AF_FTQ_PTR_W-1:0] ftq_fetch_idx,
     input logic [              1:0] fetch_ftq_take,
     input logic                     bpu_ovr_valid,
+    input logic [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input logic [    `AF_OFF_W-1:0] bpu_ovr_end_off,
     input logic                     ctrl_uc_dis,
     input logic [              1:0] fetch_uc_valid,
     input logic                     uc_fetch_ready,
@@ -76,19 +78,31 @@ module af_fetch_chk #(
   logic [PTR_W-1:0] last_idx;
   logic [BLOCK_W-1:0] last_block;
 
+  // An override discards an access only when its entry is younger, the
+  // access of the override's cycle included
+  wire [PTR_W-1:0] last_ovr_dist = last_idx - bpu_ovr_idx;
+  wire [PTR_W-1:0] accept_ovr_dist = fetch_ic_ftq_idx - bpu_ovr_idx;
+  wire last_discarded = bpu_ovr_valid && last_ovr_dist != '0 && !last_ovr_dist[PTR_W-1];
+  wire accept_discarded = bpu_ovr_valid && accept_ovr_dist != '0 && !accept_ovr_dist[PTR_W-1];
+
+  // An override that ends an entry below 15 takes its need for a tail away
+  wire ovr_cut = bpu_ovr_valid && bpu_ovr_end_off != LAST_OFF;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid || bpu_ovr_valid || fetch_ic_kill) begin
+    if (!rst_n || rs_valid || fetch_ic_kill || (last_discarded && !(accept && !accept_discarded))) begin
       last_valid <= 1'b0;
       last_tail  <= 1'b0;
       last_end   <= '0;
       last_idx   <= '0;
       last_block <= '0;
-    end else if (accept) begin
+    end else if (accept && !accept_discarded) begin
       last_valid <= 1'b1;
       last_tail  <= fetch_ic_tail;
-      last_end   <= fetch_ic_end_off;
+      last_end   <= (ovr_cut && fetch_ic_ftq_idx == bpu_ovr_idx) ? bpu_ovr_end_off : fetch_ic_end_off;
       last_idx   <= fetch_ic_ftq_idx;
       last_block <= ic_block;
+    end else if (ovr_cut && last_idx == bpu_ovr_idx) begin
+      last_end <= bpu_ovr_end_off;
     end
   end
 
@@ -156,6 +170,41 @@ module af_fetch_chk #(
       rst_n && accept && last_needs_tail && !fetch_ic_tail |->
       fetch_ic_ftq_idx == last_idx + 1'b1 && ic_block == last_block + 1'b1)
   else $error("af_fetch_chk: tail skipped before a non-sequential access");
+
+  // P2 decides nothing that survives a restart before the first entry, so
+  // the first override after a restart can only name that entry or a later
+  // one
+  a_no_override_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && rs_valid |=> !bpu_ovr_valid [* 2])
+  else $error("af_fetch_chk: override in cycle 1 or 2 of a restart");
+
+  // No tail access of the first entry after a restart once an override
+  // moved its end below 15. Later entries are read from the FTQ after their
+  // override, so their range is the FTQ's.
+  logic first_seen;
+  logic [PTR_W-1:0] first_idx;
+  logic cut_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      first_seen <= 1'b0;
+      cut_valid  <= 1'b0;
+    end else begin
+      if (fetch_ic_valid && fetch_ic_first && !fetch_ic_tail) begin
+        first_seen <= 1'b1;
+        first_idx  <= fetch_ic_ftq_idx;
+      end
+      if (first_seen && ovr_cut && bpu_ovr_idx == first_idx) cut_valid <= 1'b1;
+    end
+  end
+
+  c_first_cut : cover property (@(posedge clk) disable iff (!rst_n) first_seen && ovr_cut && bpu_ovr_idx == first_idx);
+
+  a_no_tail_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cut_valid && fetch_ic_valid && fetch_ic_tail && fetch_ic_first |-> fetch_ic_ftq_idx != first_idx)
+  else $error("af_fetch_chk: tail access of a first entry whose override ends it below 15");
 
   // Range of an entry access. After a spilling hit an entry that ends at
   // halfword 0 is accessed from halfword 1, and holds no instruction.
@@ -356,6 +405,8 @@ bind af_fetch af_fetch_chk #(
     .ftq_fetch_idx       (ftq_fetch_idx),
     .fetch_ftq_take      (fetch_ftq_take),
     .bpu_ovr_valid       (bpu_ovr_valid),
+    .bpu_ovr_idx         (bpu_ovr_idx),
+    .bpu_ovr_end_off     (bpu_ovr_end_off),
     .ctrl_uc_dis         (ctrl_uc_dis),
     .fetch_uc_valid      (fetch_uc_valid),
     .uc_fetch_ready      (uc_fetch_ready),

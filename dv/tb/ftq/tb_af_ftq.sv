@@ -44,6 +44,7 @@ module tb_af_ftq;
   logic [     2*`AF_HIST_W-1:0] bpu_wr_hist;
   logic [ 2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   logic [                  1:0] bpu_verify;
+  logic [                  1:0] bpu_verify_quiet;
   logic                         bpu_ovr_valid;
   logic [            PTR_W-1:0] bpu_ovr_idx;
   logic [                  3:0] bpu_ovr_end_off;
@@ -59,6 +60,7 @@ module tb_af_ftq;
   logic [   `AF_RAS_CKPT_W-1:0] ftq_rs_ras;
   logic [                  1:0] ftq_upd_valid;
   logic [          2*UPD_W-1:0] ftq_upd_rec;
+  logic [                  1:0] ftq_upd_skip;
   logic [                  1:0] bpu_upd_take;
   logic [                  1:0] ftq_fetch_valid;
   logic [            PTR_W-1:0] ftq_fetch_idx;
@@ -104,6 +106,8 @@ module tb_af_ftq;
       .bpu_wr_hist       (bpu_wr_hist),
       .bpu_wr_ras        (bpu_wr_ras),
       .bpu_verify        (bpu_verify),
+      .bpu_verify_quiet  (bpu_verify_quiet),
+      .bpu_walk          (1'b0),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
       .bpu_ovr_end_off   (bpu_ovr_end_off),
@@ -119,6 +123,7 @@ module tb_af_ftq;
       .ftq_rs_ras        (ftq_rs_ras),
       .ftq_upd_valid     (ftq_upd_valid),
       .ftq_upd_rec       (ftq_upd_rec),
+      .ftq_upd_skip      (ftq_upd_skip),
       .bpu_upd_take      (bpu_upd_take),
       .ftq_fetch_valid   (ftq_fetch_valid),
       .ftq_fetch_idx     (ftq_fetch_idx),
@@ -242,6 +247,7 @@ module tb_af_ftq;
     s.wr[0]       = random_entry();
     s.wr[1]       = random_entry();
     s.verify      = 0;
+    s.verify_quiet = 2'($urandom);
     s.ovr_valid   = 0;
     s.ovr_idx     = $urandom;
     s.ovr         = random_entry();
@@ -355,6 +361,7 @@ module tb_af_ftq;
     cmt_valid       = s.cmt_valid;
     bpu_wr_valid    = s.wr_valid;
     bpu_verify      = s.verify;
+    bpu_verify_quiet = s.verify_quiet;
     bpu_ovr_valid   = s.ovr_valid;
     bpu_ovr_idx     = s.ovr_idx;
     bpu_ovr_end_off = s.ovr.end_off;
@@ -418,6 +425,9 @@ module tb_af_ftq;
               ftq_upd_rec[i*UPD_W+:UPD_W],
               model.updq[i]
               ));
+        check(ftq_upd_skip[i] === model.skipped(model.updq[i]), $sformatf(
+              "skip bit of update record %0d %b, expected %b", i, ftq_upd_skip[i],
+              model.skipped(model.updq[i])));
       end
     end
 
@@ -858,7 +868,9 @@ module tb_af_ftq;
             "a slot stays reserved for every live entry");
     end
     settle();
-    check(model.updq.size() + model.live() == UPDQ_DEPTH, "reservation fills the update queue");
+    // Ordinary pairs leave the two slots of a restart pair free
+    check(model.updq.size() + model.live() == UPDQ_DEPTH - 2,
+          "reservation fills the update queue up to the restart pair");
     check(ftq_alloc_ok === 1'b0, "allocation stops while the update queue is reserved");
     drain();
   endtask
