@@ -308,7 +308,14 @@ module af_predecode (
   wire out_drop = out_valid_reg && bpu_ovr_valid && younger(out_ftq_idx_reg, bpu_ovr_idx);
   wire open_drop = open_valid_reg && bpu_ovr_valid && younger(open_idx_reg, bpu_ovr_idx);
   wire out_free = !out_valid_reg || dec_pd_ready;
-  wire work = rst_n && ic_pd_valid && !rs_valid && !bpu_ovr_valid && out_free;
+
+  // An override holds the access for a cycle only when it names the access's
+  // entry or the open entry, whose end it may change. Any other override
+  // leaves the access alone, so overrides of later entries do not delay the
+  // first entry of a restart.
+  wire ovr_here = bpu_ovr_valid && ((bpu_ovr_idx == ic_pd_ftq_idx) ||
+      (open_valid_reg && (bpu_ovr_idx == open_idx_reg)));
+  wire work = rst_n && ic_pd_valid && !in_drop && !ovr_here && out_free;
 
   // An override that ends the open entry below 15 takes its straddler away.
   // The entry is then closed by an empty group that needs no access, because
@@ -449,29 +456,34 @@ module af_predecode (
       open_valid_reg   <= 1'b0;
       resume_valid_reg <= 1'b0;
       skip_valid_reg   <= 1'b0;
-    end else if (bpu_ovr_valid) begin
-      // The successor of a straddler keeps its skip while the straddler's own
-      // entry keeps end 15
-      if (skip_valid_reg && younger(
-              skip_idx_reg, bpu_ovr_idx
-          ) && !(skip_idx_reg == bpu_ovr_idx + 1'b1 && !ovr_cut))
-        skip_valid_reg <= 1'b0;
-      if (open_drop) open_valid_reg <= 1'b0;
-      if (in_drop) resume_valid_reg <= 1'b0;
-    end else if (work || cut_close) begin
-      if (open_set) open_valid_reg <= 1'b1;
-      else if (open_clear) open_valid_reg <= 1'b0;
-      if (kind == GRP_TAIL) skip_valid_reg <= 1'b1;
-      else if (!open_valid_reg && !ic_pd_tail) skip_valid_reg <= 1'b0;
+    end else begin
+      if (work || cut_close) begin
+        if (open_set) open_valid_reg <= 1'b1;
+        else if (open_clear) open_valid_reg <= 1'b0;
+        if (kind == GRP_TAIL) skip_valid_reg <= 1'b1;
+        else if (!open_valid_reg && !ic_pd_tail) skip_valid_reg <= 1'b0;
 
-      if (kind == GRP_STRADDLE) begin
-        resume_valid_reg <= 1'b1;
-        resume_off_reg   <= straddle_resume;
-      end else if (kind == GRP_BLOCK && !last_group) begin
-        resume_valid_reg <= 1'b1;
-        resume_off_reg   <= resume_next;
-      end else if (accept) begin
-        resume_valid_reg <= 1'b0;
+        if (kind == GRP_STRADDLE) begin
+          resume_valid_reg <= 1'b1;
+          resume_off_reg   <= straddle_resume;
+        end else if (kind == GRP_BLOCK && !last_group) begin
+          resume_valid_reg <= 1'b1;
+          resume_off_reg   <= resume_next;
+        end else if (accept) begin
+          resume_valid_reg <= 1'b0;
+        end
+      end
+
+      // Drop the state of entries younger than an override. The successor
+      // of a straddler keeps its skip while the straddler's own entry keeps
+      // end 15.
+      if (bpu_ovr_valid) begin
+        if (skip_valid_reg && younger(
+                skip_idx_reg, bpu_ovr_idx
+            ) && !(skip_idx_reg == bpu_ovr_idx + 1'b1 && !ovr_cut))
+          skip_valid_reg <= 1'b0;
+        if (open_drop) open_valid_reg <= 1'b0;
+        if (in_drop) resume_valid_reg <= 1'b0;
       end
     end
   end
