@@ -606,9 +606,12 @@ the following.
   override's cycle is not followed by a tail. The end-15 and spill state that
   fetch control keeps for the entry is cleared, so the next entry is looked
   up and accessed at its own start offset.
-* Predecode takes no access in the override's cycle. From the next cycle on
-  it ends the first entry's accesses at the new ``fetch_first_end_off``, also
-  for the groups of an access that it has started. When the new end_off is
+* Predecode holds an access for the override's cycle when the override names
+  the access's entry or the entry whose carry it holds. An override of any
+  other entry does not hold it, so overrides of later entries never delay the
+  first entry. From the next cycle on predecode ends the first entry's
+  accesses at the new ``fetch_first_end_off``, also for the groups of an
+  access that it has started. When the new end_off is
   below 15 and predecode holds a carry of the entry, it drops the carry and
   ends the entry with an empty group that carries ``entry_done`` (``done``
   clear), as soon as its output register is free and without waiting for an
@@ -629,7 +632,8 @@ the following.
   ensures by reading only passed entries.
 * A micro-op cache fill of that entry is dropped. The fill buffer keeps the
   index of the first override after each restart and treats every group
-  marked ``dec_uq_first`` of that entry as lost.
+  marked ``dec_uq_first`` of that entry as lost, as for CTRL bit 0. The fill
+  therefore never completes, and ``uc_fill_drop`` is not raised for it.
 
 An override names an entry younger than any that the back end can redirect,
 because the back end sees no micro-op of an entry before it is passed or,
