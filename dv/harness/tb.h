@@ -95,6 +95,7 @@ struct RunConfig {
   bool restart_log = false;
   bool measure = false;
   bool ctrl_toggle = false;
+  bool walk = false;
   std::string mode_name() const;
 };
 
@@ -192,10 +193,12 @@ struct LatencyStats {
 // Wires of the performance monitor in the cycle just clocked. The seen flags
 // tell which parts of the monitor are bound in this build.
 struct PerfSample {
-  bool bpu_seen = false, uc_seen = false;
+  bool bpu_seen = false, uc_seen = false, ovr_seen = false;
   unsigned wr_valid = 0, wr_taken = 0, wr_l0_hit = 0;
+  unsigned ovr_valid = 0, ovr_idx = 0, restart = 0, restart_flush = 0, restart_idx = 0;
   unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0, uc_spill = 0, ic_inv = 0;
   void clear_cycle() {
+    ovr_valid = ovr_idx = restart = restart_flush = restart_idx = 0;
     wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0;
     uc_spill = ic_inv = 0;
   }
@@ -224,6 +227,7 @@ struct PerfRun {
   unsigned taken_seen = 0;
   bool taken_started = false, taken_after = false;
   uint64_t taken_start = 0, taken_count = 0, taken_cycles = 0, taken_writes = 0, taken_l0_hits = 0;
+  uint64_t taken_overrides = 0;
 };
 
 // One measured figure against its limit
@@ -231,6 +235,7 @@ struct Figure {
   std::string key, text;
   bool measured = false;
   bool above_zero = false;
+  bool at_most = false;
   double value = 0, limit = 0;
   std::string note;
 };
@@ -251,6 +256,10 @@ class BackEnd {
 
   // Cover points of the micro-op cache programs
   unsigned cover_spill_hits = 0, cover_inv_reads = 0, cover_fencei_hits = 0;
+
+  // P2 overrides, and those of the first entry after a restart by the path
+  // that its first lookup chose
+  unsigned overrides = 0, first_overrides_uc = 0, first_overrides_decode = 0;
   uint64_t last_uc_offer = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);
@@ -323,6 +332,18 @@ class BackEnd {
   UcClass lat_uc_ = UC_NONE;
   uint64_t lat_uc_cycle_ = 0;
 
+  // First entry of the latest restart, while its override may still come
+  bool first_open_ = false;
+  unsigned first_idx_ = 0;
+  uint64_t first_cycle_ = 0;
+  UcClass first_uc_ = UC_NONE;
+  uint64_t first_uc_cycle_ = 0;
+
+  // Restarts presented around the clear walk
+  unsigned walk_flushes_ = 0;
+  uint64_t walk_flush_at_[3] = {0, 0, 0};
+  uint64_t walk_flush_target_[3] = {0, 0, 0};
+
   std::deque<RegOp> reg_queue_;
   bool reg_wait_ = false;
   RegOp reg_current_{};
@@ -331,6 +352,7 @@ class BackEnd {
 
   void check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle);
   void note_head(uint64_t pc, uint64_t cycle);
+  void note_override(const PerfSample &sample, uint64_t cycle);
   unsigned commit_delay() { return config_.measure ? 1 : config_.fast ? 2 : rng_.range(1, 30); }
   void start_latency(uint64_t cycle);
   void end_latency(uint64_t cycle);

@@ -26,6 +26,7 @@
 #endif
 
 static const unsigned UOP_W = 109;
+static const uint64_t WALK_CYCLES = 256;
 static const unsigned PC_W = 39;
 
 static uint64_t bits(const uint32_t *words, unsigned lo, unsigned width) {
@@ -97,6 +98,27 @@ void BackEnd::reset(uint64_t cycle) {
   reg_queue_.push_back({false, 0xc, 0});
   reg_queue_.push_back({false, 0x8, 0});
   next_reg_ = cycle + 200;
+  first_open_ = false;
+
+  // Boot flushes of a walk program. A harsh run presents three during the
+  // clear walk, and only the last one names the program's entry, because a
+  // flush during the walk only replaces the start address. Any other run
+  // presents one in the first cycle after the walk.
+  walk_flushes_ = 0;
+  if (config_.walk && boot_target_) {
+    if (config_.rand_init) {
+      walk_flush_at_[0] = cycle;
+      walk_flush_at_[1] = cycle + rng_.range(1, 200);
+      walk_flush_at_[2] = cycle + (rng_.chance(0.5) ? WALK_CYCLES - 1 : rng_.range(201, WALK_CYCLES - 2));
+      walk_flush_target_[0] = walk_flush_target_[1] = 0;
+      walk_flush_target_[2] = boot_target_;
+      walk_flushes_ = 3;
+    } else {
+      walk_flush_at_[0] = cycle + WALK_CYCLES;
+      walk_flush_target_[0] = boot_target_;
+      walk_flushes_ = 1;
+    }
+  }
 }
 
 void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
@@ -106,8 +128,21 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
   top->cmt_valid = 0;
   presented_ = false;
 
+  // Boot flushes around the clear walk
+  for (unsigned i = 0; i < walk_flushes_; i++) {
+    if (cycle != walk_flush_at_[i]) continue;
+    top->flush_valid = 1;
+    top->flush_kind = FLUSH_TRAP;
+    top->flush_ftq_idx = 0;
+    top->flush_target = walk_flush_target_[i] & PC_MASK;
+    top->flush_priv = 3;
+    lat_active_ = true;
+    lat_boot_ = true;
+    lat_start_ = cycle;
+  }
+
   // Boot flush in the first cycle after reset
-  if (cycle == reset_cycle_ && boot_target_) {
+  if (cycle == reset_cycle_ && boot_target_ && !config_.walk) {
     top->flush_valid = 1;
     top->flush_kind = FLUSH_TRAP;
     top->flush_ftq_idx = 0;
@@ -568,7 +603,14 @@ void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
     perf->taken_count += __builtin_popcount(sample.wr_valid & sample.wr_taken & 3);
     perf->taken_writes += __builtin_popcount(sample.wr_valid & 3);
     perf->taken_l0_hits += __builtin_popcount(sample.wr_valid & sample.wr_l0_hit & 3);
+    perf->taken_overrides += sample.ovr_valid & 1;
   }
+  note_override(sample, cycle);
+
+  // P1 waits while the clear walk writes the main tables
+  if (config_.walk && (sample.wr_valid & 3) && cycle < reset_cycle_ + WALK_CYCLES)
+    fail(cycle, "P1 wrote the FTQ in cycle " + std::to_string(cycle - reset_cycle_) + " after reset, inside the " +
+                    std::to_string(WALK_CYCLES) + "-cycle clear walk");
   if (!sample.uc_seen) return;
   uc_lookups += __builtin_popcount(sample.uc_lookup & 3);
   uc_hits += __builtin_popcount(sample.uc_hit & 3);
@@ -586,4 +628,34 @@ void BackEnd::perf_cycle(const PerfSample &sample, uint64_t cycle) {
   } else if (lat_uc_ == UC_LOOKUP && cycle == lat_uc_cycle_ + 1) {
     lat_uc_ = (sample.uc_hit & 1) ? UC_HIT : UC_MISS;
   }
+}
+
+// Count overrides, and find those of the first entry after a restart, which
+// is entry k after a flush for k and entry k+1 after a redirect for k
+void BackEnd::note_override(const PerfSample &sample, uint64_t cycle) {
+  if (!sample.ovr_seen) return;
+  if (sample.ovr_valid & 1) overrides++;
+  if (sample.restart) {
+    first_open_ = true;
+    first_idx_ = (sample.restart_idx + (sample.restart_flush ? 0 : 1)) & 31;
+    first_cycle_ = cycle;
+    first_uc_ = UC_NONE;
+    return;
+  }
+  if (!first_open_) return;
+
+  // Path of the first entry, from its first lookup and that lookup's result
+  if (sample.uc_seen && first_uc_ == UC_NONE && (sample.uc_lookup & 1) && sample.uc_first) {
+    first_uc_ = UC_LOOKUP;
+    first_uc_cycle_ = cycle;
+  } else if (sample.uc_seen && first_uc_ == UC_LOOKUP && cycle == first_uc_cycle_ + 1) {
+    first_uc_ = (sample.uc_hit & 1) ? UC_HIT : UC_MISS;
+  }
+  if ((sample.ovr_valid & 1) && (sample.ovr_idx & 31) == first_idx_) {
+    (first_uc_ == UC_HIT ? first_overrides_uc : first_overrides_decode)++;
+    first_open_ = false;
+  }
+
+  // Stop looking once the first entry can no longer be the one overridden
+  if (cycle > first_cycle_ + 16) first_open_ = false;
 }

@@ -60,6 +60,16 @@ extern "C" void af_perf_bpu(int valid, int taken, int l0_hit) {
   sample.wr_l0_hit = unsigned(l0_hit);
 }
 
+extern "C" void af_perf_ovr(int ovr_valid, int ovr_idx, int restart, int flush, int restart_idx) {
+  PerfSample &sample = perf_sample();
+  sample.ovr_seen = true;
+  sample.ovr_valid = unsigned(ovr_valid);
+  sample.ovr_idx = unsigned(ovr_idx);
+  sample.restart = unsigned(restart);
+  sample.restart_flush = unsigned(flush);
+  sample.restart_idx = unsigned(restart_idx);
+}
+
 extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, int uops, int spill, int inv) {
   PerfSample &sample = perf_sample();
   sample.uc_seen = true;
@@ -105,6 +115,25 @@ static void measure_figures(const RunConfig &config, const PerfRun &perf, const 
     }
     figure.text = "taken predictions per cycle, " + config.program;
     figures.push_back(figure);
+
+    // P2 must pass every entry of the L0-resident loop, with no override
+    Figure overrides;
+    overrides.key = "taken-overrides";
+    overrides.at_most = true;
+    overrides.limit = 0;
+    overrides.text = "P2 overrides in the taken-prediction window, " + config.program;
+    if (!sample.ovr_seen) {
+      overrides.note = "the performance monitor sees no override wires";
+    } else if (figure.measured) {
+      overrides.measured = true;
+      overrides.value = double(perf.taken_overrides);
+      snprintf(text, sizeof text, "%lu overrides in %lu cycles", (unsigned long)perf.taken_overrides,
+               (unsigned long)perf.taken_cycles);
+      overrides.note = text;
+    } else {
+      overrides.note = figure.note;
+    }
+    figures.push_back(overrides);
   }
   for (const Kernel &kernel : perf.kernels) {
     Figure figure;
@@ -335,11 +364,25 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                       std::to_string(backend.uc_lookups) + " lookups, " + std::to_string(backend.uc_entries) +
                       " entries delivered";
   if (sample.uc_seen) latency.uc_monitored = true;
+  char overrides[160];
+  snprintf(overrides, sizeof overrides, "; %u overrides, %u of a first entry (%u micro-op cache path, %u decode path)",
+           backend.overrides, backend.first_overrides_uc + backend.first_overrides_decode, backend.first_overrides_uc,
+           backend.first_overrides_decode);
+  if (sample.ovr_seen) result.message += overrides;
+
+  // A program that is meant to cause overrides fails a run without one
+  if (program.symbols.count("af_expect_override") && (!sample.ovr_seen || backend.overrides == 0)) {
+    result.message += sample.ovr_seen ? "; no P2 override in a program that expects them"
+                                      : "; the performance monitor sees no override wires";
+    return result;
+  }
 
   // Cover points that the program asks for through af_cover_NAME symbols
   const std::map<std::string, unsigned> counts = {{"spill_hit", backend.cover_spill_hits},
                                                    {"evict_read", backend.cover_inv_reads},
-                                                   {"fencei_hits", backend.cover_fencei_hits}};
+                                                   {"fencei_hits", backend.cover_fencei_hits},
+                                                   {"first_ovr_uc", backend.first_overrides_uc},
+                                                   {"first_ovr_dec", backend.first_overrides_decode}};
   for (const auto &count : counts)
     if (program.symbols.count("af_cover_" + count.first)) result.covers[count.first] = count.second;
   if (config.measure) measure_figures(config, perf, sample, result.figures);
@@ -360,6 +403,7 @@ int main(int argc, char **argv) {
   std::set<std::string> align_programs;
   std::vector<std::string> measure_programs;
   std::set<std::string> toggle_programs;
+  std::set<std::string> walk_programs;
   std::set<std::string> known;
   std::string only;
   uint64_t only_seed = 0;
@@ -376,6 +420,8 @@ int main(int argc, char **argv) {
       measure_programs.push_back(argv[++i]);
     } else if (!strcmp(argv[i], "--toggle") && i + 1 < argc) {
       toggle_programs.insert(argv[++i]);
+    } else if (!strcmp(argv[i], "--walk") && i + 1 < argc) {
+      walk_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
       known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
@@ -396,7 +442,8 @@ int main(int argc, char **argv) {
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
-            "[--known PROGRAM:SEED|latency|uc-latency|taken-rate|uop-rate[:KERNEL]]... [--only PROGRAM] [--seed N] "
+            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency|uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|"
+            "cover:NAME]... [--only PROGRAM] [--seed N] "
             "[--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
@@ -418,7 +465,9 @@ int main(int argc, char **argv) {
     plain.seed = seed++;
     plain.refill_align = align_programs.count(name) != 0;
     plain.ctrl_toggle = toggle_programs.count(name) != 0;
+    plain.walk = walk_programs.count(name) != 0;
     RunConfig harsh = plain;
+    plain.boot_flush = plain.walk;
     harsh.seed = seed;
     harsh.rand_init = true;
     harsh.mid_reset = true;
@@ -436,6 +485,7 @@ int main(int argc, char **argv) {
     if (!only.empty() && name != only) continue;
     fast.fast = true;
     fast.ctrl_toggle = toggle_programs.count(name) != 0;
+    fast.walk = walk_programs.count(name) != 0;
     runs.push_back(fast);
   }
 
@@ -553,11 +603,14 @@ int main(int argc, char **argv) {
 
   // Measured targets, each with its limit
   for (const Figure &figure : figures) {
-    const bool met = figure.measured && (figure.above_zero ? figure.value > 0 : figure.value >= figure.limit);
+    const bool met = figure.measured && (figure.above_zero ? figure.value > 0
+                                         : figure.at_most  ? figure.value <= figure.limit
+                                                           : figure.value >= figure.limit);
     char value[64];
     snprintf(value, sizeof value, figure.measured ? "%.2f" : "not measured", figure.value);
     char limit[64];
-    snprintf(limit, sizeof limit, figure.above_zero ? "above 0" : "%.1f", figure.limit);
+    snprintf(limit, sizeof limit, figure.above_zero ? "above 0" : figure.at_most ? "at most %.0f" : "%.1f",
+             figure.limit);
     if (figure.key == "measure") {
       printf("%s: %s, so its figures are not measured (counted above)\n", figure.text.c_str(), figure.note.c_str());
       continue;
@@ -576,12 +629,16 @@ int main(int argc, char **argv) {
     }
   }
 
-  // Micro-op cache cover points, summed over the runs of the programs that ask for them
+  // Cover points, summed over the runs of the programs that ask for them. All
+  // but first_ovr_dec need the micro-op cache.
   for (const auto &cover : covers) {
     printf("cover %s: %u\n", cover.first.c_str(), cover.second);
-    if (!TB_UOP_CACHE_EN) continue;
+    if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec") continue;
     if (cover.second) {
       passed++;
+    } else if (known.count("cover:" + cover.first)) {
+      printf("KNOWN ISSUE cover:%s never seen (listed, not counted as a failure)\n", cover.first.c_str());
+      known_seen++;
     } else {
       printf("FAIL cover: %s never seen\n", cover.first.c_str());
       failed++;

@@ -10,6 +10,7 @@ std::string RunConfig::mode_name() const {
   if (mid_reset) name += "+mid-reset";
   if (boot_flush) name += "+boot-flush";
   if (refill_align) name += "+refill-align";
+  if (walk) name += "+walk";
   return name;
 }
 

@@ -8,13 +8,16 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 dual_taken ras_full fencei_live redirect_refill \
                 l0_loops l0_chain l0_stale \
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
-                random_1 random_2 random_3 random_4
+                random_1 random_2 random_3 random_4 \
+                ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
 TOP_L0_PROGS := l0_loops l0_chain l0_stale
+TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
 TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict
-TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1
+TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1 ovr_first boot_walk
 TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
 TOP_ALIGN    ?= redirect_refill uc_redirect_fill
+TOP_WALK     ?= boot_walk
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
 TOP_VFLAGS   ?=
@@ -28,7 +31,9 @@ SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(risc
 # ITLB latency moves its restarts (default, itlb2, itlb3, no_coarse). With all
 # six builds running every program, make top-test took 363 s to 417 s of runs
 # on two cores, above the five-minute budget, so each build was trimmed to the
-# programs that its option changes.
+# programs that its option changes. The main-predictor programs
+# (TOP_BPU_PROGS) run in every build but COARSE_REPLACE_EN=0, whose option
+# touches only the micro-op cache replacement.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -47,13 +52,13 @@ TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
 TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
 TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS),$(TOP_PROGS))
 TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS),$(TOP_PROGS))
-TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
+TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS),$(TOP_PROGS))
 TOP_RUNFAST_default   := $(TOP_FAST)
 TOP_RUNFAST_itlb2     := $(TOP_FAST)
 TOP_RUNFAST_itlb3     := $(TOP_FAST)
 TOP_RUNFAST_no_uc     := $(TOP_FAST)
 TOP_RUNFAST_no_dual   := $(TOP_FAST)
-TOP_RUNFAST_no_coarse := $(TOP_FAST)
+TOP_RUNFAST_no_coarse := $(filter-out $(TOP_BPU_PROGS),$(TOP_FAST))
 
 # Measurement runs, on the default build only: rename always ready, commit
 # records one cycle after an entry's last micro-op
@@ -132,7 +137,7 @@ $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP
 	@echo "== suite $*"
 	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_RUNFAST_$*)) \
 	  $(addprefix --measure ,$(TOP_RUNMEASURE_$*)) $(addprefix --toggle ,$(TOP_TOGGLE)) \
-	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --known ,$(TOP_KNOWN_$*)) \
+	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --known ,$(TOP_KNOWN_$*)) \
 	  $(TOP_RUN_$*) | tee $(TOP_DIR)/$*/suite.log
 
 # Run every build, then sum the summary lines. A build that stops without its
@@ -158,7 +163,7 @@ top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOG
 	@mkdir -p $(TOP_DIR)/waves
 	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_DIR)/progs --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
 	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
-	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) \
+	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) \
 	  $(addprefix --measure ,$(TOP_RUNMEASURE_$(TOP_TRACE_BUILD))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
 	  $(TOP_RUN_$(TOP_TRACE_BUILD))
 

@@ -11,6 +11,11 @@ module af_ifu_perf_mon (
     input wire [1:0]  bpu_wr_valid,
     input wire [1:0]  bpu_wr_taken,
     input wire [63:0] bpu_wr_meta,
+    input wire        bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire        rs_valid,
+    input wire        rs_flush,
+    input wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx,
     input wire [1:0]  fetch_uc_valid,
     input wire        uc_fetch_ready,
     input wire        fetch_uc_first,
@@ -26,6 +31,14 @@ module af_ifu_perf_mon (
     input int valid,
     input int taken,
     input int l0_hit
+  );
+
+  import "DPI-C" function void af_perf_ovr(
+    input int ovr_valid,
+    input int ovr_idx,
+    input int restart,
+    input int flush,
+    input int restart_idx
   );
 
   import "DPI-C" function void af_perf_uc(
@@ -44,6 +57,8 @@ module af_ifu_perf_mon (
     if (rst_n) begin
       af_perf_bpu({30'd0, bpu_wr_valid}, {30'd0, bpu_wr_taken},
                   {30'd0, bpu_wr_meta[32+`AF_META_L0_HIT], bpu_wr_meta[`AF_META_L0_HIT]});
+      af_perf_ovr({31'd0, bpu_ovr_valid}, {{(32-`AF_FTQ_PTR_W){1'b0}}, bpu_ovr_idx}, {31'd0, rs_valid},
+                  {31'd0, rs_flush}, {{(32-`AF_FTQ_IDX_W){1'b0}}, rs_ftq_idx});
       af_perf_uc({30'd0, fetch_uc_valid & {2{uc_fetch_ready}}}, {31'd0, fetch_uc_first}, {30'd0, uc_fetch_hit},
                  {30'd0, uc_uq_valid}, {31'd0, uq_uc_take}, {16'd0, uc_uq_uop_valid},
                  {30'd0, uc_fetch_hit & uc_fetch_spill}, {31'd0, ic_uc_inv_valid});
@@ -58,6 +73,11 @@ bind af_ifu af_ifu_perf_mon perf_mon (
     .bpu_wr_valid   (bpu_wr_valid),
     .bpu_wr_taken   (bpu_wr_taken),
     .bpu_wr_meta    (bpu_wr_meta),
+    .bpu_ovr_valid  (bpu_ovr_valid),
+    .bpu_ovr_idx    (bpu_ovr_idx),
+    .rs_valid       (rs_valid),
+    .rs_flush       (rs_flush),
+    .rs_ftq_idx     (rs_ftq_idx),
     .fetch_uc_valid (fetch_uc_valid),
     .uc_fetch_ready (uc_fetch_ready),
     .fetch_uc_first (fetch_uc_first),
