@@ -611,11 +611,10 @@ the following.
   other entry does not hold it, so overrides of later entries never delay the
   first entry. From the next cycle on predecode ends the first entry's
   accesses at the new ``fetch_first_end_off``, also for the groups of an
-  access that it has started. When the new end_off is
-  below 15 and predecode holds a carry of the entry, it drops the carry and
-  ends the entry with an empty group that carries ``entry_done`` (``done``
-  clear), as soon as its output register is free and without waiting for an
-  access. A tail access of the entry that arrives later finds no carry, so it
+  access that it has started. When the new end_off is below 15 and
+  predecode holds a carry of the entry, it drops the carry and ends the
+  entry with an empty group that carries ``entry_done`` (``done`` clear), as
+  soon as its output register is free and without waiting for an access. A tail access of the entry that arrives later finds no carry, so it
   is taken without a group, whatever its fault. An override that keeps end
   15 keeps the carry, and the successor of a straddler that its tail access
   completed still starts at halfword 1.
