@@ -114,6 +114,7 @@ module tb;
   int ovr_count;
   int ovr_carry_dropped;
   int ovr_carry_kept;
+  int ovr_carry_cut;
   int ovr_skip_dropped;
   int ovr_resume_dropped;
   int ovr_groups_dropped;
@@ -442,6 +443,15 @@ module tb;
         bpu_ovr_idx = PTR_W'(target);
         ovr_pending = 0;
 
+        // Now and then end the entry whose carry predecode holds below 15,
+        // which takes its straddler away. Only while the model holds the
+        // same carry and no access is first offered in this cycle, so that
+        // the model cannot close the carry ahead of the override.
+        if (open_valid && open_idx == target && open_pc[4:1] != 4'd15 && dut.open_valid_reg &&
+            (stimulus.size() == 0 || head_modeled) &&
+            dut.open_idx_reg == PTR_W'(target) && !dut.open_cut_reg && $urandom_range(0, 1) == 0)
+          bpu_ovr_end_off = 4'($urandom_range(int'(open_pc[4:1]), 14));
+
         // Withdraw the accesses of younger entries, a held one only after this cycle
         while (stimulus.size() > (offered ? 1 : 0) && younger(stimulus[$].idx, target)) begin
           void'(stimulus.pop_back());
@@ -542,7 +552,7 @@ module tb;
   endfunction
 
   // Drop the model's work for entries younger than the override
-  task automatic apply_override(int target);
+  task automatic apply_override(int target, int end_off);
     group_t kept[$];
     int dropped;
     bit resume;
@@ -566,16 +576,23 @@ module tb;
     end
     expected = kept;
 
+    // An override that ends the open entry below 15 drops its carry, and
+    // predecode ends the entry with an empty group
+    if (open_valid && open_idx == target && end_off != 15) begin
+      expected.push_back(empty_group(open_idx, open_pc, 0, 1));
+      open_valid = 0;
+      ovr_carry_cut++;
+    end
+
     carry_dropped = open_valid && younger(open_idx, target);
     carry_pc = open_pc;
     if (open_valid && open_idx == target) ovr_carry_kept++;
     if (carry_dropped) open_valid = 0;
 
-    // The random overrides keep the end of their entry (end 15 on the port),
-    // so the successor of a straddler whose own entry is overridden keeps its
-    // skip
+    // An override that keeps end 15 (the port's value unless a carry is cut)
+    // leaves the skip of the successor of a straddler of its own entry
     skip_owner = (skip_idx + 63) % 64;
-    skip_dropped = skip_valid && younger(skip_idx, target) && skip_owner != target;
+    skip_dropped = skip_valid && younger(skip_idx, target) && !(skip_owner == target && end_off == 15);
     skip_block = skip_pc & ~PC_W'(31);
     if (skip_dropped) skip_valid = 0;
 
@@ -624,7 +641,7 @@ module tb;
       head_modeled = 0;
     end
     if (rst_n && pd_dec_valid && dec_pd_ready) compare_group();
-    if (rst_n && bpu_ovr_valid) apply_override(int'(bpu_ovr_idx));
+    if (rst_n && bpu_ovr_valid) apply_override(int'(bpu_ovr_idx), int'(bpu_ovr_end_off));
   endtask
 
   // Directed cases: groups that decode takes, recorded as they leave
@@ -932,7 +949,8 @@ module tb;
         "overrides: %0d, carry dropped %0d, carry kept %0d, skip dropped %0d, resume dropped %0d, nothing dropped %0d, groups dropped %0d, held accesses withdrawn %0d",
         ovr_count, ovr_carry_dropped, ovr_carry_kept, ovr_skip_dropped, ovr_resume_dropped,
         ovr_nothing_dropped, ovr_groups_dropped, held_withdrawn);
-    if (ovr_carry_dropped == 0 || ovr_carry_kept == 0 || ovr_skip_dropped == 0 ||
+    $display("overrides: carry cut %0d", ovr_carry_cut);
+    if (ovr_carry_dropped == 0 || ovr_carry_kept == 0 || ovr_carry_cut == 0 || ovr_skip_dropped == 0 ||
         ovr_resume_dropped == 0 || ovr_nothing_dropped == 0) begin
       $error("overrides: a drop case was never reached");
       errors++;
