@@ -19,6 +19,15 @@ module af_bpu #(
     input wire [`AF_PC_W-1:0] rs_target,
     input wire ctrl_dual_dis,
 
+    // Back-end flush, recorded during the clear walk, and the restart that
+    // ends the walk
+    input wire flush_valid,
+    input wire [`AF_PC_W-1:0] flush_target,
+    input wire [`AF_PRIV_W-1:0] flush_priv,
+    output wire boot_rs_valid,
+    output wire [`AF_PC_W-1:0] boot_rs_target,
+    output wire [`AF_PRIV_W-1:0] boot_rs_priv,
+
     // FTQ state and restart checkpoints
     input wire [`AF_FTQ_PTR_W-1:0] ftq_tail,
     input wire ftq_alloc_ok,
@@ -55,6 +64,7 @@ module af_bpu #(
 
     // Update records
     input wire [1:0] ftq_upd_valid,
+    input wire [1:0] ftq_upd_skip,
     input wire [2*`AF_UPD_W-1:0] ftq_upd_rec,
     output wire [1:0] bpu_upd_take
 );
@@ -232,8 +242,6 @@ module af_bpu #(
   reg [KIND_W-1:0] ovr_kind_reg;
   reg [PC_W-1:0] ovr_target_reg;
   reg [META_W-1:0] ovr_meta_reg;
-  reg [HIST_W-1:0] ovr_ckpt_reg;
-  reg [PC_W-1:0] ovr_exit_pc_reg;
   reg [BLOCK_W-1:0] ovr_block_reg;
   reg [OFF_W-1:0] dec_end_off_reg;
   reg [HW_LEN_W-1:0] dec_hw_len_reg;
@@ -293,13 +301,12 @@ module af_bpu #(
   wire [HIST_W-1:0] trn_rd_hist;
   wire [1:0] p1_reads;
 
-  // Take the override's target, history and link mode in the override cycle.
-  // The selects are registered, so the late P2 decision stays off these muxes.
-  wire [HIST_W-1:0] ovr_hist = ovr_taken_reg ? hist_shift(ovr_ckpt_reg, ovr_exit_pc_reg) :
-      ovr_ckpt_reg;
-  wire [PC_W-1:0] pc_p1 = ovr_valid_reg ? ovr_target_reg : pc_reg;
-  wire [HIST_W-1:0] hist_p1 = ovr_valid_reg ? ovr_hist : hist_reg;
-  wire cam_p1 = cam_reg || ovr_valid_reg;
+  // P1 runs from its own registers. An override loads them at the end of P2,
+  // where the decision has time to spare, so that no select of the P1 loop
+  // waits for it.
+  wire [PC_W-1:0] pc_p1 = pc_reg;
+  wire [HIST_W-1:0] hist_p1 = hist_reg;
+  wire cam_p1 = cam_reg;
 
   // Decide the P1 write. A forced training access of a bank stops P1 for
   // that cycle.
@@ -378,11 +385,13 @@ module af_bpu #(
 
   wire [1:0] wr_valid = {p1_fire && pair, p1_fire};
 
-  // Look up the main tables for the blocks of the pair, each bank once
+  // Look up the main tables for the blocks of the pair. P1 reads both banks,
+  // the other one with the block of port 1's target, whenever it may write,
+  // so that every select of the table addresses is early and the second
+  // block's address is the L0 target through the index hash alone.
   wire bank0 = pc_block[0];
-  wire second_read = pair && !same_block;
 
-  assign p1_reads = {p1_try && (bank0 || second_read), p1_try && (!bank0 || second_read)};
+  assign p1_reads = {2{p1_try}};
 
   genvar b;
   generate
@@ -390,7 +399,7 @@ module af_bpu #(
       wire p1_here = bank0 == b[0];
       assign tbl_rd_en[b] = p1_reads[b] || trn_rd_en[b];
       assign tbl_rd_block[b*BLOCK_W+:BLOCK_W] = !p1_reads[b] ? trn_rd_block :
-          p1_here ? pc_block : target1_block;
+          p1_here ? pc_block : {target1_block[BLOCK_W-1:1], b[0]};
       assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_p1 : trn_rd_hist;
     end
   endgenerate
@@ -406,10 +415,12 @@ module af_bpu #(
 
   // Follow the last entry's link in the next lookup, else compare all blocks.
   // Any L0 write since that entry was read also falls back to the compare,
-  // and so does a return, whose target comes from the return stack while its
-  // link was made for the stored target.
+  // and so does a return whose stack target differs from the stored target,
+  // for which the link was made.
   wire l0_written = |l0_wr_valid;
-  wire last_link_valid = pair ? l0_e2_link_valid && !ret1 : l0_hit1 && l0_e1_link_valid && !ret0;
+  wire ret1_link_ok = !ret1 || l0_e2_target == ras_top1;
+  wire last_link_valid = pair ? l0_e2_link_valid && ret1_link_ok :
+      l0_hit1 && l0_e1_link_valid && ret_link_ok;
   wire [IDX_W-1:0] last_link = pair ? l0_e2_link : l0_e1_link;
 
   // Restore the history. A redirect takes the checkpoint of its entry and, when
@@ -483,6 +494,7 @@ module af_bpu #(
   wire ovr0 = p2_valid_reg[0] && p2_override[0];
   wire ovr1 = p2_valid_reg[1] && !p2_override[0] && p2_override[1];
   wire p2_ovr = (ovr0 || ovr1) && !rs_valid;
+
   wire sel = !ovr0;
   wire [1:0] pass_count = !p2_valid_reg[0] || p2_override[0] ? 2'd0 :
       p2_valid_reg[1] && !p2_override[1] ? 2'd2 : 2'd1;
@@ -495,6 +507,7 @@ module af_bpu #(
   wire [PC_W-1:0] sel_exit_pc = p2_new_exit_pc[sel*PC_W+:PC_W];
   wire [PC_W-1:0] sel_push_pc = p2_new_push_pc[sel*PC_W+:PC_W];
   wire [RAS_W-1:0] sel_ras = p2_ras_reg[sel*RAS_W+:RAS_W];
+  wire [HIST_W-1:0] sel_hist = p2_hist_reg[sel*HIST_W+:HIST_W];
   reg [META_W-1:0] sel_meta;
 
   always @* begin
@@ -513,12 +526,24 @@ module af_bpu #(
   assign ras_fix_op = rs_valid ? rs_op : sel_op;
   assign ras_fix_addr = rs_valid ? rs_push : sel_push_pc;
 
-  // Compute the next state
+  // Pick P1's own advance last, because it arrives latest. A restart wins over
+  // an override, and both over P1.
+  wire p2_ovr_any = ovr0 || ovr1;
+  wire p1_advance = p1_fire && !p2_ovr_any;
+  wire [HIST_W-1:0] ovr_hist = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
+  wire [PC_W-1:0] pc_held = rs_valid ? rs_target : p2_ovr_any ? sel_target : pc_p1;
+  wire [HIST_W-1:0] hist_held = rs_valid ? (ckpt_live_reg ? rs_hist : hist_p1) :
+      p2_ovr_any ? ovr_hist : hist_p1;
+
+  always @* begin
+    pc_next = p1_advance ? (pair ? target1 : target0) : pc_held;
+    hist_next = p1_advance ? (pair ? hist2 : hist1) : hist_held;
+  end
+
+  // Compute the rest of the next state
   always @* begin
     restart_next = restart_reg;
     ckpt_live_next = ckpt_live_reg;
-    pc_next = pc_p1;
-    hist_next = hist_p1;
     cam_next = cam_p1 || l0_written;
     link_next = link_reg;
 
@@ -526,15 +551,15 @@ module af_bpu #(
       // Restart on the target. Before the first write after reset the FTQ holds
       // no checkpoint, so a flush then changes only the start address.
       restart_next = 1'b1;
-      pc_next = rs_target;
       cam_next = 1'b1;
-      if (ckpt_live_reg) hist_next = rs_hist;
+    end else if (p2_ovr) begin
+      // Continue at the override's target with the entry's checkpoint after
+      // its new exit. The pair written in this cycle is discarded.
+      cam_next = 1'b1;
     end else if (p1_fire) begin
       // Advance past the written entries
       restart_next = 1'b0;
       ckpt_live_next = 1'b1;
-      pc_next = pair ? target1 : target0;
-      hist_next = pair ? hist2 : hist1;
       cam_next = !last_link_valid || l0_written;
       link_next = last_link;
     end
@@ -594,8 +619,6 @@ module af_bpu #(
     ovr_kind_reg <= sel_kind;
     ovr_target_reg <= sel_target;
     ovr_meta_reg <= sel_meta;
-    ovr_ckpt_reg <= p2_hist_reg[sel*HIST_W+:HIST_W];
-    ovr_exit_pc_reg <= sel_exit_pc;
     ovr_block_reg <= p2_block_reg[sel*BLOCK_W+:BLOCK_W];
     dec_end_off_reg <= p2_dec_end_off[sel*OFF_W+:OFF_W];
     dec_hw_len_reg <= p2_dec_hw_len[sel*HW_LEN_W+:HW_LEN_W];
@@ -640,8 +663,9 @@ module af_bpu #(
       .clk           (clk),
       .rst_n         (rst_n),
       .walk_done     (walk_done_reg),
-      .restart_due   (restart_reg),
+      .p1_must_run   (restart_reg || ovr_valid_reg),
       .ftq_upd_valid (ftq_upd_valid),
+      .ftq_upd_skip  (ftq_upd_skip),
       .ftq_upd_rec   (ftq_upd_rec),
       .bpu_upd_take  (bpu_upd_take),
       .l0_upd_change (l0_upd_change),
@@ -675,6 +699,31 @@ module af_bpu #(
   // Clear every table RAM after reset
   assign walk_valid = !walk_done_reg;
   assign bpu_walk = !walk_done_reg;
+
+  // Record a flush during the walk, and present one trap flush to its target,
+  // or to reset_pc, in the first cycle after the walk. The restart bus is held
+  // during the walk, so fetch control starts with P1.
+  reg boot_pending_reg;
+  reg [PC_W-1:0] boot_target_reg;
+  reg [`AF_PRIV_W-1:0] boot_priv_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boot_pending_reg <= 1'b1;
+      boot_target_reg <= reset_pc;
+      boot_priv_reg <= `AF_PRIV_M;
+    end else begin
+      if (walk_done_reg) boot_pending_reg <= 1'b0;
+      if (!walk_done_reg && flush_valid) begin
+        boot_target_reg <= flush_target;
+        boot_priv_reg <= flush_priv;
+      end
+    end
+  end
+
+  assign boot_rs_valid = walk_done_reg && boot_pending_reg;
+  assign boot_rs_target = boot_target_reg;
+  assign boot_rs_priv = boot_priv_reg;
   assign walk_row = walk_row_reg;
 
   // Table RAM writes, seen by the checkers and the reference-model monitor
