@@ -166,6 +166,7 @@ class PredCheck : public TbCheck {
       pending_count_ = 0;
       expected_ = Expected();
       trainer_ = Trainer();
+      trainer_free_from_ = 0;
       walk_rows_ = 0;
       have_previous_ = false;
       tracking_ = false;
@@ -213,6 +214,7 @@ class PredCheck : public TbCheck {
   unsigned pending_count_ = 0;
   Expected expected_;
   Trainer trainer_;
+  unsigned long trainer_free_from_ = 0;
   Sample previous_;
   bool have_previous_ = false;
 
@@ -537,8 +539,16 @@ class PredCheck : public TbCheck {
            " or record 1 needs training");
       return;
     }
-    if ((sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
+    if (!sample.walk_valid && (sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
       fail("update record 0 needs no training and is not taken");
+      return;
+    }
+
+    // The trainer starts a record in the cycle after it let the one before go
+    const bool trainer_free = !trainer_.active && cycle_ >= trainer_free_from_;
+    if (!sample.walk_valid && (sample.upd_valid & 1) && !skipped[0] && trainer_free && sample.upd_take == 0) {
+      fail("update record 0 needs training, the trainer is free and the record is not taken: " +
+           sample.records[0].str());
       return;
     }
     if (both && sample.upd_take == 1) {
@@ -552,8 +562,9 @@ class PredCheck : public TbCheck {
       if (!error_.empty()) return;
       if (skipped[i]) {
         skipped_++;
-      } else if (trainer_.active) {
-        fail("record taken for training while the record before it trains: " + record.str());
+      } else if (!trainer_free) {
+        fail("record taken for training while the record before it trains or in the cycle it is let go: " +
+             record.str());
         return;
       } else {
         trainer_ = Trainer();
@@ -647,6 +658,7 @@ class PredCheck : public TbCheck {
       if (!trainer_.write.any()) {
         model_.tables.write(trainer_.write);
         trainer_ = Trainer();
+        trainer_free_from_ = cycle_ + 2;
       }
     }
 
@@ -734,6 +746,7 @@ class PredCheck : public TbCheck {
     model_.tables.write(write);
     table_writes_++;
     trainer_ = Trainer();
+    trainer_free_from_ = cycle_ + 1;
   }
 
   void restart(const Sample &sample) {
