@@ -52,6 +52,7 @@ module af_ftq (
     output wire [                   `AF_HIST_W-1:0] ftq_rs_hist,
     output wire [               `AF_RAS_CKPT_W-1:0] ftq_rs_ras,
     output wire [                              1:0] ftq_upd_valid,
+    output wire [                              1:0] ftq_upd_skip,
     output wire [                  2*`AF_UPD_W-1:0] ftq_upd_rec,
     input  wire [                              1:0] bpu_upd_take,
     output wire [                              1:0] ftq_fetch_valid,
@@ -92,6 +93,10 @@ module af_ftq (
   localparam [PTR_W-1:0] RESTART_MAX_LIVE = DEPTH - 2;
   localparam [UPDQ_CNT_W:0] UPDQ_MAX_RESERVED = `AF_UPDQ_DEPTH - 2;
 
+  // Keep two more update-queue slots back for an ordinary pair, so that the
+  // first pair after a restart always fits
+  localparam [UPDQ_CNT_W:0] UPDQ_ALLOC_RESERVED = `AF_UPDQ_DEPTH - 4;
+
   // Entry fields
   reg  [      PC_W-1:0] start_pc_reg                              [0:DEPTH-1];
   reg  [     OFF_W-1:0] end_off_reg                               [0:DEPTH-1];
@@ -121,7 +126,7 @@ module af_ftq (
 
   // Update queue
   wire [           1:0] updq_push;
-  wire [   2*UPD_W-1:0] updq_push_rec;
+  wire [           1:0] updq_push_skip;
   wire [UPDQ_CNT_W-1:0] updq_count;
 
   // Measure every pointer from the head
@@ -256,6 +261,25 @@ module af_ftq (
     end
   endfunction
 
+  // Skip a record in the main tables when its entry was quiet and its
+  // resolved exit is the predicted one
+  /* verilator lint_off UNUSEDSIGNAL */
+  function skipped;
+    input [UPD_W-1:0] rec;
+    reg [OFF_W:0] reach;
+    reg [OFF_W-1:0] end_off;
+    reg [META_W-1:0] meta;
+    begin
+      reach = {1'b0, rec[`AF_UPD_OFF]} + {{(OFF_W - 2) {1'b0}}, rec[`AF_UPD_HWLEN]};
+      end_off = reach[OFF_W] ? {OFF_W{1'b1}} : reach[OFF_W-1:0] - 1'b1;
+      meta = rec[`AF_UPD_META];
+      skipped = meta[`AF_META_QUIET] && rec[`AF_UPD_TAKEN] == rec[`AF_UPD_PRED_TAKEN] &&
+          (!rec[`AF_UPD_TAKEN] || (rec[`AF_UPD_KIND] == rec[`AF_UPD_PRED_KIND] &&
+           rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && end_off == rec[`AF_UPD_END_OFF]));
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Merge the quiet bit into the metadata read at commit
   function [META_W-1:0] with_quiet;
     input [META_W-1:0] meta;
@@ -291,16 +315,18 @@ module af_ftq (
     end
   end
 
-  // Work out both flags for each update take count, because the take comes
-  // late from the L0 training and is picked last. P1's write count, which
-  // comes late from the L0 lookup, is picked just before it.
-  wire [2:0] alloc_by_take;
-  wire [2:0] restart_by_take;
+  // Work out both flags for each update take count and P1 write count. The
+  // take comes from registered training state and the L0's change of record
+  // 0, and P1's write count comes latest, from the L0 lookup.
+  wire [8:0] alloc_by_take;
+  wire [8:0] restart_by_take;
 
   genvar take_count;
   generate
     for (take_count = 0; take_count < 3; take_count = take_count + 1) begin : g_take
       localparam [1:0] TAKE = take_count;
+      localparam [UPDQ_CNT_W+1:0] PAIR_ROOM = 2;
+      localparam [BUDGET_W-1:0] PAIR_BUDGET = 2;
       localparam [UPDQ_CNT_W+1:0] ROOM_LIMIT = `AF_UPDQ_DEPTH - 2 + take_count;
 
       // Count the records that stay queued
@@ -338,19 +364,16 @@ module af_ftq (
             ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
             ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
           end
-          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED) &&
               pick_commits(ovr_alloc_live, cmt_count);
           ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
               pick_commits(ovr_restart_live, cmt_count);
         end
       end
 
-      wire ovr_alloc_ok = bpu_wr_valid[1] ? ovr_alloc_by_count[2] :
-          bpu_wr_valid[0] ? ovr_alloc_by_count[1] : ovr_alloc_by_count[0];
-      wire ovr_restart_ok = bpu_wr_valid[1] ? ovr_restart_by_count[2] :
-          bpu_wr_valid[0] ? ovr_restart_by_count[1] : ovr_restart_by_count[0];
       wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-      wire flush_tail_alloc_ok = flush_tail_room && pick_commits(flush_tail_alloc_live, cmt_count);
+      wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
+          pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
           flush_tail_restart_live, cmt_count
       );
@@ -360,21 +383,19 @@ module af_ftq (
       reg [2:0] p1_restart_by_count;
       reg [2:0] live_step;
       reg p1_room;
+      reg p1_alloc_room;
       integer writes;
 
       always @* begin
         live_step = 3'd2 - {1'b0, cmt_count};
         for (writes = 0; writes < 3; writes = writes + 1) begin
           p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_by_count[writes] = p1_room && alloc_live_by_step[live_step+writes[2:0]];
+          p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
+          p1_alloc_by_count[writes] = p1_alloc_room && alloc_live_by_step[live_step+writes[2:0]];
           p1_restart_by_count[writes] = p1_room && restart_live_by_step[live_step+writes[2:0]];
         end
       end
 
-      wire p1_alloc_ok = bpu_wr_valid[1] ? p1_alloc_by_count[2] :
-          bpu_wr_valid[0] ? p1_alloc_by_count[1] : p1_alloc_by_count[0];
-      wire p1_restart_ok = bpu_wr_valid[1] ? p1_restart_by_count[2] :
-          bpu_wr_valid[0] ? p1_restart_by_count[1] : p1_restart_by_count[0];
 
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
@@ -383,39 +404,58 @@ module af_ftq (
       wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
       wire flush_low_ok = (rel_wide >= commit_wide);
       wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
-      wire flush_alloc_ok = flush_low_ok && flush_room && (rel_wide <= alloc_limit + commit_wide);
+      wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
+      wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
+      wire flush_alloc_room = !flush_alloc_budget[BUDGET_W-1] && (rel_wide <= flush_alloc_budget);
+      wire redir_alloc_room = !redir_alloc_budget[BUDGET_W-1] && (rel_wide <= redir_alloc_budget);
+      wire flush_alloc_ok = flush_low_ok && flush_alloc_room && (rel_wide <= alloc_limit + commit_wide);
       wire flush_restart_ok = flush_low_ok && flush_room &&
           (rel_wide <= restart_limit + commit_wide);
-      wire redir_alloc_ok = redir_low_ok && redir_room &&
+      wire redir_alloc_ok = redir_low_ok && redir_alloc_room &&
           (rel_wide + 1'b1 <= alloc_limit + commit_wide);
       wire redir_restart_ok = redir_low_ok && redir_room &&
           (rel_wide + 1'b1 <= restart_limit + commit_wide);
 
-      // Pick the case
-      assign alloc_by_take[take_count] = !restart ? (bpu_ovr_valid ? ovr_alloc_ok : p1_alloc_ok) :
-          !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok : flush_alloc_ok;
-      assign restart_by_take[take_count] = !restart ?
-          (bpu_ovr_valid ? ovr_restart_ok : p1_restart_ok) :
-          !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok : flush_restart_ok;
+      // Pick the case for every P1 write count. A restart writes nothing, so
+      // its flags stand in every column.
+      wire restart_alloc_ok = !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok :
+          flush_alloc_ok;
+      wire restart_restart_ok = !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok :
+          flush_restart_ok;
+      genvar count;
+      for (count = 0; count < 3; count = count + 1) begin : g_count
+        assign alloc_by_take[take_count*3+count] = restart ? restart_alloc_ok :
+            bpu_ovr_valid ? ovr_alloc_by_count[count] : p1_alloc_by_count[count];
+        assign restart_by_take[take_count*3+count] = restart ? restart_restart_ok :
+            bpu_ovr_valid ? ovr_restart_by_count[count] : p1_restart_by_count[count];
+      end
     end
   endgenerate
 
-  // Pick the take count last
+  // Pick the take count, then P1's write count last, because the write count
+  // comes latest from P1's lookup
+  reg [2:0] alloc_by_count;
+  reg [2:0] restart_by_count;
+
   always @* begin
     case (bpu_upd_take)
       2'd0: begin
-        alloc_ok_next   = alloc_by_take[0];
-        restart_ok_next = restart_by_take[0];
+        alloc_by_count   = alloc_by_take[2:0];
+        restart_by_count = restart_by_take[2:0];
       end
       2'd1: begin
-        alloc_ok_next   = alloc_by_take[1];
-        restart_ok_next = restart_by_take[1];
+        alloc_by_count   = alloc_by_take[5:3];
+        restart_by_count = restart_by_take[5:3];
       end
       default: begin
-        alloc_ok_next   = alloc_by_take[2];
-        restart_ok_next = restart_by_take[2];
+        alloc_by_count   = alloc_by_take[8:6];
+        restart_by_count = restart_by_take[8:6];
       end
     endcase
+    alloc_ok_next = bpu_wr_valid[1] ? alloc_by_count[2] : bpu_wr_valid[0] ? alloc_by_count[1] :
+        alloc_by_count[0];
+    restart_ok_next = bpu_wr_valid[1] ? restart_by_count[2] :
+        bpu_wr_valid[0] ? restart_by_count[1] : restart_by_count[0];
   end
 
   always @(posedge clk) begin
@@ -574,18 +614,27 @@ module af_ftq (
   assign upd_rec1[`AF_UPD_TARGET]      = cmt_target[2*PC_W-1:PC_W];
 
   assign updq_push                     = cmt_valid;
-  assign updq_push_rec                 = {upd_rec1, upd_rec0};
+  assign updq_push_skip                = {skipped(upd_rec1), skipped(upd_rec0)};
 
-  af_ftq_updq u_updq (
+  // Queue each record with its skip bit on top, so that the trainer reads the
+  // skip decision from a register
+  wire [2*UPD_W+1:0] updq_head;
+
+  af_ftq_updq #(
+      .UPD_W(UPD_W + 1)
+  ) u_updq (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(updq_push),
-      .push_rec  (updq_push_rec),
+      .push_rec  ({updq_push_skip[1], upd_rec1, updq_push_skip[0], upd_rec0}),
       .pop_count (bpu_upd_take),
       .head_valid(ftq_upd_valid),
-      .head_rec  (ftq_upd_rec),
+      .head_rec  (updq_head),
       .count     (updq_count)
   );
+
+  assign ftq_upd_rec  = {updq_head[2*UPD_W:UPD_W+1], updq_head[UPD_W-1:0]};
+  assign ftq_upd_skip = {updq_head[2*UPD_W+1], updq_head[UPD_W]};
 
   // Allocation state
   assign ftq_tail        = tail_reg;
