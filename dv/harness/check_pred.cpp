@@ -60,7 +60,7 @@ struct Sample {
   bool ovr_taken;
   uint64_t ovr_target;
   uint32_t ovr_meta;
-  unsigned upd_valid;
+  unsigned upd_valid, upd_skip;
   UpdateRecord records[2];
   unsigned upd_take;
   unsigned l0_req;
@@ -522,7 +522,18 @@ class PredCheck : public TbCheck {
     for (unsigned i = 0; i < 2; i++) {
       if (!((sample.upd_valid >> i) & 1)) continue;
       offered[i] = training_request(sample.records[i]);
-      skipped[i] = training_skipped(sample.records[i]);
+
+      // Skip rule with the QUIET that the model gave the record's entry
+      UpdateRecord judged = sample.records[i];
+      const Tracked &entry = tracked_[pointer(head_ + i)];
+      if (tracking_ && i < live() && entry.settled)
+        judged.meta = (judged.meta & ~kMetaQuiet) | (entry.quiet ? kMetaQuiet : 0);
+      skipped[i] = training_skipped(judged);
+      if (bool((sample.upd_skip >> i) & 1) != skipped[i]) {
+        fail("ftq_upd_skip of record " + num(i) + ": expected " + num(skipped[i]) + ", seen " +
+             num((sample.upd_skip >> i) & 1) + " for " + sample.records[i].str());
+        return;
+      }
     }
     const bool first_change = model_.l0.would_change(offered[0]);
     if (sample.walk_valid && sample.upd_take) {
@@ -573,7 +584,7 @@ class PredCheck : public TbCheck {
       }
 
       // Committed return stack
-      const unsigned op = ras_op(record.kind, record.taken);
+      const unsigned op = ras_op(record.pred_kind, record.pred_taken);
       const uint64_t address = block_pc(block_of(record.start_pc), record.off) + 2 * record.hw_len;
       const unsigned seen_op = sample.cmt_op[i];
       if (seen_op != op || (op == kRasPush && (sample.cmt_addr[i] & kPcMask) != (address & kPcMask))) {
@@ -796,7 +807,7 @@ L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const
 
 }  // namespace
 
-extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
+extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_skip, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
   Sample sample;
   sample.rst_n = rst_n;
   sample.reset_pc = bits(reset_pc, 0, 39);
@@ -839,6 +850,7 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
   sample.ovr_target = bits(bpu_ovr_target, 0, 39);
   sample.ovr_meta = uint32_t(bits(bpu_ovr_meta, 0, 32));
   sample.upd_valid = unsigned(bits(ftq_upd_valid, 0, 2));
+  sample.upd_skip = unsigned(bits(ftq_upd_skip, 0, 2));
   for (unsigned i = 0; i < 2; i++)
     if ((sample.upd_valid >> i) & 1) sample.records[i] = UpdateRecord::unpack(ftq_upd_rec, i * kUpdateBits);
   sample.upd_take = unsigned(bits(bpu_upd_take, 0, 2));
