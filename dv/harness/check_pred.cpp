@@ -123,7 +123,7 @@ class PredCheck : public TbCheck {
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
-    quiet_passed_ = quiet_records_ = 0;
+    quiet_passed_ = quiet_records_ = target_reads_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
@@ -139,13 +139,14 @@ class PredCheck : public TbCheck {
   }
 
   std::string summary() override {
-    char text[560];
+    char text[640];
     snprintf(text, sizeof text,
              "prediction: %lu entries compared (%lu pairs), %lu port-1 and %lu port-2 L0 hits, %lu L0 writes "
-             "(%lu allocations), %lu restarts, %lu checkpoints, %lu P1 writes with CTRL bit 1 set, %lu entries "
+             "(%lu allocations), %lu single-entry reads of port 1's target, %lu restarts, %lu checkpoints, "
+             "%lu P1 writes with CTRL bit 1 set, %lu entries "
              "verified (%lu QUIET), %lu overrides, %lu trainings (%lu records skipped, %lu records QUIET), %lu "
              "table writes",
-             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_,
+             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, target_reads_, restarts_, checkpoints_,
              dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
              table_writes_);
     return text;
@@ -199,7 +200,7 @@ class PredCheck : public TbCheck {
   unsigned long cycle_ = 0, polls_ = 0, calls_ = 0;
   bool in_reset_ = true;
   unsigned long compared_ = 0, pairs_ = 0, writes_ = 0, allocs_ = 0, restarts_ = 0, checkpoints_ = 0;
-  unsigned long quiet_passed_ = 0;
+  unsigned long quiet_passed_ = 0, target_reads_ = 0;
   unsigned long dual_disabled_ = 0, verified_ = 0, overrides_ = 0, trainings_ = 0, table_writes_ = 0, skipped_ = 0;
   bool slot_written_[kFtqSlots] = {};
   unsigned walk_rows_ = 0;
@@ -350,6 +351,22 @@ class PredCheck : public TbCheck {
         return 0;
       }
     }
+
+    // The other bank is read with port 1's target block also when no pair forms
+    const uint64_t target_block = block_of(expected[0].target);
+    const unsigned target_bank = unsigned(target_block & 1);
+    if (count == 1 && (expected[0].meta & 1) && expected[0].op != kRasPop &&
+        target_bank != unsigned(block_of(expected[0].start_pc) & 1) &&
+        (!((sample.rd_en >> target_bank) & 1) || sample.rd_block[target_bank] != target_block ||
+         sample.rd_hist[target_bank] != expected[0].hist)) {
+      fail("P1 table read of port 1's target at index " + num(tail) + ": expected bank " + num(target_bank) +
+           " block " + hex(target_block) + " history " + hex(expected[0].hist) + ", seen enable " +
+           num(sample.rd_en) + " block " + hex(sample.rd_block[target_bank]) + " history " +
+           hex(sample.rd_hist[target_bank]));
+      return 0;
+    }
+    target_reads_ += count == 1 && (expected[0].meta & 1) && expected[0].op != kRasPop &&
+                     target_bank != unsigned(block_of(expected[0].start_pc) & 1);
 
     for (unsigned i = 0; i < count; i++) {
       Pending &pending = pending_next_[i];
