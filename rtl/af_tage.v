@@ -54,7 +54,7 @@ module af_tage #(
   localparam OFF_W = `AF_OFF_W;
   localparam COUNT_W = TAGE_U_RESET_LOG;
 
-  // Held training result
+  // Hold the training result until its write
   reg hold_bank_reg;
   reg [BIM_ROW_W-1:0] hold_bim_row_reg;
   reg [31:0] hold_bim_data_reg;
@@ -66,13 +66,17 @@ module af_tage #(
   reg [TABLES-1:0] hold_useful_change_reg;
   reg hold_clear_reg;
 
+  // Take no lookup, walk cycle or write in reset
+  wire [1:0] rd_en = tbl_rd_en & {2{rst_n}};
+  wire walk = walk_valid && rst_n;
+
   // Write the held rows into their bank
-  wire write = trn_wr && tage_wr_need;
+  wire write = trn_wr && tage_wr_need && rst_n;
   wire [1:0] bank_write = {write && hold_bank_reg, write && !hold_bank_reg};
   wire [TABLES-1:0] tag_write = {TABLES{write}} & hold_tag_change_reg;
   wire [TABLES-1:0] useful_write = {TABLES{write}} & hold_useful_change_reg;
 
-  // Banks
+  // Build the two banks
   wire [2*16-1:0] bank_taken;
   wire [2*16-1:0] bank_quiet;
   wire [2*32-1:0] bank_bim_data;
@@ -88,10 +92,10 @@ module af_tage #(
       af_tage_bank u_bank (
           .clk           (clk),
           .rst_n         (rst_n),
-          .rd_en         (tbl_rd_en[bank]),
+          .rd_en         (rd_en[bank]),
           .rd_block      (tbl_rd_block[bank*BLOCK_W+:BLOCK_W]),
           .rd_hist       (tbl_rd_hist[bank*HIST_W+:HIST_W]),
-          .walk_valid    (walk_valid),
+          .walk_valid    (walk),
           .walk_row      (walk_row),
           .bim_wr        (bank_write[bank] && hold_bim_change_reg),
           .bim_wr_row    (hold_bim_row_reg),
@@ -117,7 +121,7 @@ module af_tage #(
   assign tage_rd_taken = bank_taken;
   assign tage_rd_quiet = bank_quiet;
 
-  // Rows of the training lookup
+  // Select the rows of the training lookup
   wire [31:0] trn_bim_data = bank_bim_data[trn_bank*32+:32];
   wire [BIM_ROW_W-1:0] trn_bim_row = bank_bim_row[trn_bank*BIM_ROW_W+:BIM_ROW_W];
   wire [TABLES*32-1:0] trn_tag_data = bank_tag_data[trn_bank*TABLES*32+:TABLES*32];
@@ -130,6 +134,8 @@ module af_tage #(
   reg [TABLES-1:0] hit;
   reg [TABLES-1:0] hit_slot;
   reg [TABLES*3-1:0] hit_ctr;
+  reg [TABLES-1:0] hit_msb;
+  reg [TABLES-1:0] hit_useful;
   reg [1:0] slot_hit;
 
   integer table_index;
@@ -145,104 +151,113 @@ module af_tage #(
       hit[table_index] = |slot_hit;
       hit_slot[table_index] = !slot_hit[0];
       hit_ctr[table_index*3+:3] = trn_tag_data[table_index*32+hit_slot[table_index]*SLOT_BITS+13+:3];
+      hit_msb[table_index] = hit_ctr[table_index*3+2];
+      hit_useful[table_index] = trn_useful[table_index*2+hit_slot[table_index]];
     end
   end
 
-  // Provider, alternate and their predictions
-  reg provider_found;
-  reg [1:0] provider;
-  reg provider_taken;
-  reg alt_taken;
-  reg alt_found;
-
-  wire [1:0] bim_ctr = trn_bim_data[trn_off*2+:2];
+  // Mark provider, alternate and the tables above the provider, one-hot
+  reg [TABLES-1:0] provider;
+  reg [TABLES-1:0] alternate;
+  reg [TABLES-1:0] above_provider;
+  reg [TABLES-1:0] saturated;
+  reg seen_one;
+  reg seen_two;
 
   always @* begin
-    provider_found = 1'b0;
-    provider = 2'd0;
-    provider_taken = bim_ctr[1];
-    alt_found = 1'b0;
-    alt_taken = bim_ctr[1];
+    seen_one = 1'b0;
+    seen_two = 1'b0;
     for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
-      if (hit[table_index]) begin
-        if (!provider_found) begin
-          provider_found = 1'b1;
-          provider = table_index[1:0];
-          provider_taken = hit_ctr[table_index*3+2];
-        end else if (!alt_found) begin
-          alt_found = 1'b1;
-          alt_taken = hit_ctr[table_index*3+2];
-        end
-      end
+      provider[table_index] = hit[table_index] && !seen_one;
+      alternate[table_index] = hit[table_index] && seen_one && !seen_two;
+      seen_two = seen_two || (seen_one && hit[table_index]);
+      seen_one = seen_one || hit[table_index];
+      above_provider[table_index] = !seen_one;
+      saturated[table_index] = trn_taken ? &hit_ctr[table_index*3+:3] : ~|hit_ctr[table_index*3+:3];
     end
   end
 
-  // Compute the new rows
+  wire [1:0] bim_ctr = trn_bim_data[trn_off*2+:2];
+  wire provider_found = |hit;
+  wire provider_taken = provider_found ? |(provider & hit_msb) : bim_ctr[1];
+  wire alt_taken = |alternate ? |(alternate & hit_msb) : bim_ctr[1];
+  wire mispredict = provider_taken != trn_taken;
+  wire bim_saturated = trn_taken ? &bim_ctr : ~|bim_ctr;
+
+  // Pick the lowest table above the provider with a slot whose useful bit is
+  // clear, and in it an invalid slot first, then the lower slot
+  reg [TABLES-1:0] can_allocate;
+  reg [TABLES-1:0] allocate;
+  reg [TABLES-1:0] victim;
+  reg [1:0] free;
+  reg [1:0] empty;
+  reg lower_found;
+
+  always @* begin
+    lower_found = 1'b0;
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      free = ~trn_useful[table_index*2+:2];
+      empty = free & ~{trn_tag_data[table_index*32+SLOT_BITS], trn_tag_data[table_index*32]};
+      victim[table_index] = empty[0] ? 1'b0 : empty[1] ? 1'b1 : !free[0];
+      can_allocate[table_index] = above_provider[table_index] && |free;
+      allocate[table_index] = can_allocate[table_index] && !lower_found;
+      lower_found = lower_found || can_allocate[table_index];
+    end
+  end
+
+  wire allocated = |can_allocate;
+
+  // Find the rows with a useful bit set
+  reg [TABLES-1:0] reset_needed;
+
+  always @* begin
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      reset_needed[table_index] = |trn_useful[table_index*2+:2];
+    end
+  end
+
+  // Decide what changes. Without a BTB way only the bimodal counter of a
+  // conditional exit can move.
+  wire trn_full = trn_cond && btb_trn_hit;
+  wire bim_change = trn_cond && (btb_trn_hit ? !provider_found && !bim_saturated :
+      trn_taken && bim_ctr != 2'd2);
+  wire [TABLES-1:0] provider_step = provider & ~saturated;
+  wire [TABLES-1:0] provider_useful = provider & {TABLES{alt_taken != provider_taken}};
+  wire [TABLES-1:0] useful_reset = {TABLES{mispredict && !allocated}} & above_provider;
+  wire [TABLES-1:0] tag_change = {TABLES{trn_full}} &
+      (provider_step | ({TABLES{mispredict}} & allocate));
+  wire [TABLES-1:0] useful_change = {TABLES{trn_full}} &
+      ((provider_useful & ~(hit_useful ^ {TABLES{mispredict}})) | (useful_reset & reset_needed));
+
+  // Compute the new rows, written only where a change flag is set
+  reg [1:0] new_bim_ctr;
   reg [31:0] new_bim;
   reg [TABLES*32-1:0] new_tag;
   reg [TABLES*2-1:0] new_useful;
-  reg allocated;
-  reg [1:0] free;
-  reg [1:0] empty;
-  reg victim;
-
-  wire [2:0] provider_ctr = hit_ctr[provider*3+:3];
-  wire provider_slot = hit_slot[provider];
-  wire mispredict = provider_taken != trn_taken;
+  reg [2:0] new_ctr;
 
   always @* begin
+    if (!btb_trn_hit) new_bim_ctr = 2'd2;
+    else if (trn_taken) new_bim_ctr = bim_ctr + 2'd1;
+    else new_bim_ctr = bim_ctr - 2'd1;
     new_bim = trn_bim_data;
+    new_bim[trn_off*2+:2] = new_bim_ctr;
+
     new_tag = trn_tag_data;
     new_useful = trn_useful;
-    allocated = 1'b0;
-    free = 2'b00;
-    empty = 2'b00;
-    victim = 1'b0;
-
-    if (trn_cond && !btb_trn_hit) begin
-      // No BTB way: a taken exit starts its counter weakly taken
-      if (trn_taken) new_bim[trn_off*2+:2] = 2'd2;
-    end else if (trn_cond) begin
-      // Move the provider's counter
-      if (provider_found) begin
-        if (trn_taken && provider_ctr != 3'd7) begin
-          new_tag[provider*32+provider_slot*SLOT_BITS+13+:3] = provider_ctr + 3'd1;
-        end else if (!trn_taken && provider_ctr != 3'd0) begin
-          new_tag[provider*32+provider_slot*SLOT_BITS+13+:3] = provider_ctr - 3'd1;
-        end
+    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
+      new_ctr = trn_taken ? hit_ctr[table_index*3+:3] + 3'd1 : hit_ctr[table_index*3+:3] - 3'd1;
+      if (allocate[table_index]) begin
+        new_tag[table_index*32+victim[table_index]*SLOT_BITS+:SLOT_BITS] = {
+          trn_taken ? 3'd4 : 3'd3, trn_off, trn_tag[table_index*TAG_W+:TAG_W], 1'b1
+        };
       end else begin
-        if (trn_taken && bim_ctr != 2'd3) new_bim[trn_off*2+:2] = bim_ctr + 2'd1;
-        else if (!trn_taken && bim_ctr != 2'd0) new_bim[trn_off*2+:2] = bim_ctr - 2'd1;
+        new_tag[table_index*32+hit_slot[table_index]*SLOT_BITS+13+:3] = new_ctr;
       end
-
-      // Train the provider's useful bit where the alternate disagrees
-      if (provider_found && alt_taken != provider_taken) begin
-        new_useful[provider*2+provider_slot] = !mispredict;
-      end
-
-      // Allocate above a wrong provider in the lowest table with a free slot
-      if (mispredict) begin
-        for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-          if ((!provider_found || table_index > provider) && !allocated) begin
-            free   = ~trn_useful[table_index*2+:2];
-            empty  = free & ~{trn_tag_data[table_index*32+SLOT_BITS], trn_tag_data[table_index*32]};
-            victim = empty[0] ? 1'b0 : empty[1] ? 1'b1 : !free[0];
-            if (|free) begin
-              allocated = 1'b1;
-              new_tag[table_index*32+victim*SLOT_BITS+:SLOT_BITS] = {
-                trn_taken ? 3'd4 : 3'd3, trn_off, trn_tag[table_index*TAG_W+:TAG_W], 1'b1
-              };
-              new_useful[table_index*2+victim] = 1'b0;
-            end
-          end
-        end
-        if (!allocated) begin
-          for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-            if (!provider_found || table_index > provider) begin
-              new_useful[table_index*2+:2] = 2'b00;
-            end
-          end
-        end
+      if (useful_reset[table_index]) begin
+        new_useful[table_index*2+:2] = 2'b00;
+      end else begin
+        new_useful[table_index*2+hit_slot[table_index]] = !mispredict;
       end
     end
   end
@@ -256,19 +271,7 @@ module af_tage #(
     else if (trn_valid && trn_cond) count_reg <= count_reg + 1'b1;
   end
 
-  // Compare the new rows with the rows read
-  wire bim_change = new_bim != trn_bim_data;
-  reg [TABLES-1:0] tag_change;
-  reg [TABLES-1:0] useful_change;
-
-  always @* begin
-    for (table_index = 0; table_index < TABLES; table_index = table_index + 1) begin
-      tag_change[table_index] = new_tag[table_index*32+:32] != trn_tag_data[table_index*32+:32];
-      useful_change[table_index] = new_useful[table_index*2+:2] != trn_useful[table_index*2+:2];
-    end
-  end
-
-  // Hold the result until its write
+  // Register the new rows
   always @(posedge clk) begin
     if (trn_valid) begin
       hold_bank_reg <= trn_bank;
@@ -303,13 +306,13 @@ module af_tage #(
       |hold_useful_change_reg || hold_clear_reg;
 
   // Show the writes, the walk's included
-  assign bim_wr_en = walk_valid ? 2'b11 : bank_write & {2{hold_bim_change_reg}};
-  assign bim_wr_row = walk_valid ? {1'b0, walk_row} : hold_bim_row_reg;
-  assign bim_wr_data = walk_valid ? 32'd0 : hold_bim_data_reg;
-  assign tag_wr_en = walk_valid ? {2 * TABLES{1'b1}} :
+  assign bim_wr_en = walk ? 2'b11 : bank_write & {2{hold_bim_change_reg}};
+  assign bim_wr_row = walk ? {1'b0, walk_row} : hold_bim_row_reg;
+  assign bim_wr_data = walk ? 32'd0 : hold_bim_data_reg;
+  assign tag_wr_en = walk ? {2 * TABLES{1'b1}} :
       {tag_write & {TABLES{hold_bank_reg}}, tag_write & {TABLES{!hold_bank_reg}}};
-  assign tag_wr_row = walk_valid ? {TABLES{walk_row}} : hold_tag_row_reg;
-  assign tag_wr_data = walk_valid ? {TABLES * 32{1'b0}} : hold_tag_data_reg;
+  assign tag_wr_row = walk ? {TABLES{walk_row}} : hold_tag_row_reg;
+  assign tag_wr_data = walk ? {TABLES * 32{1'b0}} : hold_tag_data_reg;
   assign useful_wr_en = {
     useful_write & {TABLES{hold_bank_reg}}, useful_write & {TABLES{!hold_bank_reg}}
   };
