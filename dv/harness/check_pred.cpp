@@ -60,7 +60,7 @@ struct Sample {
   bool ovr_taken;
   uint64_t ovr_target;
   uint32_t ovr_meta;
-  unsigned upd_valid;
+  unsigned upd_valid, upd_skip;
   UpdateRecord records[2];
   unsigned upd_take;
   unsigned l0_req;
@@ -123,7 +123,7 @@ class PredCheck : public TbCheck {
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
-    quiet_passed_ = quiet_records_ = 0;
+    quiet_passed_ = quiet_records_ = target_reads_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
@@ -139,13 +139,14 @@ class PredCheck : public TbCheck {
   }
 
   std::string summary() override {
-    char text[560];
+    char text[640];
     snprintf(text, sizeof text,
              "prediction: %lu entries compared (%lu pairs), %lu port-1 and %lu port-2 L0 hits, %lu L0 writes "
-             "(%lu allocations), %lu restarts, %lu checkpoints, %lu P1 writes with CTRL bit 1 set, %lu entries "
+             "(%lu allocations), %lu single-entry reads of port 1's target, %lu restarts, %lu checkpoints, "
+             "%lu P1 writes with CTRL bit 1 set, %lu entries "
              "verified (%lu QUIET), %lu overrides, %lu trainings (%lu records skipped, %lu records QUIET), %lu "
              "table writes",
-             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_,
+             compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, target_reads_, restarts_, checkpoints_,
              dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
              table_writes_);
     return text;
@@ -166,6 +167,7 @@ class PredCheck : public TbCheck {
       pending_count_ = 0;
       expected_ = Expected();
       trainer_ = Trainer();
+      trainer_free_from_ = 0;
       walk_rows_ = 0;
       have_previous_ = false;
       tracking_ = false;
@@ -198,7 +200,7 @@ class PredCheck : public TbCheck {
   unsigned long cycle_ = 0, polls_ = 0, calls_ = 0;
   bool in_reset_ = true;
   unsigned long compared_ = 0, pairs_ = 0, writes_ = 0, allocs_ = 0, restarts_ = 0, checkpoints_ = 0;
-  unsigned long quiet_passed_ = 0;
+  unsigned long quiet_passed_ = 0, target_reads_ = 0;
   unsigned long dual_disabled_ = 0, verified_ = 0, overrides_ = 0, trainings_ = 0, table_writes_ = 0, skipped_ = 0;
   bool slot_written_[kFtqSlots] = {};
   unsigned walk_rows_ = 0;
@@ -213,6 +215,7 @@ class PredCheck : public TbCheck {
   unsigned pending_count_ = 0;
   Expected expected_;
   Trainer trainer_;
+  unsigned long trainer_free_from_ = 0;
   Sample previous_;
   bool have_previous_ = false;
 
@@ -348,6 +351,22 @@ class PredCheck : public TbCheck {
         return 0;
       }
     }
+
+    // The other bank is read with port 1's target block also when no pair forms
+    const uint64_t target_block = block_of(expected[0].target);
+    const unsigned target_bank = unsigned(target_block & 1);
+    if (count == 1 && (expected[0].meta & 1) && expected[0].op != kRasPop &&
+        target_bank != unsigned(block_of(expected[0].start_pc) & 1) &&
+        (!((sample.rd_en >> target_bank) & 1) || sample.rd_block[target_bank] != target_block ||
+         sample.rd_hist[target_bank] != expected[0].hist)) {
+      fail("P1 table read of port 1's target at index " + num(tail) + ": expected bank " + num(target_bank) +
+           " block " + hex(target_block) + " history " + hex(expected[0].hist) + ", seen enable " +
+           num(sample.rd_en) + " block " + hex(sample.rd_block[target_bank]) + " history " +
+           hex(sample.rd_hist[target_bank]));
+      return 0;
+    }
+    target_reads_ += count == 1 && (expected[0].meta & 1) && expected[0].op != kRasPop &&
+                     target_bank != unsigned(block_of(expected[0].start_pc) & 1);
 
     for (unsigned i = 0; i < count; i++) {
       Pending &pending = pending_next_[i];
@@ -520,7 +539,18 @@ class PredCheck : public TbCheck {
     for (unsigned i = 0; i < 2; i++) {
       if (!((sample.upd_valid >> i) & 1)) continue;
       offered[i] = training_request(sample.records[i]);
-      skipped[i] = training_skipped(sample.records[i]);
+
+      // Skip rule with the QUIET that the model gave the record's entry
+      UpdateRecord judged = sample.records[i];
+      const Tracked &entry = tracked_[pointer(head_ + i)];
+      if (tracking_ && i < live() && entry.settled)
+        judged.meta = (judged.meta & ~kMetaQuiet) | (entry.quiet ? kMetaQuiet : 0);
+      skipped[i] = training_skipped(judged);
+      if (bool((sample.upd_skip >> i) & 1) != skipped[i]) {
+        fail("ftq_upd_skip of record " + num(i) + ": expected " + num(skipped[i]) + ", seen " +
+             num((sample.upd_skip >> i) & 1) + " for " + sample.records[i].str());
+        return;
+      }
     }
     const bool first_change = model_.l0.would_change(offered[0]);
     if (sample.walk_valid && sample.upd_take) {
@@ -537,8 +567,16 @@ class PredCheck : public TbCheck {
            " or record 1 needs training");
       return;
     }
-    if ((sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
+    if (!sample.walk_valid && (sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
       fail("update record 0 needs no training and is not taken");
+      return;
+    }
+
+    // The trainer starts a record in the cycle after it let the one before go
+    const bool trainer_free = !trainer_.active && cycle_ >= trainer_free_from_;
+    if (!sample.walk_valid && (sample.upd_valid & 1) && !skipped[0] && trainer_free && sample.upd_take == 0) {
+      fail("update record 0 needs training, the trainer is free and the record is not taken: " +
+           sample.records[0].str());
       return;
     }
     if (both && sample.upd_take == 1) {
@@ -552,8 +590,9 @@ class PredCheck : public TbCheck {
       if (!error_.empty()) return;
       if (skipped[i]) {
         skipped_++;
-      } else if (trainer_.active) {
-        fail("record taken for training while the record before it trains: " + record.str());
+      } else if (!trainer_free) {
+        fail("record taken for training while the record before it trains or in the cycle it is let go: " +
+             record.str());
         return;
       } else {
         trainer_ = Trainer();
@@ -562,7 +601,7 @@ class PredCheck : public TbCheck {
       }
 
       // Committed return stack
-      const unsigned op = ras_op(record.kind, record.taken);
+      const unsigned op = ras_op(record.pred_kind, record.pred_taken);
       const uint64_t address = block_pc(block_of(record.start_pc), record.off) + 2 * record.hw_len;
       const unsigned seen_op = sample.cmt_op[i];
       if (seen_op != op || (op == kRasPush && (sample.cmt_addr[i] & kPcMask) != (address & kPcMask))) {
@@ -647,6 +686,7 @@ class PredCheck : public TbCheck {
       if (!trainer_.write.any()) {
         model_.tables.write(trainer_.write);
         trainer_ = Trainer();
+        trainer_free_from_ = cycle_ + 2;
       }
     }
 
@@ -734,6 +774,7 @@ class PredCheck : public TbCheck {
     model_.tables.write(write);
     table_writes_++;
     trainer_ = Trainer();
+    trainer_free_from_ = cycle_ + 1;
   }
 
   void restart(const Sample &sample) {
@@ -783,7 +824,7 @@ L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const
 
 }  // namespace
 
-extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
+extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_skip, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
   Sample sample;
   sample.rst_n = rst_n;
   sample.reset_pc = bits(reset_pc, 0, 39);
@@ -826,6 +867,7 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
   sample.ovr_target = bits(bpu_ovr_target, 0, 39);
   sample.ovr_meta = uint32_t(bits(bpu_ovr_meta, 0, 32));
   sample.upd_valid = unsigned(bits(ftq_upd_valid, 0, 2));
+  sample.upd_skip = unsigned(bits(ftq_upd_skip, 0, 2));
   for (unsigned i = 0; i < 2; i++)
     if ((sample.upd_valid >> i) & 1) sample.records[i] = UpdateRecord::unpack(ftq_upd_rec, i * kUpdateBits);
   sample.upd_take = unsigned(bits(bpu_upd_take, 0, 2));
