@@ -127,9 +127,8 @@ test-l0: $(addprefix $(L0_DIR)/,$(addsuffix /tb_l0_btb,$(L0_BUILDS)))
 # Direction predictor and return stack unit testbenches, from a random start
 # state. A case listed in TAGE_KNOWN or RAS_KNOWN is printed as KNOWN and not
 # counted; each is in its README's known issues.
-#   reset_inputs: the clear walk writes the RAMs while rst_n is low
 TAGE_SEEDS ?= 1 2 3
-TAGE_KNOWN ?= reset_inputs
+TAGE_KNOWN ?=
 RAS_SEEDS  ?= 1 2 3
 RAS_KNOWN  ?=
 
