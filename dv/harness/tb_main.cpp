@@ -607,7 +607,7 @@ int main(int argc, char **argv) {
                                          : figure.at_most  ? figure.value <= figure.limit
                                                            : figure.value >= figure.limit);
     char value[64];
-    snprintf(value, sizeof value, figure.measured ? "%.2f" : "not measured", figure.value);
+    snprintf(value, sizeof value, !figure.measured ? "not measured" : figure.at_most ? "%.0f" : "%.2f", figure.value);
     char limit[64];
     snprintf(limit, sizeof limit, figure.above_zero ? "above 0" : figure.at_most ? "at most %.0f" : "%.1f",
              figure.limit);
