@@ -12,6 +12,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
 TOP_L0_PROGS := l0_loops l0_chain l0_stale
 TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
+TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr
 TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1 ovr_first boot_walk
 TOP_MEASURE  ?= perf_taken perf_uops
@@ -32,8 +33,9 @@ SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(risc
 # six builds running every program, make top-test took 363 s to 417 s of runs
 # on two cores, above the five-minute budget, so each build was trimmed to the
 # programs that its option changes. The main-predictor programs
-# (TOP_BPU_PROGS) run in every build but COARSE_REPLACE_EN=0, whose option
-# touches only the micro-op cache replacement.
+# (TOP_BPU_PROGS) run in the default, no_uc and no_dual builds. The ITLB
+# builds run only ovr_first and boot_walk, whose first-entry overrides and
+# restarts the ITLB latency moves, and no_coarse runs none of them.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -48,8 +50,8 @@ TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
 TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
 TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
-TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
-TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS),$(TOP_PROGS))
+TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
+TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
 TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS),$(TOP_PROGS))
 TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS),$(TOP_PROGS))
 TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS),$(TOP_PROGS))
