@@ -144,6 +144,8 @@ module af_ifu #(
   wire [2*`AF_HIST_W-1:0] bpu_wr_hist;
   wire [2*`AF_RAS_CKPT_W-1:0] bpu_wr_ras;
   wire [1:0]              bpu_verify;
+  wire [1:0]              bpu_verify_quiet;
+  wire                    bpu_walk;
   wire                    bpu_ovr_valid;
   wire [PTR_W-1:0]            bpu_ovr_idx;
   wire [3:0]              bpu_ovr_end_off;
@@ -319,6 +321,8 @@ module af_ifu #(
       .bpu_wr_hist    (bpu_wr_hist),
       .bpu_wr_ras     (bpu_wr_ras),
       .bpu_verify     (bpu_verify),
+      .bpu_verify_quiet(bpu_verify_quiet),
+      .bpu_walk       (bpu_walk),
       .bpu_ovr_valid  (bpu_ovr_valid),
       .bpu_ovr_idx    (bpu_ovr_idx),
       .bpu_ovr_end_off(bpu_ovr_end_off),
@@ -359,6 +363,8 @@ module af_ifu #(
       .bpu_wr_hist       (bpu_wr_hist),
       .bpu_wr_ras        (bpu_wr_ras),
       .bpu_verify        (bpu_verify),
+      .bpu_verify_quiet  (bpu_verify_quiet),
+      .bpu_walk          (bpu_walk),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
       .bpu_ovr_end_off   (bpu_ovr_end_off),
@@ -412,6 +418,7 @@ module af_ifu #(
       .bpu_wr_end_off    (bpu_wr_end_off),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
+      .bpu_ovr_end_off   (bpu_ovr_end_off),
       .fetch_uc_valid    (fetch_uc_valid),
       .uc_fetch_ready    (uc_fetch_ready),
       .fetch_uc_pc       (fetch_uc_pc),
@@ -502,6 +509,7 @@ module af_ifu #(
       .rs_valid         (rs_valid),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
+      .bpu_ovr_end_off  (bpu_ovr_end_off),
       .ic_pd_valid      (ic_pd_valid),
       .pd_ic_ready      (pd_ic_ready),
       .ic_pd_data       (ic_pd_data),
@@ -571,6 +579,9 @@ module af_ifu #(
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
+      .bpu_ovr_end_off  (bpu_ovr_end_off),
+      .bpu_ovr_taken    (bpu_ovr_taken),
+      .bpu_ovr_target   (bpu_ovr_target),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
       .uq_dec_take      (uq_dec_take),
