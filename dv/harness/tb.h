@@ -343,6 +343,7 @@ class BackEnd {
   unsigned walk_flushes_ = 0;
   uint64_t walk_flush_at_[3] = {0, 0, 0};
   uint64_t walk_flush_target_[3] = {0, 0, 0};
+  unsigned walk_flush_priv_[3] = {3, 3, 3};
 
   std::deque<RegOp> reg_queue_;
   bool reg_wait_ = false;

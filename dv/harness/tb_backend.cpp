@@ -101,8 +101,9 @@ void BackEnd::reset(uint64_t cycle) {
   first_open_ = false;
 
   // Boot flushes of a walk program. A harsh run presents three during the
-  // clear walk, and only the last one names the program's entry, because a
-  // flush during the walk only replaces the start address. Any other run
+  // clear walk, and only the last one names the program's entry and machine
+  // level, because a flush during the walk only replaces the start address
+  // and the privilege level. Any other run
   // presents one in the first cycle after the walk.
   walk_flushes_ = 0;
   if (config_.walk && boot_target_) {
@@ -112,10 +113,14 @@ void BackEnd::reset(uint64_t cycle) {
       walk_flush_at_[2] = cycle + (rng_.chance(0.5) ? WALK_CYCLES - 1 : rng_.range(201, WALK_CYCLES - 2));
       walk_flush_target_[0] = walk_flush_target_[1] = 0;
       walk_flush_target_[2] = boot_target_;
+      walk_flush_priv_[0] = 1;
+      walk_flush_priv_[1] = 0;
+      walk_flush_priv_[2] = 3;
       walk_flushes_ = 3;
     } else {
       walk_flush_at_[0] = cycle + WALK_CYCLES;
       walk_flush_target_[0] = boot_target_;
+      walk_flush_priv_[0] = 3;
       walk_flushes_ = 1;
     }
   }
@@ -135,7 +140,7 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
     top->flush_kind = FLUSH_TRAP;
     top->flush_ftq_idx = 0;
     top->flush_target = walk_flush_target_[i] & PC_MASK;
-    top->flush_priv = 3;
+    top->flush_priv = walk_flush_priv_[i];
     lat_active_ = true;
     lat_boot_ = true;
     lat_start_ = cycle;
