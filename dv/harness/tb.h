@@ -260,6 +260,10 @@ class BackEnd {
   // P2 overrides, and those of the first entry after a restart by the path
   // that its first lookup chose
   unsigned overrides = 0, first_overrides_uc = 0, first_overrides_decode = 0;
+
+  // First-entry overrides after restarts to the addresses that a program names
+  // through af_first_ovr_at_NAME symbols
+  std::map<uint64_t, unsigned> first_override_targets;
   uint64_t last_uc_offer = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);
@@ -336,6 +340,7 @@ class BackEnd {
   bool first_open_ = false;
   unsigned first_idx_ = 0;
   uint64_t first_cycle_ = 0;
+  uint64_t first_target_ = 0;
   UcClass first_uc_ = UC_NONE;
   uint64_t first_uc_cycle_ = 0;
 

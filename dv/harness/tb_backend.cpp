@@ -645,6 +645,7 @@ void BackEnd::note_override(const PerfSample &sample, uint64_t cycle) {
     first_idx_ = (sample.restart_idx + (sample.restart_flush ? 0 : 1)) & 31;
     first_cycle_ = cycle;
     first_uc_ = UC_NONE;
+    first_target_ = presented_ ? pending_.target & PC_MASK : ~0ull;
     return;
   }
   if (!first_open_) return;
@@ -658,6 +659,8 @@ void BackEnd::note_override(const PerfSample &sample, uint64_t cycle) {
   }
   if ((sample.ovr_valid & 1) && (sample.ovr_idx & 31) == first_idx_) {
     (first_uc_ == UC_HIT ? first_overrides_uc : first_overrides_decode)++;
+    auto target = first_override_targets.find(first_target_);
+    if (target != first_override_targets.end()) target->second++;
     first_open_ = false;
   }
 

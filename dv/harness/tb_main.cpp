@@ -213,6 +213,8 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       perf.taken_loop = true;
       perf.taken_head = symbol.second & PC_MASK;
     }
+    if (symbol.first.compare(0, 16, "af_first_ovr_at_") == 0)
+      backend.first_override_targets[symbol.second & PC_MASK] = 0;
     if (symbol.first.compare(0, 13, "af_perf_uops_") == 0) {
       Kernel kernel;
       kernel.name = symbol.first.substr(13);
@@ -385,6 +387,9 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                                                    {"first_ovr_dec", backend.first_overrides_decode}};
   for (const auto &count : counts)
     if (program.symbols.count("af_cover_" + count.first)) result.covers[count.first] = count.second;
+  for (const auto &symbol : program.symbols)
+    if (symbol.first.compare(0, 16, "af_first_ovr_at_") == 0)
+      result.covers[symbol.first.substr(3)] = backend.first_override_targets[symbol.second & PC_MASK];
   if (config.measure) measure_figures(config, perf, sample, result.figures);
   for (TbCheck *check : tb_checks()) {
     const std::string line = check->summary();
@@ -630,10 +635,11 @@ int main(int argc, char **argv) {
   }
 
   // Cover points, summed over the runs of the programs that ask for them. All
-  // but first_ovr_dec need the micro-op cache.
+  // but first_ovr_dec and first_ovr_at_NAME need the micro-op cache.
   for (const auto &cover : covers) {
     printf("cover %s: %u\n", cover.first.c_str(), cover.second);
-    if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec") continue;
+    if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec" && cover.first.compare(0, 13, "first_ovr_at_") != 0)
+      continue;
     if (cover.second) {
       passed++;
     } else if (known.count("cover:" + cover.first)) {

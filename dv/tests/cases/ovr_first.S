@@ -169,4 +169,10 @@ p2_next:
   .globl af_cover_first_ovr_dec
   .set af_cover_first_ovr_dec, 1
 
+  // Asks for first-entry overrides at both successors of the second phase
+  .globl af_first_ovr_at_illegal
+  .set af_first_ovr_at_illegal, p2_taken
+  .globl af_first_ovr_at_straddle
+  .set af_first_ovr_at_straddle, p2_fall
+
 TEST_END
