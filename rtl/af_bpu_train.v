@@ -6,10 +6,11 @@ module af_bpu_train (
     input wire clk,
     input wire rst_n,
     input wire walk_done,
-    input wire restart_due,
+    input wire p1_must_run,
 
     // Update records
     input wire [1:0] ftq_upd_valid,
+    input wire [1:0] ftq_upd_skip,
     input wire [2*`AF_UPD_W-1:0] ftq_upd_rec,
     output wire [1:0] bpu_upd_take,
 
@@ -81,7 +82,6 @@ module af_bpu_train (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [UPD_W-1:0] rec = ftq_upd_rec[u*UPD_W+:UPD_W];
       wire [PC_W-1:0] start_pc = rec[`AF_UPD_START_PC];
-      wire [META_W-1:0] meta = rec[`AF_UPD_META];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [BLOCK_W-1:0] block = start_pc[PC_W-1:BLOCK_LSB];
       wire taken = rec[`AF_UPD_TAKEN];
@@ -110,15 +110,15 @@ module af_bpu_train (
       assign l0_upd_target[u*PC_W+:PC_W] = taken ? rec[`AF_UPD_TARGET] :
           {block + 1'b1, {BLOCK_LSB{1'b0}}};
 
-      // Skip a quiet record whose resolved exit is the predicted one
-      wire pred_taken = rec[`AF_UPD_PRED_TAKEN];
-      wire same_exit = taken == pred_taken && (!taken || (kind == rec[`AF_UPD_PRED_KIND] &&
-          rec[`AF_UPD_TARGET] == rec[`AF_UPD_PRED_TARGET] && taken_end == rec[`AF_UPD_END_OFF]));
-      assign need[u] = !(meta[`AF_META_QUIET] && same_exit);
+      // Train the main tables unless the FTQ marked the record skipped
+      assign need[u] = !ftq_upd_skip[u];
 
-      // Name the committed return-stack operation
-      assign is_call[u] = taken && kind == `AF_KIND_CALL;
-      assign is_ret[u] = taken && kind == `AF_KIND_RET;
+      // Name the committed return-stack operation from the FTQ's exit, which
+      // a redirect has set to the resolved one
+      wire pred_taken = rec[`AF_UPD_PRED_TAKEN];
+      wire [KIND_W-1:0] pred_kind = rec[`AF_UPD_PRED_KIND];
+      assign is_call[u] = pred_taken && pred_kind == `AF_KIND_CALL;
+      assign is_ret[u] = pred_taken && pred_kind == `AF_KIND_RET;
       assign push_pc[u*PC_W+:PC_W] = {block, off, 1'b0} + {{(PC_W - HW_LEN_W - 1) {1'b0}}, hw_len, 1'b0};
     end
   endgenerate
@@ -167,8 +167,9 @@ module af_bpu_train (
   wire need_any = btb_wr_need || tage_wr_need || itt_wr_need;
   wire waiting = state_reg == ST_READ || (state_reg == ST_WRITE && need_any);
   // Never force the first pair after a restart, because fetch control starts
-  // that entry itself as soon as the FTQ has room
-  assign trn_force = waiting && wait_reg >= FORCE_WAIT && !restart_due;
+  // that entry itself as soon as the FTQ has room, nor P1's pair in an
+  // override's cycle
+  assign trn_force = waiting && wait_reg >= FORCE_WAIT && !p1_must_run;
   wire bank_ok = trn_force || !p1_reads[block_reg[0]];
   wire read_go = state_reg == ST_READ && bank_ok;
   wire write_go = state_reg == ST_WRITE && need_any && bank_ok;
