@@ -22,6 +22,7 @@ using namespace afref;
 // Cycles of a run after which a monitor that never reported is taken as not bound
 constexpr unsigned kMonitorGrace = 200;
 constexpr unsigned kWalkRows = 256;
+constexpr unsigned kIttRows = 128;
 
 uint64_t bits(const svBitVecVal *vector, unsigned low, unsigned width) {
   uint64_t value = 0;
@@ -53,13 +54,13 @@ struct Sample {
   unsigned ftq_rs_ras;
   unsigned wr_valid;
   FtqWrite written[2];
-  unsigned verify;
+  unsigned verify, verify_quiet;
   bool ovr_valid;
   unsigned ovr_idx, ovr_end_off, ovr_kind;
   bool ovr_taken;
   uint64_t ovr_target;
   uint32_t ovr_meta;
-  unsigned upd_valid;
+  unsigned upd_valid, upd_skip;
   UpdateRecord records[2];
   unsigned upd_take;
   unsigned l0_req;
@@ -100,12 +101,14 @@ struct Pending {
 // Override or verify count that P2 registered for the next cycle
 struct Expected {
   bool valid = false;
-  unsigned verify = 0;
+  unsigned verify = 0, verify_quiet = 0;
   bool override = false;
   unsigned idx = 0;
   Verdict verdict;
   uint32_t meta = 0;
   std::string decision;
+  unsigned first = 0;
+  std::string passed;
 };
 
 class PredCheck : public TbCheck {
@@ -120,6 +123,7 @@ class PredCheck : public TbCheck {
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
+    quiet_passed_ = quiet_records_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
@@ -135,13 +139,15 @@ class PredCheck : public TbCheck {
   }
 
   std::string summary() override {
-    char text[480];
+    char text[560];
     snprintf(text, sizeof text,
              "prediction: %lu entries compared (%lu pairs), %lu port-1 and %lu port-2 L0 hits, %lu L0 writes "
              "(%lu allocations), %lu restarts, %lu checkpoints, %lu P1 writes with CTRL bit 1 set, %lu entries "
-             "verified, %lu overrides, %lu trainings (%lu records skipped), %lu table writes",
+             "verified (%lu QUIET), %lu overrides, %lu trainings (%lu records skipped, %lu records QUIET), %lu "
+             "table writes",
              compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, restarts_, checkpoints_,
-             dual_disabled_, verified_, overrides_, trainings_, skipped_, table_writes_);
+             dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
+             table_writes_);
     return text;
   }
 
@@ -160,16 +166,23 @@ class PredCheck : public TbCheck {
       pending_count_ = 0;
       expected_ = Expected();
       trainer_ = Trainer();
+      trainer_free_from_ = 0;
       walk_rows_ = 0;
       have_previous_ = false;
+      tracking_ = false;
+      head_ = end_ = 0;
+      restart_seen_ = false;
       in_reset_ = false;
     }
+    truncate(sample);
     walk(sample);
     check_presented(sample);
     const unsigned count = compare_writes(sample);
     decide(sample, count);
-    train(sample);
+
+    // Apply the restore ahead of the slots that the cycle's committed calls free
     if (sample.rs_valid) restart(sample);
+    train(sample);
     previous_ = sample;
     have_previous_ = true;
   }
@@ -186,6 +199,7 @@ class PredCheck : public TbCheck {
   unsigned long cycle_ = 0, polls_ = 0, calls_ = 0;
   bool in_reset_ = true;
   unsigned long compared_ = 0, pairs_ = 0, writes_ = 0, allocs_ = 0, restarts_ = 0, checkpoints_ = 0;
+  unsigned long quiet_passed_ = 0;
   unsigned long dual_disabled_ = 0, verified_ = 0, overrides_ = 0, trainings_ = 0, table_writes_ = 0, skipped_ = 0;
   bool slot_written_[kFtqSlots] = {};
   unsigned walk_rows_ = 0;
@@ -200,6 +214,7 @@ class PredCheck : public TbCheck {
   unsigned pending_count_ = 0;
   Expected expected_;
   Trainer trainer_;
+  unsigned long trainer_free_from_ = 0;
   Sample previous_;
   bool have_previous_ = false;
 
@@ -218,12 +233,27 @@ class PredCheck : public TbCheck {
         fail("P1 runs after " + num(walk_rows_) + " rows of the clear walk, expected " + num(kWalkRows));
       return;
     }
-    if (sample.walk_row != walk_rows_) fail("clear walk row " + num(sample.walk_row) + ", expected " + num(walk_rows_));
-    bool zero = sample.bim_data == 0 && sample.itt_data == 0;
+    const unsigned row = walk_rows_;
+    if (sample.walk_row != row) fail("clear walk row " + num(sample.walk_row) + ", expected " + num(row));
+
+    // Every RAM row of both banks, the indirect table's 128 rows in the first half
+    const bool itt_row = row < kIttRows;
+    bool zero = sample.bim_data == 0 && (!itt_row || sample.itt_data == 0);
     for (unsigned i = 0; i < 9; i++) zero = zero && sample.btb_data[i] == 0;
-    for (unsigned t = 0; t < 4; t++) zero = zero && sample.tag_data[t] == 0;
-    if (sample.btb_en != 3 || sample.bim_en != 3 || sample.tag_en != 0xff || sample.itt_en != 3 || !zero)
-      fail("clear walk row " + num(sample.walk_row) + " does not write zeros into every RAM of both banks");
+    bool rows = sample.btb_set == (row & 0xff) && sample.bim_row == (row & 0xff) && (!itt_row || sample.itt_row == row);
+    for (unsigned t = 0; t < 4; t++) {
+      zero = zero && sample.tag_data[t] == 0;
+      rows = rows && sample.tag_row[t] == row;
+    }
+    const unsigned itt_en = itt_row ? 3 : 0;
+    if (sample.btb_en != 3 || sample.bim_en != 3 || sample.tag_en != 0xff || sample.itt_en != itt_en ||
+        sample.useful_en != 0 || !zero || !rows)
+      fail("clear walk row " + num(row) + ": expected enables BTB 3 bimodal 3 tagged ff useful 0 indirect " +
+           num(itt_en) + ", rows " + num(row & 0xff) + " " + num(row & 0xff) + " " + num(row) +
+           (itt_row ? " " + num(row) : std::string()) + " and zero data, seen enables " + num(sample.btb_en) + " " +
+           num(sample.bim_en) + " " + hex(sample.tag_en) + " " + hex(sample.useful_en) + " " + num(sample.itt_en) +
+           ", rows " + num(sample.btb_set) + " " + num(sample.bim_row) + " " + num(sample.tag_row[0]) + " " +
+           num(sample.itt_row) + (zero ? "" : ", data not zero"));
     walk_rows_++;
   }
 
@@ -238,6 +268,13 @@ class PredCheck : public TbCheck {
     }
     if (!sample.rs_valid && sample.verify != expected.verify)
       fail("bpu_verify: expected " + num(expected.verify) + ", seen " + num(sample.verify));
+
+    // QUIET of each passed entry, whose other bits are free
+    const unsigned passed_mask = (1u << expected.verify) - 1;
+    if (!sample.rs_valid && (sample.verify_quiet & passed_mask) != expected.verify_quiet)
+      fail("bpu_verify_quiet of " + num(expected.verify) + " passed entries from FTQ index " + num(expected.first) +
+           ": expected " + num(expected.verify_quiet) + ", seen " + num(sample.verify_quiet & passed_mask) +
+           " (decisions " + expected.passed + ")");
     if (sample.ovr_valid != expected.override) {
       fail("FTQ index " + num(expected.idx) + " override: expected " + num(expected.override) + ", seen " +
            num(sample.ovr_valid) + (expected.override ? " (decision " + expected.decision + ")" : std::string()));
@@ -341,38 +378,61 @@ class PredCheck : public TbCheck {
 
     bool overridden = false;
     if (!sample.rs_valid && !sample.ovr_valid && pending_count_) {
+      FtqWrite entries[2];
+      TableRows rows[2];
+      for (unsigned i = 0; i < pending_count_; i++) {
+        entries[i] = pending_[i].entry;
+        rows[i] = pending_[i].rows;
+        model_.tables.take_useful(rows[i]);
+      }
+      const PairVerdict result = verify_pair(model_.tables, entries, rows, pending_count_);
       Expected &expected = expected_;
       expected.valid = true;
-      for (unsigned i = 0; i < pending_count_ && !overridden; i++) {
-        const Pending &pending = pending_[i];
-        const FtqWrite &entry = pending.entry;
-        const Decision decision =
-            afref::decide(model_.tables, pending.rows, offset_of(entry.start_pc), entry.ras_top);
-        const Verdict verdict = compare(entry.start_pc, entry.end_off, entry.taken, entry.kind, entry.target, decision);
-        if (verdict.pass) {
-          expected.verify++;
-          verified_++;
-          continue;
-        }
+      expected.verify = result.verify;
+      expected.verify_quiet = result.verify_quiet;
+      expected.first = pending_[0].slot;
+      for (unsigned i = 0; i < result.verify; i++) settle(pending_[i].slot, (result.verify_quiet >> i) & 1);
+      for (unsigned i = 0; i < result.verify; i++) {
+        const FtqWrite &entry = entries[i];
+        expected.passed += (i ? "; " : "") +
+                           afref::decide(model_.tables, rows[i], offset_of(entry.start_pc), entry.ras_top).str();
+      }
+      verified_ += result.verify;
+      quiet_passed_ += __builtin_popcount(result.verify_quiet);
+      if (result.override) {
+        const FtqWrite &entry = entries[result.entry];
+        const Decision &decision = result.decision;
+        const Verdict &verdict = result.verdict;
         overridden = true;
         expected.override = true;
-        expected.idx = pending.slot;
+        expected.idx = pending_[result.entry].slot;
         expected.verdict = verdict;
-        expected.meta = (entry.meta & ~kMetaQuiet) | (decision.quiet ? kMetaQuiet : 0);
+        expected.meta = result.meta;
         expected.decision = decision.str();
+        settle(expected.idx, (result.meta & kMetaQuiet) != 0);
         pending_override_request_ = verdict.l0;
 
         // P1 restarts from the entry's checkpoints and its new exit
         const uint64_t exit = block_pc(block_of(entry.start_pc), decision.off);
         const unsigned op = ras_op(verdict.kind, verdict.taken);
-        model_.restore(verdict.target, entry.hist, entry.ras, exit, op, exit + 2 * decision.len, verdict.taken);
+        const uint64_t push = (exit + 2 * decision.len) & kPcMask;
+        if (!sample.fix_valid || sample.fix_ckpt != entry.ras || sample.fix_op != op ||
+            (op == kRasPush && sample.fix_addr != push))
+          fail("return-stack restore in P2 for the override of FTQ index " + num(expected.idx) +
+               ": expected checkpoint " + hex(entry.ras) + " operation " + num(op) + " address " + hex(push) +
+               ", seen valid " + num(sample.fix_valid) + " checkpoint " + hex(sample.fix_ckpt) + " operation " +
+               num(sample.fix_op) + " address " + hex(sample.fix_addr));
+        model_.restore(verdict.target, entry.hist, entry.ras, exit, op, push, verdict.taken);
       }
     }
+    if (!sample.rs_valid && !overridden && sample.fix_valid)
+      fail("return-stack restore with no restart and no override in P2, checkpoint " + hex(sample.fix_ckpt));
 
     pending_count_ = 0;
     if (sample.rs_valid || overridden) return;
     if (count) {
       model_.advance(written_, count, written_tail_);
+      track(written_tail_, count);
       for (unsigned i = 0; i < count; i++) {
         slot_written_[(written_tail_ + i) % kFtqSlots] = true;
         pending_[i] = pending_next_[i];
@@ -382,6 +442,74 @@ class PredCheck : public TbCheck {
   }
 
   L0Request pending_override_request_;
+
+  // QUIET that the FTQ must hold for each live entry, by six-bit FTQ pointer
+  struct Tracked {
+    uint64_t start_pc = 0;
+    bool settled = false, quiet = false;
+  };
+  Tracked tracked_[2 * kFtqSlots];
+  unsigned head_ = 0, end_ = 0;
+  bool tracking_ = false, restart_seen_ = false, restart_flush_ = false;
+  unsigned long quiet_records_ = 0;
+
+  static unsigned pointer(unsigned value) { return value & (2 * kFtqSlots - 1); }
+  unsigned live() const { return pointer(end_ - head_); }
+
+  // Entries P1 wrote and the model kept
+  void track(unsigned tail, unsigned count) {
+    if (!tracking_) {
+      head_ = end_ = tail;
+      tracking_ = true;
+    }
+    if (pointer(tail - head_) > live()) {
+      fail("FTQ write at pointer " + num(tail) + " outside the live entries " + num(head_) + " to " + num(end_));
+      return;
+    }
+    for (unsigned i = 0; i < count; i++) tracked_[pointer(tail + i)] = Tracked{written_[i].start_pc, false, false};
+    end_ = pointer(tail + count);
+  }
+
+  void settle(unsigned slot, bool quiet) {
+    tracked_[pointer(slot)].settled = true;
+    tracked_[pointer(slot)].quiet = quiet;
+  }
+
+  // Tail of the cycle after a restart: a redirect keeps entry k and clears its QUIET, a flush drops k
+  void truncate(const Sample &sample) {
+    if (!restart_seen_) return;
+    restart_seen_ = false;
+    if (!tracking_) return;
+    const unsigned tail = pointer(sample.ftq_tail);
+    if (pointer(tail - head_) > live()) {
+      fail("FTQ tail " + num(tail) + " after a restart lies outside the live entries " + num(head_) + " to " +
+           num(end_));
+      return;
+    }
+    end_ = tail;
+    if (!restart_flush_ && live()) tracked_[pointer(tail - 1)].quiet = false;
+  }
+
+  // Record at the head against the entry the model tracked there
+  void retire(const UpdateRecord &record) {
+    if (!tracking_) return;
+    if (!live()) {
+      fail("update record with no live FTQ entry: " + record.str());
+      return;
+    }
+    const Tracked &entry = tracked_[head_];
+    const bool quiet = (record.meta & kMetaQuiet) != 0;
+    if ((entry.start_pc & kPcMask) != (record.start_pc & kPcMask))
+      fail("update record of FTQ pointer " + num(head_) + ": expected start " + hex(entry.start_pc) + ", seen " +
+           record.str());
+    else if (!entry.settled)
+      fail("update record of FTQ pointer " + num(head_) + " before P2 passed or overrode it: " + record.str());
+    else if (quiet != entry.quiet)
+      fail("update record of FTQ pointer " + num(head_) + " QUIET: expected " + num(entry.quiet) + ", seen " +
+           num(quiet) + " for " + record.str());
+    quiet_records_ += quiet;
+    head_ = pointer(head_ + 1);
+  }
 
   // Record takes, L0 writes, the training of the main tables and the committed return stack
   void train(const Sample &sample) {
@@ -394,9 +522,24 @@ class PredCheck : public TbCheck {
     for (unsigned i = 0; i < 2; i++) {
       if (!((sample.upd_valid >> i) & 1)) continue;
       offered[i] = training_request(sample.records[i]);
-      skipped[i] = training_skipped(sample.records[i]);
+
+      // Skip rule with the QUIET that the model gave the record's entry
+      UpdateRecord judged = sample.records[i];
+      const Tracked &entry = tracked_[pointer(head_ + i)];
+      if (tracking_ && i < live() && entry.settled)
+        judged.meta = (judged.meta & ~kMetaQuiet) | (entry.quiet ? kMetaQuiet : 0);
+      skipped[i] = training_skipped(judged);
+      if (bool((sample.upd_skip >> i) & 1) != skipped[i]) {
+        fail("ftq_upd_skip of record " + num(i) + ": expected " + num(skipped[i]) + ", seen " +
+             num((sample.upd_skip >> i) & 1) + " for " + sample.records[i].str());
+        return;
+      }
     }
     const bool first_change = model_.l0.would_change(offered[0]);
+    if (sample.walk_valid && sample.upd_take) {
+      fail("update record taken during the clear walk");
+      return;
+    }
     if (sample.upd_take > 2 || sample.upd_take > unsigned(__builtin_popcount(sample.upd_valid))) {
       fail("update records taken: " + num(sample.upd_take) + " of valid " + num(sample.upd_valid));
       return;
@@ -407,8 +550,16 @@ class PredCheck : public TbCheck {
            " or record 1 needs training");
       return;
     }
-    if ((sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
+    if (!sample.walk_valid && (sample.upd_valid & 1) && skipped[0] && sample.upd_take == 0) {
       fail("update record 0 needs no training and is not taken");
+      return;
+    }
+
+    // The trainer starts a record in the cycle after it let the one before go
+    const bool trainer_free = !trainer_.active && cycle_ >= trainer_free_from_;
+    if (!sample.walk_valid && (sample.upd_valid & 1) && !skipped[0] && trainer_free && sample.upd_take == 0) {
+      fail("update record 0 needs training, the trainer is free and the record is not taken: " +
+           sample.records[0].str());
       return;
     }
     if (both && sample.upd_take == 1) {
@@ -418,10 +569,13 @@ class PredCheck : public TbCheck {
 
     for (unsigned i = 0; i < sample.upd_take; i++) {
       const UpdateRecord &record = sample.records[i];
+      retire(record);
+      if (!error_.empty()) return;
       if (skipped[i]) {
         skipped_++;
-      } else if (trainer_.active) {
-        fail("record taken for training while the record before it trains: " + record.str());
+      } else if (!trainer_free) {
+        fail("record taken for training while the record before it trains or in the cycle it is let go: " +
+             record.str());
         return;
       } else {
         trainer_ = Trainer();
@@ -430,7 +584,7 @@ class PredCheck : public TbCheck {
       }
 
       // Committed return stack
-      const unsigned op = ras_op(record.kind, record.taken);
+      const unsigned op = ras_op(record.pred_kind, record.pred_taken);
       const uint64_t address = block_pc(block_of(record.start_pc), record.off) + 2 * record.hw_len;
       const unsigned seen_op = sample.cmt_op[i];
       if (seen_op != op || (op == kRasPush && (sample.cmt_addr[i] & kPcMask) != (address & kPcMask))) {
@@ -515,6 +669,7 @@ class PredCheck : public TbCheck {
       if (!trainer_.write.any()) {
         model_.tables.write(trainer_.write);
         trainer_ = Trainer();
+        trainer_free_from_ = cycle_ + 2;
       }
     }
 
@@ -602,6 +757,7 @@ class PredCheck : public TbCheck {
     model_.tables.write(write);
     table_writes_++;
     trainer_ = Trainer();
+    trainer_free_from_ = cycle_ + 1;
   }
 
   void restart(const Sample &sample) {
@@ -626,6 +782,8 @@ class PredCheck : public TbCheck {
                       sample.rs_pc_off, sample.rs_hw_len, sample.rs_kind, sample.rs_taken);
     pending_checkpoint_ = model_.written();
     pending_flush_ = sample.rs_flush;
+    restart_seen_ = true;
+    restart_flush_ = sample.rs_flush;
     pending_hist_ = sample.ftq_rs_hist;
     pending_ras_ = sample.ftq_rs_ras;
   }
@@ -649,7 +807,7 @@ L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const
 
 }  // namespace
 
-extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
+extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_skip, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
   Sample sample;
   sample.rst_n = rst_n;
   sample.reset_pc = bits(reset_pc, 0, 39);
@@ -683,6 +841,7 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
     sample.cmt_addr[i] = bits(ras_cmt_addr, 39 * i, 39);
   }
   sample.verify = unsigned(bits(bpu_verify, 0, 2));
+  sample.verify_quiet = unsigned(bits(bpu_verify_quiet, 0, 2));
   sample.ovr_valid = bpu_ovr_valid;
   sample.ovr_idx = unsigned(bits(bpu_ovr_idx, 0, 6));
   sample.ovr_end_off = unsigned(bits(bpu_ovr_end_off, 0, 4));
@@ -691,6 +850,7 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
   sample.ovr_target = bits(bpu_ovr_target, 0, 39);
   sample.ovr_meta = uint32_t(bits(bpu_ovr_meta, 0, 32));
   sample.upd_valid = unsigned(bits(ftq_upd_valid, 0, 2));
+  sample.upd_skip = unsigned(bits(ftq_upd_skip, 0, 2));
   for (unsigned i = 0; i < 2; i++)
     if ((sample.upd_valid >> i) & 1) sample.records[i] = UpdateRecord::unpack(ftq_upd_rec, i * kUpdateBits);
   sample.upd_take = unsigned(bits(bpu_upd_take, 0, 2));

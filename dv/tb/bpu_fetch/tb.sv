@@ -61,6 +61,7 @@ module tb;
   logic [1:0] ftq_upd_valid;
   logic [2*`AF_UPD_W-1:0] ftq_upd_rec;
   wire [1:0] bpu_upd_take;
+  logic [1:0] upd_skip;
 
   // FTQ to fetch
   logic [1:0] ftq_fetch_valid;
@@ -106,6 +107,13 @@ module tb;
       .rs_taken       (rs_taken),
       .rs_target      (rs_target),
       .ctrl_dual_dis  (ctrl_dual_dis),
+      // The testbench drives the restart bus itself, also during the walk
+      .flush_valid    (1'b0),
+      .flush_target   ('0),
+      .flush_priv     ('0),
+      .boot_rs_valid  (),
+      .boot_rs_target (),
+      .boot_rs_priv   (),
       .ftq_tail       (ftq_tail),
       .ftq_alloc_ok   (ftq_alloc_ok),
       .ftq_restart_ok (ftq_restart_ok),
@@ -132,6 +140,7 @@ module tb;
       .bpu_ovr_target (bpu_ovr_target),
       .bpu_ovr_meta   (bpu_ovr_meta),
       .ftq_upd_valid  (ftq_upd_valid),
+      .ftq_upd_skip   (upd_skip),
       .ftq_upd_rec    (ftq_upd_rec),
       .bpu_upd_take   (bpu_upd_take)
   );
@@ -156,6 +165,7 @@ module tb;
       .bpu_wr_end_off    (bpu_wr_end_off),
       .bpu_ovr_valid     (bpu_ovr_valid),
       .bpu_ovr_idx       (bpu_ovr_idx),
+      .bpu_ovr_end_off   (bpu_ovr_end_off),
       .fetch_uc_valid    (fetch_uc_valid),
       .uc_fetch_ready    (uc_fetch_ready),
       .fetch_uc_pc       (fetch_uc_pc),
@@ -562,7 +572,6 @@ module tb;
   end
 
   // Records that the main tables skip: quiet, and resolved as predicted
-  logic [1:0] upd_skip;
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       logic [`AF_UPD_W-1:0] rec;
@@ -738,17 +747,20 @@ module tb;
                 fail($sformatf("entry %0d hit on %h, which no record trains", e, s));
               end else begin
                 // A return takes its target from the return stack. P2 also
-                // writes the L0, and a decision with no exit (a conditional
-                // exit predicted not taken, or a start offset above the exit)
-                // leaves a fall-through entry of the block.
+                // writes the L0: a decision with no exit (a conditional exit
+                // predicted not taken, or a start offset above the exit)
+                // leaves a fall-through entry of the block, and a jump or
+                // call may carry the indirect table's target.
                 logic fall;
+                logic any_target;
                 fall = end_off === 4'd15 && taken === 1'b0 && kind === `AF_KIND_NONE &&
                     target === next_block(s);
+                any_target = prog_taken[b] && prog_kind[b] != `AF_KIND_COND;
                 if (!fall && (end_off !== prog_end(
                         b
                     ) || taken !== prog_taken[b] ||
                         kind !== (prog_taken[b] ? prog_kind[b] : `AF_KIND_NONE) ||
-                        (!(prog_taken[b] && prog_kind[b] == `AF_KIND_RET) &&
+                        (!any_target &&
                          target !== (prog_taken[b] ? prog_target[b] : next_block(
                         s
                     )))))
@@ -860,6 +872,16 @@ module tb;
           end
         end
         if (fetch_ic_kill) last_end15 <= 1'b0;
+
+        // An override that ends the last accessed entry below 15 leaves it
+        // without a straddler, also for an access in the override's cycle
+        if (bpu_ovr_valid && bpu_ovr_end_off != 4'd15) begin
+          if (fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail) begin
+            if (fetch_ic_ftq_idx == bpu_ovr_idx) last_end15 <= 1'b0;
+          end else if (last_idx == bpu_ovr_idx) begin
+            last_end15 <= 1'b0;
+          end
+        end
       end
     end
   end
