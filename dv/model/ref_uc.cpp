@@ -274,6 +274,7 @@ std::string UcArrays::dump_set(unsigned bank, unsigned index) const {
 // Fill builder
 
 const char *const UcFillBuilder::kLostGroup = "a group was not collected";
+const char *const UcFillBuilder::kOverriddenFirst = "first entry overridden after its restart";
 
 UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting, UcFill &fill, std::string &reason) {
   if (!active_ || group.ftq_idx != idx_) {
@@ -284,13 +285,20 @@ UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting
     way_ = group.way;
     uops_.clear();
     poisoned_ = false;
+    silenced_ = false;
+    first_ = group.first;
   }
   if (!collecting) poisoned_ = true;
+  if (overridden(group.ftq_idx, group.first)) silenced_ = true;
   uops_.insert(uops_.end(), group.uops.begin(), group.uops.end());
   if (!group.entry_done) return NONE;
   active_ = false;
   if (poisoned_) {
     reason = kLostGroup;
+    return REJECTED;
+  }
+  if (silenced_) {
+    reason = kOverriddenFirst;
     return REJECTED;
   }
   return finish(block_, way_, uops_, group.end_off, fill, reason);
@@ -384,6 +392,7 @@ void UcFollower::reset() {
   arrays.reset();
   buffer_.clear();
   builder_.abort();
+  builder_.forget_override();
   offers_.clear();
   prev_valid_ = false;
   prev_offer_ = false;
@@ -682,12 +691,17 @@ bool UcFollower::step(const UcCycle &c) {
     }
   }
 
+  // Keep the first override after a restart before this cycle's group, which
+  // is lost already when it is of the first entry that the override names
+  if (c.ovr_valid && !c.rs_valid) builder_.note_override(c.ovr_idx);
+
   // Decode-path group into the fill buffer
   if (c.dec_valid && c.dec_take) {
     UcFillBuilder::Group group;
     group.ftq_idx = c.dec_idx;
     group.pc = c.dec_pc;
     group.entry_done = c.dec_entry_done;
+    group.first = c.dec_first;
     group.way = c.dec_way;
     group.end_off = c.align_end;
     for (unsigned lane = 0; lane < 8; lane++)
@@ -700,8 +714,10 @@ bool UcFollower::step(const UcCycle &c) {
     const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis && !notice_hits, fill, reason);
     if (outcome == UcFillBuilder::REJECTED) {
       counts.rejected++;
-      // An entry that lost a group to CTRL bit 0 or to a notice is dropped
+      // An entry that lost a group to CTRL bit 0 or to a notice is dropped.
+      // A first entry overridden after its restart raises no drop.
       if (reason == UcFillBuilder::kLostGroup) drop_allowed = true;
+      if (reason == UcFillBuilder::kOverriddenFirst) counts.lost_first_override++;
     }
     if (outcome == UcFillBuilder::COMPLETE) {
       if (c.inv_valid && on_line(fill, c.inv_set, c.inv_way)) {
@@ -729,7 +745,7 @@ bool UcFollower::step(const UcCycle &c) {
     if (!buffer_.empty()) drop_expected = true;
     counts.dropped_restart += buffer_.size();
     buffer_.clear();
-    builder_.abort();
+    builder_.restart();
     offers_.clear();
     if (c.rs_flush && (c.rs_flush_kind == 1 || c.rs_flush_kind == 2)) {
       arrays.clear();
@@ -741,7 +757,9 @@ bool UcFollower::step(const UcCycle &c) {
     if (!buffer_.empty()) drop_expected = true;
     counts.dropped_override += buffer_.size();
     buffer_.clear();
-    if (builder_.active()) {
+    if (builder_.collecting_overridden()) {
+      builder_.silence();
+    } else if (builder_.active()) {
       builder_.poison();
       drop_allowed = true;
     }
@@ -766,13 +784,14 @@ std::string UcFollower::summary() const {
   char text[512];
   std::snprintf(text, sizeof text,
                 "%llu lookups, %llu hits, misses by key %llu, priv %llu, range %llu, fused pair %llu; "
-                "%llu fills (%llu two-way), %llu rejected, dropped %llu full, %llu restart, %llu override, "
+                "%llu fills (%llu two-way), %llu rejected (%llu of an overridden first entry), dropped %llu full, %llu restart, %llu override, "
                 "%llu invalidation; %llu entries offered, %llu micro-ops",
                 (unsigned long long)counts.lookups, (unsigned long long)counts.hits,
                 (unsigned long long)counts.miss_key, (unsigned long long)counts.miss_priv,
                 (unsigned long long)counts.miss_range, (unsigned long long)counts.miss_fused,
                 (unsigned long long)counts.fills, (unsigned long long)counts.two_way_fills,
-                (unsigned long long)counts.rejected, (unsigned long long)counts.dropped_full,
+                (unsigned long long)counts.rejected, (unsigned long long)counts.lost_first_override,
+                (unsigned long long)counts.dropped_full,
                 (unsigned long long)counts.dropped_restart, (unsigned long long)counts.dropped_override,
                 (unsigned long long)counts.dropped_inval, (unsigned long long)counts.offers,
                 (unsigned long long)counts.offered_uops);

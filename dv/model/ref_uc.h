@@ -140,11 +140,13 @@ class UcFillBuilder {
  public:
   enum Outcome { NONE, COMPLETE, REJECTED };
   static const char *const kLostGroup;
+  static const char *const kOverriddenFirst;
   struct Group {
     unsigned ftq_idx = 0;
     uint64_t pc = 0;
     std::vector<UcWord> uops;
     bool entry_done = false;
+    bool first = false;
     unsigned way = 0;
     unsigned end_off = 0;
   };
@@ -159,13 +161,35 @@ class UcFillBuilder {
   bool starts_new(unsigned ftq_idx) const { return !active_ || ftq_idx != idx_; }
   uint64_t abandoned = 0;
 
+  // The first override after a restart makes every first-entry group of its
+  // entry a lost group that raises no fill drop
+  void restart() {
+    abort();
+    armed_ = true;
+    kept_ = false;
+  }
+  void forget_override() {
+    armed_ = false;
+    kept_ = false;
+  }
+  void note_override(unsigned ftq_idx) {
+    if (!armed_) return;
+    armed_ = false;
+    kept_ = true;
+    kept_idx_ = ftq_idx;
+  }
+  bool overridden(unsigned ftq_idx, bool first) const { return first && kept_ && ftq_idx == kept_idx_; }
+  bool collecting_overridden() const { return active_ && overridden(idx_, first_); }
+  void silence() { silenced_ = true; }
+
   // Rejection rules on a finished entry
   static Outcome finish(uint64_t block, unsigned ic_way, const std::vector<UcWord> &uops, unsigned end_off,
                         UcFill &fill, std::string &reason);
 
  private:
-  bool active_ = false, poisoned_ = false;
-  unsigned idx_ = 0, way_ = 0;
+  bool active_ = false, poisoned_ = false, silenced_ = false, first_ = false;
+  bool armed_ = false, kept_ = false;
+  unsigned idx_ = 0, way_ = 0, kept_idx_ = 0;
   uint64_t block_ = 0;
   std::vector<UcWord> uops_;
 };
@@ -252,7 +276,7 @@ class UcFollower {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
     uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0, spill_keys = 0;
     uint64_t fills = 0, two_way_fills = 0, replaced_keys = 0, evictions = 0, spill_fills = 0;
-    uint64_t rejected = 0, dropped_full = 0, dropped_restart = 0, dropped_override = 0, dropped_inval = 0;
+    uint64_t rejected = 0, lost_first_override = 0, dropped_full = 0, dropped_restart = 0, dropped_override = 0, dropped_inval = 0;
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};

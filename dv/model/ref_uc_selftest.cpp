@@ -354,6 +354,154 @@ static void check_follower() {
   std::printf("   caught: %s\n", strict.message().c_str());
 }
 
+// Decode-path group of an entry with instructions at offsets 2 and 4: the
+// first half, the second half, or both when whole
+static UcCycle group_of(const UcCycle &idle, unsigned ftq_idx, bool first, bool entry_done, bool whole = false) {
+  UcCycle group = idle;
+  group.dec_valid = group.dec_take = true;
+  group.dec_done = group.dec_entry_done = entry_done;
+  group.dec_first = first;
+  group.dec_idx = ftq_idx;
+  group.dec_pc = 0x2000 | 4;
+  group.dec_uop_valid = whole ? 3 : 1;
+  group.dec_uop[0] = word(entry_done && !whole ? 4 : 2, 2);
+  group.dec_uop[1] = word(4, 2);
+  group.align_end = 5;
+  group.dec_way = 1;
+  return group;
+}
+
+static UcCycle fill_write(const UcCycle &idle) {
+  UcCycle write = idle;
+  write.fill_valid = true;
+  write.fill_pc = 0x2000 | 4;
+  write.fill_end = 5;
+  write.fill_count = 2;
+  write.fill_way[0] = 0;
+  write.fill_ic_way = 1;
+  write.fill_priv = 3;
+  return write;
+}
+
+static void check_first_override() {
+  std::printf("== override of the first entry after a restart\n");
+  UcCycle idle;
+  idle.rst_n = true;
+  idle.st_train = true;
+  UcCycle reset = idle;
+  reset.rst_n = false;
+  UcCycle restart = idle;
+  restart.rs_valid = true;
+  UcCycle override = idle;
+  override.ovr_valid = true;
+  override.ovr_idx = 5;
+
+  // Override between the groups of the first entry: no fill and no drop
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(group_of(idle, 5, true, false)) &&
+              follower.step(override) && follower.step(group_of(idle, 5, true, true));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.waiting() == 0 && follower.counts.lost_first_override == 1,
+           "overridden first entry is not filled and raises no drop " + follower.message());
+  }
+
+  // Groups that all arrive after the override are lost as well
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(idle) && follower.step(override) &&
+              follower.step(idle) && follower.step(group_of(idle, 5, true, false)) &&
+              follower.step(group_of(idle, 5, true, true));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.waiting() == 0 && follower.counts.lost_first_override == 1,
+           "first entry overridden before its groups is not filled " + follower.message());
+  }
+
+  // A group taken in the override's cycle is lost too
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    UcCycle both = group_of(idle, 5, true, true);
+    both.ovr_valid = true;
+    both.ovr_idx = 5;
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(group_of(idle, 5, true, false)) &&
+              follower.step(both);
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.counts.lost_first_override == 1, "group in the override's cycle is lost " + follower.message());
+  }
+
+  // A drop for the lost fill fails the run
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    UcCycle dropped = idle;
+    dropped.fill_drop = true;
+    follower.step(reset);
+    follower.step(restart);
+    follower.step(override);
+    follower.step(group_of(idle, 5, true, true));
+    expect(!follower.step(dropped), "uc_fill_drop for the overridden first entry fails the run");
+    std::printf("   caught: %s\n", follower.message().c_str());
+  }
+
+  // A write of the lost fill fails the run
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    follower.step(reset);
+    follower.step(restart);
+    follower.step(override);
+    follower.step(group_of(idle, 5, true, false));
+    follower.step(group_of(idle, 5, true, true));
+    follower.step(idle);
+    expect(!follower.step(fill_write(idle)), "write of the overridden first entry fails the run");
+    std::printf("   caught: %s\n", follower.message().c_str());
+  }
+
+  // Only the first override after a restart is kept: an override of a later
+  // entry leaves the first entry's fill, once its own drop has passed
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    UcCycle later = override;
+    later.ovr_idx = 6;
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(later) && follower.step(override) &&
+              follower.step(group_of(idle, 5, true, false)) && follower.step(group_of(idle, 5, true, true)) &&
+              follower.step(idle) && follower.step(fill_write(idle));
+    expect(ok && follower.counts.fills == 1 && follower.counts.lost_first_override == 0,
+           "first entry is filled after an override of a later entry " + follower.message());
+
+    // Without its write the fill is caught waiting
+    UcFollower waiting(config_of(true, 256, 8));
+    ok = waiting.step(reset) && waiting.step(restart) && waiting.step(later) && waiting.step(override) &&
+         waiting.step(group_of(idle, 5, true, false)) && waiting.step(group_of(idle, 5, true, true));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = waiting.step(idle);
+    expect(!ok, "first entry's fill that is never written fails the run");
+    std::printf("   caught: %s\n", waiting.message().c_str());
+  }
+
+  // An override in a restart's cycle is not kept, and a restart forgets the kept index
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    UcCycle both = restart;
+    both.ovr_valid = true;
+    both.ovr_idx = 5;
+    bool ok = follower.step(reset) && follower.step(both) && follower.step(group_of(idle, 5, true, true, true)) &&
+              follower.step(idle) && follower.step(fill_write(idle));
+    expect(ok && follower.counts.fills == 1, "override in the restart's cycle is not kept " + follower.message());
+
+    UcFollower again(config_of(true, 256, 8));
+    ok = again.step(reset) && again.step(restart) && again.step(override) && again.step(restart) &&
+         again.step(group_of(idle, 5, true, true, true)) && again.step(idle) && again.step(fill_write(idle));
+    expect(ok && again.counts.fills == 1, "next restart forgets the kept index " + again.message());
+  }
+
+  // Groups of the same index without dec_uq_first are collected
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(override) &&
+              follower.step(group_of(idle, 5, false, true, true)) && follower.step(idle) &&
+              follower.step(fill_write(idle));
+    expect(ok && follower.counts.fills == 1, "group without dec_uq_first is collected " + follower.message());
+  }
+}
+
 static uint16_t g_block[18];
 static uint16_t read_block(unsigned index, void *) { return index < 18 ? g_block[index] : 0; }
 
@@ -418,6 +566,7 @@ int main() {
   check_two_way();
   check_controller();
   check_follower();
+  check_first_override();
   check_decode_compare();
   std::printf("%u passed, %u failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
