@@ -746,6 +746,40 @@ static void case_reset_traffic(Bench &bench) {
   }
 }
 
+// Override of the first entry after a restart while its groups are on the
+// decode path, then the same entry again as an ordinary one
+static void case_first_override(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.crack = 0.3;
+  bench.knobs.group_gap = 0.5;
+  bench.knobs.take_dec = 0.6;
+  for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
+    bench.restart(false, 0, bench.priv);
+    FetchEntry first;
+    first.ftq_idx = bench.next_idx;
+    first.block = bench.random_block(8, 8);
+    first.start = bench.rng.below(4);
+    first.end_off = first.access_end = bench.rng.range(first.start + 6, 15);
+    first.first = true;
+    first.allow_straddle = false;
+    bench.next_idx = (bench.next_idx + 1) & 63;
+    bench.first_pending = false;
+    bench.to_decode(first);
+
+    // No override in cycles 1 and 2 of a restart
+    bench.idle(bench.rng.range(2, 5));
+    bench.event.override = true;
+    bench.event.ovr_idx = first.ftq_idx;
+    bench.step();
+    bench.drain();
+
+    bench.refetch(first, first.end_off);
+    bench.drain();
+    bench.refetch(first, first.end_off);
+    bench.drain();
+  }
+}
+
 static void case_random(Bench &bench) {
   for (unsigned round = 0; round < 400 && bench.error.empty(); round++) {
     bench.knobs.take_uc = bench.rng.chance(0.3) ? 0.3 : 0.9;
@@ -839,6 +873,11 @@ int main(int argc, char **argv) {
        }},
       {"reset", "reset under traffic", case_reset_traffic,
        [](const UcFollower::Counts &n) { return need(n.resets, "no reset"); }},
+      {"first_ovr", "override of the first entry after a restart", case_first_override,
+       [](const UcFollower::Counts &n) {
+         return need(n.lost_first_override, "no first-entry fill lost to its override") +
+                need(n.fills, "no fill written") + need(n.hits, "no hit");
+       }},
       {"random", "random traffic", case_random,
        [](const UcFollower::Counts &n) {
          return need(n.restarts, "no restart") + need(n.overrides, "no override") + need(n.hits, "no hit");
