@@ -638,7 +638,10 @@ the following.
 * A micro-op cache fill of that entry is dropped. The fill buffer keeps the
   index of the first override after each restart and treats every group
   marked ``dec_uq_first`` of that entry as lost, as for CTRL bit 0. The fill
-  therefore never completes, and ``uc_fill_drop`` is not raised for it.
+  therefore never completes, and ``uc_fill_drop`` is not raised for it. The
+  index applies from the override's cycle, so a group of that entry taken in
+  that cycle is lost as well, and it is forgotten at the next restart. An
+  override in the cycle of a restart is not kept, because the restart wins.
 
 An override names an entry younger than any that the back end can redirect,
 because the back end sees no micro-op of an entry before it is passed or,
