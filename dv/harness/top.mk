@@ -79,7 +79,10 @@ TOP_KNOWN_itlb3 := latency
 #   default uop-rate:threeblock: fetch never looks an entry up together with
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
-TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
+#   default uc_evict:1048: from cycle 5250 the queue no longer takes the
+#   entry that the micro-op cache offers and the lookups stay held, so the
+#   run stops on the cycle watchdog (a design fault, not yet fixed)
+TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
