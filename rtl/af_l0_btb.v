@@ -219,8 +219,7 @@ module af_l0_btb #(
     end
   end
 
-  // Compare every entry with every request, so that the change decision does
-  // not wait for the hit entry's fields to be selected. A valid link always
+  // Compare every entry's fields with every request. A valid link always
   // names the entry of its target's block (asserted), so an entry whose target
   // stays the same keeps its link, and only a link that is missing can change.
   wire [REQS*ENTRIES-1:0] req_same_vec;
@@ -228,90 +227,247 @@ module af_l0_btb #(
   generate
     for (r = 0; r < REQS; r = r + 1) begin : g_same
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
-        wire same_fields = end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
+        assign req_same_vec[r*ENTRIES+e] = req_hit_vec[r*ENTRIES+e] &&
+            end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
             hw_len_reg[e] == l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] &&
             kind_reg[e] == l0_wr_kind[r*KIND_W+:KIND_W] && taken_reg[e] == l0_wr_taken[r] &&
             target_reg[e] == l0_wr_target[r*PC_W+:PC_W];
-        assign req_same_vec[r*ENTRIES+e] = same_fields &&
-            (link_valid_reg[e] || !req_link_found[r]);
       end
     end
   endgenerate
 
-  // Decide which requests change the L0
+  // Decide which requests change the L0. The linked and unlinked matches are
+  // reduced apart so that the link search only gates the last step.
   wire [REQS-1:0] req_change;
 
   generate
     for (r = 0; r < REQS; r = r + 1) begin : g_change
-      assign req_change[r] = l0_wr_req[r] &&
-          !(|(req_hit_vec[r*ENTRIES+:ENTRIES] & req_same_vec[r*ENTRIES+:ENTRIES]));
+      wire same_linked = |(req_same_vec[r*ENTRIES+:ENTRIES] & link_valid_reg);
+      wire same_any = |req_same_vec[r*ENTRIES+:ENTRIES];
+
+      assign req_change[r] = l0_wr_req[r] && !same_linked &&
+          !(same_any && !req_link_found[r]);
     end
   endgenerate
 
-  // Pick the update write: request 1 only when request 0 changes nothing
-  wire upd_sel = !req_change[0];
-  wire upd_go = req_change[0] || req_change[1];
-  wire [BLOCK_W-1:0] upd_block = l0_wr_block[upd_sel*BLOCK_W+:BLOCK_W];
-  wire upd_hit = upd_sel ? req_hit[1] : req_hit[0];
-  wire [IDX_W-1:0] upd_hit_idx = req_hit_idx[upd_sel*IDX_W+:IDX_W];
-  wire upd_link_found = upd_sel ? req_link_found[1] : req_link_found[0];
-  wire [IDX_W-1:0] upd_link_idx = req_link_idx[upd_sel*IDX_W+:IDX_W];
+  // List the victim candidates, all taken from registers
+  localparam CANDS = 5;
+  localparam [CANDS-1:0] PICK_LOW = 5'b00001;
+  localparam [CANDS-1:0] PICK_SECOND = 5'b00010;
+  localparam [CANDS-1:0] PICK_RR = 5'b00100;
+  localparam [CANDS-1:0] PICK_RR1 = 5'b01000;
+  localparam [CANDS-1:0] PICK_RR2 = 5'b10000;
+  localparam [IDX_W-1:0] RR_STEP1 = 1;
+  localparam [IDX_W-1:0] RR_STEP2 = 2;
 
-  // P2's write wins over an update write to the same block
-  wire p2_go = req_change[P2_REQ];
-  wire p2_hit = req_hit[P2_REQ];
-  wire [IDX_W-1:0] p2_hit_idx = req_hit_idx[P2_REQ*IDX_W+:IDX_W];
-  wire [BLOCK_W-1:0] p2_block = l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W];
-  wire upd_apply = upd_go && !(p2_go && p2_block == upd_block);
-
-  // Choose P2's victim first. It skips the entry that the update write hits.
+  wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
   wire [ENTRIES-1:0] invalid = ~valid_reg;
   wire any_invalid = |invalid;
   wire [IDX_W-1:0] lowest_invalid = lowest(invalid);
-  wire p2_alloc = p2_go && !p2_hit;
-  wire [IDX_W-1:0] p2_rr = (upd_go && upd_hit && rr_ptr_reg == upd_hit_idx) ?
-      rr_ptr_reg + 1'b1 : rr_ptr_reg;
-  wire [IDX_W-1:0] p2_victim = any_invalid ? lowest_invalid : p2_rr;
-  wire [IDX_W-1:0] p2_idx = p2_alloc ? p2_victim : p2_hit_idx;
+  wire [ENTRIES-1:0] other_invalid = invalid & ~(one << lowest_invalid);
+  wire two_invalid = |other_invalid;
+  wire [IDX_W-1:0] second_invalid = lowest(other_invalid);
+  wire [CANDS*IDX_W-1:0] cand_idx = {
+    rr_ptr_reg + RR_STEP2, rr_ptr_reg + RR_STEP1, rr_ptr_reg, second_invalid, lowest_invalid
+  };
 
-  // Then the update write's victim, which skips P2's entry
-  wire p2_took_invalid = p2_alloc && any_invalid;
-  wire [ENTRIES-1:0] upd_invalid = invalid &
-      ~({{(ENTRIES - 1) {1'b0}}, p2_took_invalid} << lowest_invalid);
-  wire upd_any_invalid = |upd_invalid;
-  wire [IDX_W-1:0] upd_lowest_invalid = lowest(upd_invalid);
-  wire p2_took_rr = p2_alloc && !any_invalid;
-  wire [IDX_W-1:0] upd_rr_base = p2_took_rr ? p2_victim + 1'b1 : rr_ptr_reg;
-  wire [IDX_W-1:0] upd_rr = (p2_go && upd_rr_base == p2_idx) ? upd_rr_base + 1'b1 : upd_rr_base;
-  wire upd_alloc = upd_apply && !upd_hit;
-  wire [IDX_W-1:0] upd_victim = upd_any_invalid ? upd_lowest_invalid : upd_rr;
-  wire [IDX_W-1:0] upd_idx = upd_alloc ? upd_victim : upd_hit_idx;
+  // Decode the candidates and compare them with every link
+  wire [CANDS*ENTRIES-1:0] cand_vec;
+  wire [CANDS*ENTRIES-1:0] link_names;
+  wire [REQS*CANDS-1:0] req_link_names;
 
-  // Advance the round-robin pointer past the last victim it supplied
+  genvar c;
+  generate
+    for (c = 0; c < CANDS; c = c + 1) begin : g_cand
+      assign cand_vec[c*ENTRIES+:ENTRIES] = one << cand_idx[c*IDX_W+:IDX_W];
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        assign link_names[c*ENTRIES+e] = link_reg[e] == cand_idx[c*IDX_W+:IDX_W];
+      end
+      for (r = 0; r < REQS; r = r + 1) begin : g_req
+        assign req_link_names[r*CANDS+c] =
+            req_link_idx[r*IDX_W+:IDX_W] == cand_idx[c*IDX_W+:IDX_W];
+      end
+    end
+  endgenerate
+
+  // Compare the pointer with each hit and P2's block with each update block
+  wire [REQS-1:0] rr_on_hit;
+  wire low_on_rr = lowest_invalid == rr_ptr_reg;
+  wire [BLOCK_W-1:0] p2_block = l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W];
+  wire [1:0] same_block;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_rr_hit
+      assign rr_on_hit[r] = req_hit[r] && rr_ptr_reg == req_hit_idx[r*IDX_W+:IDX_W];
+    end
+    for (r = 0; r < 2; r = r + 1) begin : g_same_block
+      assign same_block[r] = p2_block == l0_wr_block[r*BLOCK_W+:BLOCK_W];
+    end
+  endgenerate
+
+  // Work out both writes for every outcome of the change decisions, so that
+  // the decisions, which settle last, only select among them. Scenario 2s+p
+  // has the update write from request s (none for s = 2) and P2's write when
+  // p is set.
+  localparam SCENS = 6;
+
+  wire [SCENS*ENTRIES-1:0] scen_p2_write;
+  wire [SCENS*ENTRIES-1:0] scen_upd_write;
+  wire [SCENS*ENTRIES-1:0] scen_clear;
+  wire [SCENS-1:0] scen_upd_apply;
+  wire [SCENS-1:0] scen_upd_alloc;
+  wire [SCENS-1:0] scen_upd_link_valid;
+  wire [SCENS-1:0] scen_p2_link_valid;
+  wire [SCENS*IDX_W-1:0] scen_upd_idx;
+  wire [SCENS*IDX_W-1:0] scen_p2_idx;
+  wire [SCENS*IDX_W-1:0] scen_rr_next;
+
+  genvar s;
+  generate
+    for (s = 0; s < SCENS; s = s + 1) begin : g_scen
+      localparam SRC = s / 2;
+      localparam [0:0] UPD = SRC < 2;
+      localparam [0:0] WITH_P2 = (s % 2) == 1;
+      localparam REQ = UPD ? SRC : 1;
+
+      // Update source and P2's write
+      wire upd_hit = req_hit[REQ];
+      wire skip = UPD && rr_on_hit[REQ];
+      wire p2_alloc = WITH_P2 && !req_hit[P2_REQ];
+      wire p2_took_invalid = p2_alloc && any_invalid;
+      wire p2_took_rr = p2_alloc && !any_invalid;
+      wire upd_apply = UPD && !(WITH_P2 && same_block[REQ]);
+      wire upd_alloc = upd_apply && !upd_hit;
+
+      // Choose P2's victim, skipping the entry that the update write hits
+      wire [CANDS-1:0] p2_cand = any_invalid ? PICK_LOW :
+          skip ? PICK_RR1 : PICK_RR;
+
+      // Choose the update victim, skipping P2's entry
+      wire upd_any_invalid = p2_took_invalid ? two_invalid : any_invalid;
+      wire [1:0] rr_step = !WITH_P2 ? 2'd0 :
+          req_hit[P2_REQ] ? {1'b0, rr_on_hit[P2_REQ]} :
+          any_invalid ? {1'b0, low_on_rr} : 2'd1 + skip;
+      wire [CANDS-1:0] upd_cand = upd_any_invalid ?
+          (p2_took_invalid ? PICK_SECOND : PICK_LOW) :
+          rr_step == 2'd0 ? PICK_RR :
+          rr_step == 2'd1 ? PICK_RR1 : PICK_RR2;
+
+      // Encode the victims
+      reg [IDX_W-1:0] p2_victim;
+      reg [IDX_W-1:0] upd_victim;
+      integer k;
+      always @* begin
+        p2_victim = {IDX_W{1'b0}};
+        upd_victim = {IDX_W{1'b0}};
+        for (k = 0; k < CANDS; k = k + 1) begin
+          if (p2_cand[k]) p2_victim = p2_victim | cand_idx[k*IDX_W+:IDX_W];
+          if (upd_cand[k]) upd_victim = upd_victim | cand_idx[k*IDX_W+:IDX_W];
+        end
+      end
+
+      // Advance the pointer past the last victim it supplied
+      wire [1:0] rr_advance = (upd_alloc && !upd_any_invalid) ? rr_step + 2'd1 :
+          p2_took_rr ? 2'd1 + skip : 2'd0;
+
+      // Drop a new link that names a victim of this cycle
+      wire [CANDS-1:0] upd_names = req_link_names[REQ*CANDS+:CANDS];
+      wire [CANDS-1:0] p2_names = req_link_names[P2_REQ*CANDS+:CANDS];
+
+      assign scen_upd_link_valid[s] = req_link_found[REQ] &&
+          !(upd_alloc && |(upd_names & upd_cand)) && !(p2_alloc && |(upd_names & p2_cand));
+      assign scen_p2_link_valid[s] = req_link_found[P2_REQ] &&
+          !(p2_alloc && |(p2_names & p2_cand)) && !(upd_alloc && |(p2_names & upd_cand));
+      assign scen_upd_apply[s] = upd_apply;
+      assign scen_upd_alloc[s] = upd_alloc;
+      assign scen_upd_idx[s*IDX_W+:IDX_W] = upd_alloc ? upd_victim :
+          req_hit_idx[REQ*IDX_W+:IDX_W];
+      assign scen_p2_idx[s*IDX_W+:IDX_W] = p2_alloc ? p2_victim :
+          req_hit_idx[P2_REQ*IDX_W+:IDX_W];
+      assign scen_rr_next[s*IDX_W+:IDX_W] = rr_ptr_reg + {{(IDX_W - 2) {1'b0}}, rr_advance};
+
+      // Select each entry's writes and cleared link
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        wire [CANDS-1:0] at_entry;
+        wire [CANDS-1:0] link_at;
+
+        for (c = 0; c < CANDS; c = c + 1) begin : g_cand
+          assign at_entry[c] = cand_vec[c*ENTRIES+e];
+          assign link_at[c] = link_names[c*ENTRIES+e];
+        end
+
+        assign scen_p2_write[s*ENTRIES+e] = WITH_P2 && (req_hit[P2_REQ] ?
+            req_hit_vec[P2_REQ*ENTRIES+e] : |(p2_cand & at_entry));
+        assign scen_upd_write[s*ENTRIES+e] = upd_apply && (upd_hit ?
+            req_hit_vec[REQ*ENTRIES+e] : |(upd_cand & at_entry));
+        assign scen_clear[s*ENTRIES+e] = link_valid_reg[e] &&
+            ((upd_alloc && |(upd_cand & link_at)) || (p2_alloc && |(p2_cand & link_at)));
+      end
+    end
+  endgenerate
+
+  // Select the scenario from the change decisions, one-hot
+  wire from_req0 = req_change[0];
+  wire from_req1 = !req_change[0] && req_change[1];
+  wire from_none = !req_change[0] && !req_change[1];
+  wire p2_go = req_change[P2_REQ];
+  wire [SCENS-1:0] scen = {
+    from_none & p2_go,
+    from_none & !p2_go,
+    from_req1 & p2_go,
+    from_req1 & !p2_go,
+    from_req0 & p2_go,
+    from_req0 & !p2_go
+  };
+
+  // Gate each entry's writes with the scenario
+  wire [ENTRIES-1:0] p2_write_vec;
+  wire [ENTRIES-1:0] upd0_write_vec;
+  wire [ENTRIES-1:0] upd1_write_vec;
+  wire [ENTRIES-1:0] clear_vec;
+
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_write
+      wire [SCENS-1:0] p2_write;
+      wire [3:0] upd_write;
+      wire [SCENS-1:0] clear;
+
+      for (s = 0; s < SCENS; s = s + 1) begin : g_scen
+        assign p2_write[s] = scen_p2_write[s*ENTRIES+e];
+        assign clear[s] = scen_clear[s*ENTRIES+e];
+      end
+
+      for (s = 0; s < 4; s = s + 1) begin : g_upd
+        assign upd_write[s] = scen_upd_write[s*ENTRIES+e];
+      end
+
+      assign p2_write_vec[e] = |(scen & p2_write);
+      assign upd0_write_vec[e] = |(scen[1:0] & upd_write[1:0]);
+      assign upd1_write_vec[e] = |(scen[3:2] & upd_write[3:2]);
+      assign clear_vec[e] = |(scen & clear);
+    end
+  endgenerate
+
+  // Select the scenario's single results
+  wire upd_apply = |(scen & scen_upd_apply);
+  wire upd_alloc = |(scen & scen_upd_alloc);
+  wire upd_link_valid = |(scen & scen_upd_link_valid);
+  wire p2_link_valid = |(scen & scen_p2_link_valid);
+  wire p2_alloc = p2_go && !req_hit[P2_REQ];
+  reg [IDX_W-1:0] upd_idx;
+  reg [IDX_W-1:0] p2_idx;
+
+  integer n;
   always @* begin
-    if (upd_alloc && !upd_any_invalid) rr_ptr_next = upd_rr + 1'b1;
-    else if (p2_took_rr) rr_ptr_next = p2_victim + 1'b1;
-    else rr_ptr_next = rr_ptr_reg;
+    upd_idx = {IDX_W{1'b0}};
+    p2_idx = {IDX_W{1'b0}};
+    rr_ptr_next = {IDX_W{1'b0}};
+    for (n = 0; n < SCENS; n = n + 1) begin
+      upd_idx = upd_idx | ({IDX_W{scen[n]}} & scen_upd_idx[n*IDX_W+:IDX_W]);
+      p2_idx = p2_idx | ({IDX_W{scen[n]}} & scen_p2_idx[n*IDX_W+:IDX_W]);
+      rr_ptr_next = rr_ptr_next | ({IDX_W{scen[n]}} & scen_rr_next[n*IDX_W+:IDX_W]);
+    end
   end
-
-  // Drop a new link that names a victim of this cycle
-  wire upd_link_valid = upd_link_found && !(upd_alloc && upd_link_idx == upd_victim) &&
-      !(p2_alloc && upd_link_idx == p2_victim);
-  wire [IDX_W-1:0] p2_link_idx = req_link_idx[P2_REQ*IDX_W+:IDX_W];
-  wire p2_link_valid = req_link_found[P2_REQ] && !(p2_alloc && p2_link_idx == p2_victim) &&
-      !(upd_alloc && p2_link_idx == upd_victim);
-
-  // Select the entries written, one-hot, so that the late change decision
-  // only gates them
-  wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
-  wire [ENTRIES-1:0] p2_victim_vec = one << p2_victim;
-  wire [ENTRIES-1:0] upd_victim_vec = one << upd_victim;
-  wire [ENTRIES-1:0] p2_target_vec = p2_hit ? req_hit_vec[P2_REQ*ENTRIES+:ENTRIES] : p2_victim_vec;
-  wire [ENTRIES-1:0] req0_target_vec = req_hit[0] ? req_hit_vec[0+:ENTRIES] : upd_victim_vec;
-  wire [ENTRIES-1:0] req1_target_vec = req_hit[1] ? req_hit_vec[ENTRIES+:ENTRIES] : upd_victim_vec;
-  wire [ENTRIES-1:0] p2_write_vec = {ENTRIES{p2_go}} & p2_target_vec;
-  wire [ENTRIES-1:0] upd_write_vec = {ENTRIES{upd_apply}} &
-      (upd_sel ? req1_target_vec : req0_target_vec);
 
   // Write the entries
   integer w;
@@ -323,14 +479,21 @@ module af_l0_btb #(
         hw_len_reg[w] <= l0_wr_hw_len[P2_REQ*HW_LEN_W+:HW_LEN_W];
         kind_reg[w] <= l0_wr_kind[P2_REQ*KIND_W+:KIND_W];
         target_reg[w] <= l0_wr_target[P2_REQ*PC_W+:PC_W];
-        link_reg[w] <= p2_link_idx;
-      end else if (upd_write_vec[w]) begin
-        block_reg[w] <= upd_block;
-        end_off_reg[w] <= l0_wr_end_off[upd_sel*OFF_W+:OFF_W];
-        hw_len_reg[w] <= l0_wr_hw_len[upd_sel*HW_LEN_W+:HW_LEN_W];
-        kind_reg[w] <= l0_wr_kind[upd_sel*KIND_W+:KIND_W];
-        target_reg[w] <= l0_wr_target[upd_sel*PC_W+:PC_W];
-        link_reg[w] <= upd_link_idx;
+        link_reg[w] <= req_link_idx[P2_REQ*IDX_W+:IDX_W];
+      end else if (upd0_write_vec[w]) begin
+        block_reg[w] <= l0_wr_block[0+:BLOCK_W];
+        end_off_reg[w] <= l0_wr_end_off[0+:OFF_W];
+        hw_len_reg[w] <= l0_wr_hw_len[0+:HW_LEN_W];
+        kind_reg[w] <= l0_wr_kind[0+:KIND_W];
+        target_reg[w] <= l0_wr_target[0+:PC_W];
+        link_reg[w] <= req_link_idx[0+:IDX_W];
+      end else if (upd1_write_vec[w]) begin
+        block_reg[w] <= l0_wr_block[BLOCK_W+:BLOCK_W];
+        end_off_reg[w] <= l0_wr_end_off[OFF_W+:OFF_W];
+        hw_len_reg[w] <= l0_wr_hw_len[HW_LEN_W+:HW_LEN_W];
+        kind_reg[w] <= l0_wr_kind[KIND_W+:KIND_W];
+        target_reg[w] <= l0_wr_target[PC_W+:PC_W];
+        link_reg[w] <= req_link_idx[IDX_W+:IDX_W];
       end
     end
   end
@@ -345,19 +508,15 @@ module af_l0_btb #(
   always @* begin
     valid_next = valid_reg;
     taken_next = taken_reg;
-    link_valid_next = link_valid_reg;
+    link_valid_next = link_valid_reg & ~clear_vec;
     for (b = 0; b < ENTRIES; b = b + 1) begin
-      if (link_valid_reg[b] && ((upd_alloc && link_reg[b] == upd_victim) ||
-                                (p2_alloc && link_reg[b] == p2_victim))) begin
-        link_valid_next[b] = 1'b0;
-      end
       if (p2_write_vec[b]) begin
         valid_next[b] = 1'b1;
         taken_next[b] = l0_wr_taken[P2_REQ];
         link_valid_next[b] = p2_link_valid;
-      end else if (upd_write_vec[b]) begin
+      end else if (upd0_write_vec[b] || upd1_write_vec[b]) begin
         valid_next[b] = 1'b1;
-        taken_next[b] = upd_sel ? l0_wr_taken[1] : l0_wr_taken[0];
+        taken_next[b] = upd0_write_vec[b] ? l0_wr_taken[0] : l0_wr_taken[1];
         link_valid_next[b] = upd_link_valid;
       end
     end
