@@ -250,13 +250,11 @@ module af_l0_btb #(
     end
   endgenerate
 
-  // List the victim candidates, all taken from registers
+  // List the victim candidates, all taken from registers. From bit 0 up they
+  // are the lowest and second lowest invalid entries and the pointer plus 0,
+  // 1 and 2.
   localparam CANDS = 5;
-  localparam [CANDS-1:0] PICK_LOW = 5'b00001;
-  localparam [CANDS-1:0] PICK_SECOND = 5'b00010;
-  localparam [CANDS-1:0] PICK_RR = 5'b00100;
-  localparam [CANDS-1:0] PICK_RR1 = 5'b01000;
-  localparam [CANDS-1:0] PICK_RR2 = 5'b10000;
+  localparam RR_CAND = 2;
   localparam [IDX_W-1:0] RR_STEP1 = 1;
   localparam [IDX_W-1:0] RR_STEP2 = 2;
 
@@ -270,11 +268,11 @@ module af_l0_btb #(
   wire [CANDS*IDX_W-1:0] cand_idx = {
     rr_ptr_reg + RR_STEP2, rr_ptr_reg + RR_STEP1, rr_ptr_reg, second_invalid, lowest_invalid
   };
+  wire low_on_rr = lowest_invalid == rr_ptr_reg;
 
   // Decode the candidates and compare them with every link
   wire [CANDS*ENTRIES-1:0] cand_vec;
   wire [CANDS*ENTRIES-1:0] link_names;
-  wire [REQS*CANDS-1:0] req_link_names;
 
   genvar c;
   generate
@@ -283,41 +281,47 @@ module af_l0_btb #(
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
         assign link_names[c*ENTRIES+e] = link_reg[e] == cand_idx[c*IDX_W+:IDX_W];
       end
-      for (r = 0; r < REQS; r = r + 1) begin : g_req
-        assign req_link_names[r*CANDS+c] =
-            req_link_idx[r*IDX_W+:IDX_W] == cand_idx[c*IDX_W+:IDX_W];
+    end
+  endgenerate
+
+  // Match each request's hit and link with the candidates, one-hot, as a
+  // block has at most one entry
+  wire [REQS*CANDS-1:0] hit_at;
+  wire [REQS*CANDS-1:0] link_at;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_req_cand
+      for (c = 0; c < CANDS; c = c + 1) begin : g_cand
+        assign hit_at[r*CANDS+c] =
+            |(req_hit_vec[r*ENTRIES+:ENTRIES] & cand_vec[c*ENTRIES+:ENTRIES]);
+        assign link_at[r*CANDS+c] =
+            |(req_link_vec[r*ENTRIES+:ENTRIES] & cand_vec[c*ENTRIES+:ENTRIES]);
       end
     end
   endgenerate
 
-  // Compare the pointer with each hit and P2's block with each update block
-  wire [REQS-1:0] rr_on_hit;
-  wire low_on_rr = lowest_invalid == rr_ptr_reg;
+  // Compare P2's block with each update block
   wire [BLOCK_W-1:0] p2_block = l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W];
   wire [1:0] same_block;
 
   generate
-    for (r = 0; r < REQS; r = r + 1) begin : g_rr_hit
-      assign rr_on_hit[r] = req_hit[r] && rr_ptr_reg == req_hit_idx[r*IDX_W+:IDX_W];
-    end
     for (r = 0; r < 2; r = r + 1) begin : g_same_block
       assign same_block[r] = p2_block == l0_wr_block[r*BLOCK_W+:BLOCK_W];
     end
   endgenerate
 
-  // Work out both writes for every outcome of the change decisions, so that
-  // the decisions, which settle last, only select among them. Scenario 2s+p
-  // has the update write from request s (none for s = 2) and P2's write when
-  // p is set.
+  // Work out the victims and cross-port rules for every outcome of the change
+  // decisions, which settle last. Scenario 2s+p has the update write from
+  // request s (none for s = 2) and P2's write when p is set.
   localparam SCENS = 6;
 
-  wire [SCENS*ENTRIES-1:0] scen_p2_write;
-  wire [SCENS*ENTRIES-1:0] scen_upd_write;
-  wire [SCENS*ENTRIES-1:0] scen_clear;
   wire [SCENS-1:0] scen_upd_apply;
   wire [SCENS-1:0] scen_upd_alloc;
   wire [SCENS-1:0] scen_upd_link_valid;
   wire [SCENS-1:0] scen_p2_link_valid;
+  wire [SCENS*ENTRIES-1:0] scen_p2_write;
+  wire [SCENS*ENTRIES-1:0] scen_upd_write;
+  wire [SCENS*ENTRIES-1:0] scen_link_valid_next;
   wire [SCENS*IDX_W-1:0] scen_upd_idx;
   wire [SCENS*IDX_W-1:0] scen_p2_idx;
   wire [SCENS*IDX_W-1:0] scen_rr_next;
@@ -332,7 +336,7 @@ module af_l0_btb #(
 
       // Update source and P2's write
       wire upd_hit = req_hit[REQ];
-      wire skip = UPD && rr_on_hit[REQ];
+      wire skip = UPD && hit_at[REQ*CANDS+RR_CAND];
       wire p2_alloc = WITH_P2 && !req_hit[P2_REQ];
       wire p2_took_invalid = p2_alloc && any_invalid;
       wire p2_took_rr = p2_alloc && !any_invalid;
@@ -340,18 +344,22 @@ module af_l0_btb #(
       wire upd_alloc = upd_apply && !upd_hit;
 
       // Choose P2's victim, skipping the entry that the update write hits
-      wire [CANDS-1:0] p2_cand = any_invalid ? PICK_LOW :
-          skip ? PICK_RR1 : PICK_RR;
+      wire [CANDS-1:0] p2_cand = {
+        1'b0, !any_invalid && skip, !any_invalid && !skip, 1'b0, any_invalid
+      };
 
       // Choose the update victim, skipping P2's entry
       wire upd_any_invalid = p2_took_invalid ? two_invalid : any_invalid;
       wire [1:0] rr_step = !WITH_P2 ? 2'd0 :
-          req_hit[P2_REQ] ? {1'b0, rr_on_hit[P2_REQ]} :
+          req_hit[P2_REQ] ? {1'b0, hit_at[P2_REQ*CANDS+RR_CAND]} :
           any_invalid ? {1'b0, low_on_rr} : 2'd1 + skip;
-      wire [CANDS-1:0] upd_cand = upd_any_invalid ?
-          (p2_took_invalid ? PICK_SECOND : PICK_LOW) :
-          rr_step == 2'd0 ? PICK_RR :
-          rr_step == 2'd1 ? PICK_RR1 : PICK_RR2;
+      wire [CANDS-1:0] upd_cand = {
+        !upd_any_invalid && rr_step == 2'd2,
+        !upd_any_invalid && rr_step == 2'd1,
+        !upd_any_invalid && rr_step == 2'd0,
+        upd_any_invalid && p2_took_invalid,
+        upd_any_invalid && !p2_took_invalid
+      };
 
       // Encode the victims
       reg [IDX_W-1:0] p2_victim;
@@ -371,13 +379,13 @@ module af_l0_btb #(
           p2_took_rr ? 2'd1 + skip : 2'd0;
 
       // Drop a new link that names a victim of this cycle
-      wire [CANDS-1:0] upd_names = req_link_names[REQ*CANDS+:CANDS];
-      wire [CANDS-1:0] p2_names = req_link_names[P2_REQ*CANDS+:CANDS];
+      wire [CANDS-1:0] upd_link_at = link_at[REQ*CANDS+:CANDS];
+      wire [CANDS-1:0] p2_link_at = link_at[P2_REQ*CANDS+:CANDS];
 
       assign scen_upd_link_valid[s] = req_link_found[REQ] &&
-          !(upd_alloc && |(upd_names & upd_cand)) && !(p2_alloc && |(upd_names & p2_cand));
+          !(upd_alloc && |(upd_link_at & upd_cand)) && !(p2_alloc && |(upd_link_at & p2_cand));
       assign scen_p2_link_valid[s] = req_link_found[P2_REQ] &&
-          !(p2_alloc && |(p2_names & p2_cand)) && !(upd_alloc && |(p2_names & upd_cand));
+          !(p2_alloc && |(p2_link_at & p2_cand)) && !(upd_alloc && |(p2_link_at & upd_cand));
       assign scen_upd_apply[s] = upd_apply;
       assign scen_upd_alloc[s] = upd_alloc;
       assign scen_upd_idx[s*IDX_W+:IDX_W] = upd_alloc ? upd_victim :
@@ -386,74 +394,49 @@ module af_l0_btb #(
           req_hit_idx[P2_REQ*IDX_W+:IDX_W];
       assign scen_rr_next[s*IDX_W+:IDX_W] = rr_ptr_reg + {{(IDX_W - 2) {1'b0}}, rr_advance};
 
-      // Select each entry's writes and cleared link
+      // Resolve each entry's writes and next link bit
+      wire p2_hit_go = WITH_P2 && req_hit[P2_REQ];
+      wire upd_hit_go = upd_apply && upd_hit;
+      wire [CANDS-1:0] p2_cand_go = {CANDS{p2_alloc}} & p2_cand;
+      wire [CANDS-1:0] upd_cand_go = {CANDS{upd_alloc}} & upd_cand;
+      wire [CANDS-1:0] kill = p2_cand_go | upd_cand_go;
+
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
         wire [CANDS-1:0] at_entry;
-        wire [CANDS-1:0] link_at;
+        wire [CANDS-1:0] link_names_entry;
 
         for (c = 0; c < CANDS; c = c + 1) begin : g_cand
           assign at_entry[c] = cand_vec[c*ENTRIES+e];
-          assign link_at[c] = link_names[c*ENTRIES+e];
+          assign link_names_entry[c] = link_names[c*ENTRIES+e];
         end
 
-        assign scen_p2_write[s*ENTRIES+e] = WITH_P2 && (req_hit[P2_REQ] ?
-            req_hit_vec[P2_REQ*ENTRIES+e] : |(p2_cand & at_entry));
-        assign scen_upd_write[s*ENTRIES+e] = upd_apply && (upd_hit ?
-            req_hit_vec[REQ*ENTRIES+e] : |(upd_cand & at_entry));
-        assign scen_clear[s*ENTRIES+e] = link_valid_reg[e] &&
-            ((upd_alloc && |(upd_cand & link_at)) || (p2_alloc && |(p2_cand & link_at)));
+        wire p2_write = (p2_hit_go && req_hit_vec[P2_REQ*ENTRIES+e]) || |(p2_cand_go & at_entry);
+        wire upd_write = (upd_hit_go && req_hit_vec[REQ*ENTRIES+e]) || |(upd_cand_go & at_entry);
+        wire clear = link_valid_reg[e] && |(kill & link_names_entry);
+
+        assign scen_p2_write[s*ENTRIES+e] = p2_write;
+        assign scen_upd_write[s*ENTRIES+e] = upd_write;
+        assign scen_link_valid_next[s*ENTRIES+e] = p2_write ? scen_p2_link_valid[s] :
+            upd_write ? scen_upd_link_valid[s] : link_valid_reg[e] && !clear;
       end
     end
   endgenerate
 
   // Select the scenario from the change decisions, one-hot
-  wire from_req0 = req_change[0];
-  wire from_req1 = !req_change[0] && req_change[1];
-  wire from_none = !req_change[0] && !req_change[1];
-  wire p2_go = req_change[P2_REQ];
   wire [SCENS-1:0] scen = {
-    from_none & p2_go,
-    from_none & !p2_go,
-    from_req1 & p2_go,
-    from_req1 & !p2_go,
-    from_req0 & p2_go,
-    from_req0 & !p2_go
+    !req_change[0] && !req_change[1] && req_change[2],
+    !req_change[0] && !req_change[1] && !req_change[2],
+    !req_change[0] && req_change[1] && req_change[2],
+    !req_change[0] && req_change[1] && !req_change[2],
+    req_change[0] && req_change[2],
+    req_change[0] && !req_change[2]
   };
 
-  // Gate each entry's writes with the scenario
-  wire [ENTRIES-1:0] p2_write_vec;
-  wire [ENTRIES-1:0] upd0_write_vec;
-  wire [ENTRIES-1:0] upd1_write_vec;
-  wire [ENTRIES-1:0] clear_vec;
-
-  generate
-    for (e = 0; e < ENTRIES; e = e + 1) begin : g_write
-      wire [SCENS-1:0] p2_write;
-      wire [3:0] upd_write;
-      wire [SCENS-1:0] clear;
-
-      for (s = 0; s < SCENS; s = s + 1) begin : g_scen
-        assign p2_write[s] = scen_p2_write[s*ENTRIES+e];
-        assign clear[s] = scen_clear[s*ENTRIES+e];
-      end
-
-      for (s = 0; s < 4; s = s + 1) begin : g_upd
-        assign upd_write[s] = scen_upd_write[s*ENTRIES+e];
-      end
-
-      assign p2_write_vec[e] = |(scen & p2_write);
-      assign upd0_write_vec[e] = |(scen[1:0] & upd_write[1:0]);
-      assign upd1_write_vec[e] = |(scen[3:2] & upd_write[3:2]);
-      assign clear_vec[e] = |(scen & clear);
-    end
-  endgenerate
-
-  // Select the scenario's single results
+  // Select the scenario's results
+  wire p2_go = req_change[P2_REQ];
+  wire p2_alloc = p2_go && !req_hit[P2_REQ];
   wire upd_apply = |(scen & scen_upd_apply);
   wire upd_alloc = |(scen & scen_upd_alloc);
-  wire upd_link_valid = |(scen & scen_upd_link_valid);
-  wire p2_link_valid = |(scen & scen_p2_link_valid);
-  wire p2_alloc = p2_go && !req_hit[P2_REQ];
   reg [IDX_W-1:0] upd_idx;
   reg [IDX_W-1:0] p2_idx;
 
@@ -469,25 +452,64 @@ module af_l0_btb #(
     end
   end
 
+  // Select each entry's write source and next link bit
+  wire [ENTRIES-1:0] p2_sel;
+  wire [ENTRIES-1:0] upd0_sel;
+  wire [ENTRIES-1:0] upd1_sel;
+  wire [ENTRIES-1:0] link_valid_next;
+
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_select
+      wire [SCENS-1:0] p2_write;
+      wire [3:0] upd_write;
+      wire [SCENS-1:0] link_valid;
+
+      for (s = 0; s < SCENS; s = s + 1) begin : g_scen
+        assign p2_write[s] = scen_p2_write[s*ENTRIES+e];
+        assign link_valid[s] = scen_link_valid_next[s*ENTRIES+e];
+      end
+
+      for (s = 0; s < 4; s = s + 1) begin : g_upd
+        assign upd_write[s] = scen_upd_write[s*ENTRIES+e];
+      end
+
+      assign p2_sel[e] = |(scen & p2_write);
+      assign upd0_sel[e] = |(scen[1:0] & upd_write[1:0]);
+      assign upd1_sel[e] = |(scen[3:2] & upd_write[3:2]);
+      assign link_valid_next[e] = |(scen & link_valid);
+    end
+  endgenerate
+
+  wire [ENTRIES-1:0] valid_next = valid_reg | p2_sel | upd0_sel | upd1_sel;
+  reg [ENTRIES-1:0] taken_next;
+
+  integer b;
+  always @* begin
+    for (b = 0; b < ENTRIES; b = b + 1) begin
+      taken_next[b] = p2_sel[b] ? l0_wr_taken[P2_REQ] : upd0_sel[b] ? l0_wr_taken[0] :
+          upd1_sel[b] ? l0_wr_taken[1] : taken_reg[b];
+    end
+  end
+
   // Write the entries
   integer w;
   always @(posedge clk) begin
     for (w = 0; w < ENTRIES; w = w + 1) begin
-      if (p2_write_vec[w]) begin
+      if (p2_sel[w]) begin
         block_reg[w] <= p2_block;
         end_off_reg[w] <= l0_wr_end_off[P2_REQ*OFF_W+:OFF_W];
         hw_len_reg[w] <= l0_wr_hw_len[P2_REQ*HW_LEN_W+:HW_LEN_W];
         kind_reg[w] <= l0_wr_kind[P2_REQ*KIND_W+:KIND_W];
         target_reg[w] <= l0_wr_target[P2_REQ*PC_W+:PC_W];
         link_reg[w] <= req_link_idx[P2_REQ*IDX_W+:IDX_W];
-      end else if (upd0_write_vec[w]) begin
+      end else if (upd0_sel[w]) begin
         block_reg[w] <= l0_wr_block[0+:BLOCK_W];
         end_off_reg[w] <= l0_wr_end_off[0+:OFF_W];
         hw_len_reg[w] <= l0_wr_hw_len[0+:HW_LEN_W];
         kind_reg[w] <= l0_wr_kind[0+:KIND_W];
         target_reg[w] <= l0_wr_target[0+:PC_W];
         link_reg[w] <= req_link_idx[0+:IDX_W];
-      end else if (upd1_write_vec[w]) begin
+      end else if (upd1_sel[w]) begin
         block_reg[w] <= l0_wr_block[BLOCK_W+:BLOCK_W];
         end_off_reg[w] <= l0_wr_end_off[OFF_W+:OFF_W];
         hw_len_reg[w] <= l0_wr_hw_len[HW_LEN_W+:HW_LEN_W];
@@ -498,30 +520,7 @@ module af_l0_btb #(
     end
   end
 
-  // Update the valid, taken and link bits. A link that names a victim is
-  // cleared in the cycle of the victim's write.
-  reg [ENTRIES-1:0] valid_next;
-  reg [ENTRIES-1:0] taken_next;
-  reg [ENTRIES-1:0] link_valid_next;
-
-  integer b;
-  always @* begin
-    valid_next = valid_reg;
-    taken_next = taken_reg;
-    link_valid_next = link_valid_reg & ~clear_vec;
-    for (b = 0; b < ENTRIES; b = b + 1) begin
-      if (p2_write_vec[b]) begin
-        valid_next[b] = 1'b1;
-        taken_next[b] = l0_wr_taken[P2_REQ];
-        link_valid_next[b] = p2_link_valid;
-      end else if (upd0_write_vec[b] || upd1_write_vec[b]) begin
-        valid_next[b] = 1'b1;
-        taken_next[b] = upd0_write_vec[b] ? l0_wr_taken[0] : l0_wr_taken[1];
-        link_valid_next[b] = upd_link_valid;
-      end
-    end
-  end
-
+  // Update the valid, taken and link bits
   always @(posedge clk) begin
     taken_reg <= taken_next;
     if (!rst_n) begin
