@@ -6,7 +6,8 @@ FORMAL_RUNS   := $(addprefix formal-,$(FORMAL_PROOFS))
 
 .PHONY: formal $(FORMAL_RUNS)
 
-# Print one line per proof, then fail on anything but a pass
+# Print one line per proof, then fail on anything but a pass. Each proof has
+# its own folder, log and result file, so make -j runs them in parallel.
 formal: $(FORMAL_RUNS)
 	@echo "== formal summary"
 	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
