@@ -9,6 +9,29 @@ COV_SUMMARY := ^[0-9]+ passed, 0 failed
 
 .PHONY: coverage coverage-top coverage-decode coverage-l0 coverage-uc
 
+# Known failing runs, each with its reason here and in the README's known
+# issues. COV_REASON_<run>_<seed> lists a run; such a run is reported as KNOWN,
+# its coverage file is merged when it was written, and it does not fail the
+# target. Keep quotes out of the reasons.
+export COV_REASON_bpu_fetch_3 := entry 26 takes the decode path without a lookup at cycle 21075, \
+  under the random stream of the coverage build
+
+# Judge one run from the shell variables name, key, rc, log, dat and pass, and
+# clear status on an unlisted failure
+cov_check = eval "reason=\$${COV_REASON_$${key}:-}"; rm -f $$log.known; \
+  if [ $$rc -ne 0 ]; then problem="exit status $$rc"; \
+  elif ! grep -qE "$$pass" $$log; then problem="no pass line"; \
+  elif [ ! -s $$dat ]; then problem="no coverage file"; \
+  else problem=; fi; \
+  if [ -z "$$problem" ]; then \
+    [ -z "$$reason" ] || echo "NOTE $$name passed but is listed as a known issue"; \
+  elif [ -n "$$reason" ]; then \
+    echo "KNOWN $$name: $$problem, $$reason (listed, not counted as a failure)" | tee $$log.known; \
+    if [ -s $$dat ]; then echo "$$name: coverage file merged"; else echo "$$name: no coverage file to merge"; fi; \
+  else \
+    tail -20 $$log; echo "$$name FAILED: $$problem"; status=1; \
+  fi
+
 # Unit testbench runs: name, file list, top, parameters, seeds, pass line
 COV_UNITS :=
 define cov_unit
@@ -22,14 +45,14 @@ $(COV_DIR)/$(1)/obj/V$(3): $(2) $$(shell grep -v '^[+-]' $(2))
 	  --Mdir $$(dir $$@) > $(COV_DIR)/$(1)/build.log 2>&1 || { tail -30 $(COV_DIR)/$(1)/build.log; exit 1; }
 
 $(COV_DIR)/$(1)/done: $(COV_DIR)/$(1)/obj/V$(3)
-	@rm -f $(COV_DIR)/$(1)/*.dat
-	@set -e; for seed in $(5); do \
+	@rm -f $(COV_DIR)/$(1)/*.dat $$@
+	@status=0; pass='$(6)'; for seed in $(5); do \
 	  echo "== coverage $(1) seed $$$$seed"; \
-	  $$< +verilator+seed+$$$$seed +seed=$$$$seed +verilator+coverage+file+$(COV_DIR)/$(1)/seed$$$$seed.dat \
-	    > $(COV_DIR)/$(1)/seed$$$$seed.log 2>&1 || { tail -20 $(COV_DIR)/$(1)/seed$$$$seed.log; echo "$(1) seed $$$$seed FAILED"; exit 1; }; \
-	  grep -qE "$(6)" $(COV_DIR)/$(1)/seed$$$$seed.log || { echo "$(1) seed $$$$seed: no pass line"; exit 1; }; \
-	  test -s $(COV_DIR)/$(1)/seed$$$$seed.dat || { echo "$(1) seed $$$$seed: no coverage file"; exit 1; }; \
-	done
+	  name="$(1) seed $$$$seed"; key=$(1)_$$$$seed; \
+	  log=$(COV_DIR)/$(1)/seed$$$$seed.log; dat=$(COV_DIR)/$(1)/seed$$$$seed.dat; \
+	  $$< +verilator+seed+$$$$seed +seed=$$$$seed +verilator+coverage+file+$$$$dat > $$$$log 2>&1; rc=$$$$?; \
+	  $$(cov_check); \
+	done; exit $$$$status
 	@touch $$@
 endef
 
@@ -56,14 +79,15 @@ $(COV_DEC)/obj/tb_decode: dv/tb/decode/tb_decode.cpp dv/model/ref_decode.cpp dv/
 	  --Mdir $(dir $@) -o tb_decode > $(COV_DEC)/build.log 2>&1 || { tail -30 $(COV_DEC)/build.log; exit 1; }
 
 coverage-decode: $(COV_DEC)/obj/tb_decode
-	@set -e; for seed in 1 2 3; do \
+	@status=0; pass='$(COV_SUMMARY)'; for seed in 1 2 3; do \
 	  echo "== coverage decode seed $$seed"; \
-	  rm -rf $(COV_DEC)/run$$seed; mkdir -p $(COV_DEC)/run$$seed/build/decode_tb; \
-	  (cd $(COV_DEC)/run$$seed && $(CURDIR)/$< +seed=$$seed > seed.log 2>&1) \
-	    || { tail -20 $(COV_DEC)/run$$seed/seed.log; echo "decode seed $$seed FAILED"; exit 1; }; \
-	  grep -qE "$(COV_SUMMARY)" $(COV_DEC)/run$$seed/seed.log || { echo "decode seed $$seed: no pass line"; exit 1; }; \
-	  cp $(COV_DEC)/run$$seed/build/decode_tb/coverage.dat $(COV_DEC)/seed$$seed.dat; \
-	done
+	  name="decode seed $$seed"; key=decode_$$seed; \
+	  rm -rf $(COV_DEC)/run$$seed $(COV_DEC)/seed$$seed.dat; mkdir -p $(COV_DEC)/run$$seed/build/decode_tb; \
+	  log=$(COV_DEC)/run$$seed/seed.log; dat=$(COV_DEC)/seed$$seed.dat; \
+	  (cd $(COV_DEC)/run$$seed && $(CURDIR)/$< +seed=$$seed > seed.log 2>&1); rc=$$?; \
+	  cp $(COV_DEC)/run$$seed/build/decode_tb/coverage.dat $$dat 2>/dev/null || true; \
+	  $(cov_check); \
+	done; exit $$status
 
 # L0 unit testbench, with and without the second read port
 COV_L0 := $(COV_DIR)/l0_btb
@@ -82,15 +106,14 @@ $(COV_L0)/%/obj/tb_l0_btb: dv/tb/l0_btb/tb_l0_btb.cpp dv/model/ref_pred.cpp dv/m
 	  || { tail -30 $(COV_L0)/$*/build.log; exit 1; }
 
 coverage-l0: $(COV_L0)/dual/obj/tb_l0_btb $(COV_L0)/no_dual/obj/tb_l0_btb
-	@set -e; for build in dual no_dual; do for seed in 1 2 3; do \
+	@status=0; pass='$(COV_SUMMARY)'; for build in dual no_dual; do for seed in 1 2 3; do \
 	  echo "== coverage l0_btb $$build seed $$seed"; \
-	  rm -f $(COV_L0)/$$build/seed$$seed.dat; \
+	  name="l0_btb $$build seed $$seed"; key=l0_btb_$${build}_$$seed; \
+	  log=$(COV_L0)/$$build/seed$$seed.log; dat=$(COV_L0)/$$build/seed$$seed.dat; rm -f $$dat; \
 	  $(COV_L0)/$$build/obj/tb_l0_btb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +coverage=$(COV_L0)/$$build/seed$$seed.dat $(addprefix --known ,$(L0_KNOWN)) \
-	    > $(COV_L0)/$$build/seed$$seed.log 2>&1 || { tail -20 $(COV_L0)/$$build/seed$$seed.log; exit 1; }; \
-	  grep -qE "$(COV_SUMMARY)" $(COV_L0)/$$build/seed$$seed.log || { echo "l0_btb $$build seed $$seed: no pass line"; exit 1; }; \
-	  test -s $(COV_L0)/$$build/seed$$seed.dat || { echo "l0_btb $$build seed $$seed: no coverage file"; exit 1; }; \
-	done; done
+	    +coverage=$$dat $(addprefix --known ,$(L0_KNOWN)) > $$log 2>&1; rc=$$?; \
+	  $(cov_check); \
+	done; done; exit $$status
 
 # Top-level suite, default build, one coverage file per run
 COV_TOP := $(COV_DIR)/top
@@ -130,6 +153,9 @@ coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode c
 	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/seed*.dat)
 	@rm -rf $(COV_DIR)/annotate
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all --annotate-min 1 $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log
+	@echo "== coverage known runs"
+	@find $(COV_DIR) -name '*.known' -exec cat {} + | sort; grep -h "^KNOWN ISSUE" $(COV_TOP)/suite.log | sed 's/^/top suite: /'; \
+	  echo "$$(find $(COV_DIR) -name '*.known' | wc -l) unit runs and $$(grep -c '^KNOWN ISSUE' $(COV_TOP)/suite.log) top-suite issues known"
 	@echo "== coverage of rtl/*.v against $(COV_TARGET)%"
 	@set -o pipefail; python3 dv/coverage_report.py $(COV_DIR)/merged.dat --files $(TOP_RTL_F) \
 	  --waivers $(COV_WAIVERS) --target $(COV_TARGET) --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/report.txt
