@@ -108,8 +108,18 @@ def main():
         if not waiver["used"]:
             print(f"coverage: waiver line {waiver['where']} matches no point ({waiver['file']} {waiver['first']})")
             status = 1
+    # A file with procedural blocks and no points was not run by any coverage build
+    unmeasured = []
     for name in rtl:
-        if not total[name, "line"] and not total[name, "branch"]:
+        if total[name, "line"] or total[name, "branch"] or any(key[0] == name for key in points):
+            continue
+        with open(name) as text:
+            procedural = re.search(r"\b(always|initial)\b", re.sub(r"//.*", "", text.read()))
+        if procedural:
+            print(f"coverage: {name} has procedural blocks but no point, so no coverage build runs it")
+            unmeasured.append(name)
+            status = 1
+        else:
             print(f"note: {name} has no line or branch point (continuous assignments only)")
 
     # Print the table
@@ -117,10 +127,12 @@ def main():
     for name in rtl:
         cells = []
         for kind in TYPES:
-            if not total[name, kind]:
+            if name in unmeasured:
+                cells.append("not measured")
+            elif not total[name, kind]:
                 cells.append("no points")
-                continue
-            cells.append(f"{percent(hit[name, kind], total[name, kind]):6.1f}% {hit[name, kind]:4}/{total[name, kind]:<4}")
+            else:
+                cells.append(f"{percent(hit[name, kind], total[name, kind]):6.1f}% {hit[name, kind]:4}/{total[name, kind]:<4}")
         print(f"{name:28} {cells[0]:>17} {cells[1]:>17}")
     sums = {}
     cells = []
