@@ -32,7 +32,8 @@ cov_check = eval "reason=\$${COV_REASON_$${key}:-}"; rm -f $$log.known; \
     tail -20 $$log; echo "$$name FAILED: $$problem"; status=1; \
   fi
 
-# Unit testbench runs: name, file list, top, parameters, seeds, pass line
+# Unit testbench runs: name, file list, top, parameters, seeds, pass line.
+# COV_ARGS_<name> adds run-time arguments.
 COV_UNITS :=
 define cov_unit
 COV_UNITS += $(1)
@@ -50,7 +51,7 @@ $(COV_DIR)/$(1)/done: $(COV_DIR)/$(1)/obj/V$(3)
 	  echo "== coverage $(1) seed $$$$seed"; \
 	  name="$(1) seed $$$$seed"; key=$(1)_$$$$seed; \
 	  log=$(COV_DIR)/$(1)/seed$$$$seed.log; dat=$(COV_DIR)/$(1)/seed$$$$seed.dat; \
-	  $$< +verilator+seed+$$$$seed +seed=$$$$seed +verilator+coverage+file+$$$$dat > $$$$log 2>&1; rc=$$$$?; \
+	  $$< +verilator+seed+$$$$seed +seed=$$$$seed +verilator+coverage+file+$$$$dat $$(COV_ARGS_$(1)) > $$$$log 2>&1; rc=$$$$?; \
 	  $$(cov_check); \
 	done; exit $$$$status
 	@touch $$@
@@ -64,6 +65,16 @@ $(eval $(call cov_unit,icache_miss,dv/tb/icache/tb_af_icache_miss.f,tb_af_icache
 $(eval $(call cov_unit,icache_smoke,dv/tb/icache_smoke/tb_icache_smoke.f,tb_icache_smoke,,1 2 3,tb_icache_smoke passed))
 $(eval $(call cov_unit,predecode,dv/tb/predecode/tb.f,tb,,1 2 3 4 5,^PASS predecode))
 $(eval $(call cov_unit,bpu_fetch,dv/tb/bpu_fetch/tb.f,tb,,1 2 3,testbench checks passed))
+$(eval $(call cov_unit,tage,dv/tb/tage/tb_af_tage.f,tb_af_tage,,$$(TAGE_SEEDS),$(COV_SUMMARY)))
+$(eval $(call cov_unit,ras,dv/tb/ras/tb_af_ras.f,tb_af_ras,,$$(RAS_SEEDS),$(COV_SUMMARY)))
+
+# Start the direction predictor and return stack from a random state, as make
+# test does, and pass their known cases
+cov_comma := ,
+cov_empty :=
+cov_space := $(cov_empty) $(cov_empty)
+COV_ARGS_tage = +verilator+rand+reset+2 +known=$(subst $(cov_space),$(cov_comma),$(strip $(TAGE_KNOWN)))
+COV_ARGS_ras  = +verilator+rand+reset+2 +known=$(subst $(cov_space),$(cov_comma),$(strip $(RAS_KNOWN)))
 
 # Decode unit test, run from its own folder because it writes to build/decode_tb
 COV_DEC := $(COV_DIR)/decode
