@@ -149,8 +149,9 @@ coverage-top: $(COV_TOP)/obj/Vaf_ifu
 	@grep -E "$(COV_SUMMARY)" $(COV_TOP)/suite.log || { tail -20 $(COV_TOP)/suite.log; echo "top suite: no clean summary line"; exit 1; }
 	@test -n "$$(ls $(COV_TOP)/dat)" || { echo "top suite wrote no coverage file"; exit 1; }
 
-# Merge, annotate and check
-coverage: $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-l0 coverage-uc coverage-top
+# Merge, annotate and check. The top-level model takes longest to build, so
+# it comes first for make -j.
+coverage: coverage-top $(foreach unit,$(COV_UNITS),$(COV_DIR)/$(unit)/done) coverage-decode coverage-l0 coverage-uc
 	@echo "== coverage source check"
 	@status=0; for sums in $(COV_DIR)/*/obj/rtl.md5; do \
 	  md5sum -c --quiet $$sums > /dev/null 2>&1 && continue; \
