@@ -237,7 +237,7 @@ class PredCheck : public TbCheck {
     const unsigned row = walk_rows_;
     if (sample.walk_row != row) fail("clear walk row " + num(sample.walk_row) + ", expected " + num(row));
 
-    // Every RAM row of both banks, the indirect table's 128 rows in the first half
+    // Check zeros in every RAM row of both banks, the indirect table only below row 128
     const bool itt_row = row < kIttRows;
     bool zero = sample.bim_data == 0 && (!itt_row || sample.itt_data == 0);
     for (unsigned i = 0; i < 9; i++) zero = zero && sample.btb_data[i] == 0;
@@ -270,7 +270,7 @@ class PredCheck : public TbCheck {
     if (!sample.rs_valid && sample.verify != expected.verify)
       fail("bpu_verify: expected " + num(expected.verify) + ", seen " + num(sample.verify));
 
-    // QUIET of each passed entry, whose other bits are free
+    // Compare QUIET of the passed entries only, because the other bits are free
     const unsigned passed_mask = (1u << expected.verify) - 1;
     if (!sample.rs_valid && (sample.verify_quiet & passed_mask) != expected.verify_quiet)
       fail("bpu_verify_quiet of " + num(expected.verify) + " passed entries from FTQ index " + num(expected.first) +
@@ -352,7 +352,7 @@ class PredCheck : public TbCheck {
       }
     }
 
-    // The other bank is read with port 1's target block also when no pair forms
+    // Check the other bank's read of port 1's target, made also when no pair forms
     const uint64_t target_block = block_of(expected[0].target);
     const unsigned target_bank = unsigned(target_block & 1);
     if (count == 1 && (expected[0].meta & 1) && expected[0].op != kRasPop &&
@@ -473,7 +473,7 @@ class PredCheck : public TbCheck {
   static unsigned pointer(unsigned value) { return value & (2 * kFtqSlots - 1); }
   unsigned live() const { return pointer(end_ - head_); }
 
-  // Entries P1 wrote and the model kept
+  // Track the entries that P1 wrote and the model kept
   void track(unsigned tail, unsigned count) {
     if (!tracking_) {
       head_ = end_ = tail;
@@ -492,7 +492,8 @@ class PredCheck : public TbCheck {
     tracked_[pointer(slot)].quiet = quiet;
   }
 
-  // Tail of the cycle after a restart: a redirect keeps entry k and clears its QUIET, a flush drops k
+  // Cut the live entries at the tail that follows a restart. A redirect keeps entry k and clears its
+  // QUIET, and a flush drops k.
   void truncate(const Sample &sample) {
     if (!restart_seen_) return;
     restart_seen_ = false;
@@ -507,7 +508,7 @@ class PredCheck : public TbCheck {
     if (!restart_flush_ && live()) tracked_[pointer(tail - 1)].quiet = false;
   }
 
-  // Record at the head against the entry the model tracked there
+  // Match a taken record with the entry at the head
   void retire(const UpdateRecord &record) {
     if (!tracking_) return;
     if (!live()) {
@@ -540,7 +541,7 @@ class PredCheck : public TbCheck {
       if (!((sample.upd_valid >> i) & 1)) continue;
       offered[i] = training_request(sample.records[i]);
 
-      // Skip rule with the QUIET that the model gave the record's entry
+      // Judge the skip with the QUIET that the model gave the record's entry
       UpdateRecord judged = sample.records[i];
       const Tracked &entry = tracked_[pointer(head_ + i)];
       if (tracking_ && i < live() && entry.settled)
@@ -572,7 +573,7 @@ class PredCheck : public TbCheck {
       return;
     }
 
-    // The trainer starts a record in the cycle after it let the one before go
+    // Start a record in the cycle after the trainer let the one before go
     const bool trainer_free = !trainer_.active && cycle_ >= trainer_free_from_;
     if (!sample.walk_valid && (sample.upd_valid & 1) && !skipped[0] && trainer_free && sample.upd_take == 0) {
       fail("update record 0 needs training, the trainer is free and the record is not taken: " +

@@ -766,7 +766,7 @@ PairVerdict verify_pair(const RefTables &tables, const FtqWrite entries[2], cons
       continue;
     }
 
-    // Overridden entry, which ends the pair
+    // Stop at the overridden entry
     result.override = true;
     result.entry = i;
     result.decision = decision;
