@@ -18,11 +18,15 @@ af_regs         Register port with the CTRL, STATUS, CONFIG and ID registers.
 af_bpu          Prediction pipeline: P1 pair formation, P2 verify and
                 override, table training, clear walk, speculative history
                 and checkpoints.
+af_bpu_p2       P2 decision, compare with P1's entries and the override
+                registers (inside af_bpu).
+af_bpu_train    Update-record training of the main tables and the clear
+                walk (inside af_bpu).
 af_l0_btb       Linked L0 BTB, 64 entries, two read ports (inside af_bpu).
 af_btb          Main BTB, 4,096 branches in two parity banks (inside
                 af_bpu).
 af_tage         Direction predictor with a bimodal base and four tagged
-                tables (inside af_bpu).
+                tables, one af_tage_bank per parity (inside af_bpu).
 af_itt          Indirect target table, 256 entries (inside af_bpu).
 af_ras          Return stack with per-entry checkpoints (inside af_bpu).
 af_ftq          Fetch target queue, update queue, delivery read ports.
@@ -577,12 +581,14 @@ AF_META_HIST_ADJ   7      The entry was the second of a pair whose first entry
                           checkpoint shifted right by two.
 AF_META_HIST_TOP   9:8    Bits 63:62 of the lookup history when HIST_ADJ is
                           set, else zero.
-AF_META_QUIET      10     Training the decision as resolved would change no
-                          main table. Set by P2 for every entry it passes or
-                          overrides.
+AF_META_QUIET      10     Skip the main-table training of this entry when
+                          its resolved exit equals the predicted one. Set
+                          by P2 for every entry it passes or overrides,
+                          under the rule below.
 ================== ====== ===================================================
 
-QUIET is set for a decision without exit. For a decision with exit it is set
+QUIET is set for a decision without exit, whose not-taken branches are left
+untrained. For a decision with exit it is set
 when all of these hold: the exit's BTB way already has the kind, length and
 (except for a return) the decision's target; for a conditional exit, the
 provider's counter is 7 (tagged) or 3 (bimodal) and the useful bit would not
