@@ -424,3 +424,125 @@ rows below keep the findings.
      - low
      - The fill sequence text in Replacement was rewritten with the waits.
      - Micro-op cache unit testbench (fill cases).
+
+Review of the main predictors and P2
+------------------------------------
+
+The sections on the main predictors, P2, the first entry after a restart,
+the return stack, table training and the clear walk were reviewed in the same
+way while their RTL was written. The rows below keep the faults found and the
+changes made. Row Q14 was found by the top-level suite, not by the review,
+and changed a rule of the same sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - Q1
+     - A redirect rewrites an entry's exit while its QUIET bit stays set, so
+       its record matches itself and is never trained. A compressed back
+       edge that the BTB never holds is then overridden on every pass.
+     - high
+     - A redirect clears the entry's QUIET bit.
+     - The prediction check compares the QUIET bit and the skip decision of
+       every update record with the reference model in every top-level
+       run.
+   * - Q2
+     - P1 may not write in the first cycle after a restart (a forced
+       training write, or the update-queue bound), so the override of the
+       first entry comes after the queue has taken it.
+     - high
+     - No training takes a bank in the first P1 cycle after a restart or in
+       an override cycle, and an ordinary write keeps two update-queue slots
+       free for the restart pair.
+     - The fetch checker asserts that no override comes in cycles 1 and 2
+       of a restart, in every top-level run. FTQ unit testbench
+       (``make test-ftq``).
+   * - Q3
+     - When P1 cannot write in an override's cycle, its state stays on the
+       discarded path.
+     - high
+     - An override loads P1's PC, history and return stack at the end of P2
+       whether or not P1 writes next.
+     - Prediction check in every top-level run.
+   * - Q4
+     - A restore that ignores P1's operations in the override's cycle loses
+       the push of the pair written after the override.
+     - high
+     - The override's restore is made at the end of the P2 cycle, in place
+       of P1's operations of that cycle, which belong to discarded entries.
+     - Prediction check (``ras_fix`` in the P2 cycle, checkpoints of every
+       entry) and the return-stack unit testbench (``make test-ras``).
+   * - Q5
+     - A call predicted as a jump with the right target gets no redirect,
+       and a committed stack that follows the resolved kind frees a slot
+       that was never pushed.
+     - medium
+     - The committed stack and the slot frees follow the FTQ's exit of each
+       record.
+     - Prediction check in every top-level run.
+   * - Q6
+     - A call that straddles a block end is pushed with the address of the
+       next block's first halfword, because the L0 keeps the clipped length.
+     - medium
+     - None in this release. Listed as a known issue.
+     - None.
+   * - Q7
+     - QUIET for a decision without exit contradicted the definition of the
+       bit.
+     - medium
+     - The bit is defined by the skip rule that uses it.
+     - Specification text.
+   * - Q8
+     - After a return whose return-stack target differs from the stored
+       target, port 1 followed a link made for the stored target.
+     - medium
+     - Port 1 compares all blocks after such a return.
+     - Prediction check in every top-level run.
+   * - Q9
+     - A flush during the clear walk started fetch long before P1 could
+       write the entry.
+     - medium
+     - The restart bus is held during the walk. The walk ends with one
+       restart to the last flush's target, or to ``reset_pc``.
+     - Program ``boot_walk``: flushes during the walk and in the first cycle
+       after it.
+   * - Q10
+     - Whether an override keeps P1's metadata fields was not stated.
+     - medium
+     - An override keeps the L0 and history fields and replaces QUIET.
+     - Prediction check of every override's metadata.
+   * - Q11
+     - After a restart the fetch pointer is one above the verified pointer,
+       which a plain six-bit difference reads as 63 entries.
+     - low
+     - The readable count uses the difference only from 1 to 32.
+     - FTQ unit testbench (``make test-ftq``).
+   * - Q12
+     - An override could leave the prefetch pointer beyond the new tail.
+     - low
+     - The prefetch pointer is moved back to the overridden index plus one.
+     - FTQ unit testbench (``make test-ftq``).
+   * - Q13
+     - Every first training of a direct jump or call allocated an
+       indirect-table row and evicted indirect targets.
+     - low
+     - Only indirect jumps and branches whose BTB target moved allocate.
+     - Prediction check of every indirect-table write.
+   * - Q14
+     - A tail access whose entry had already ended waited for a refill while
+       the FTQ moved on by more than 32 entries. The six-bit age compare then
+       took it for younger than an override, and the instruction cache
+       dropped the older accesses behind it, so the front end hung.
+     - high
+     - Fetch reads only entries that P2 has passed, so no demand access is
+       ever younger than an override, and the instruction cache's demand
+       path ignores overrides. Its prefetcher still drops younger prefetches.
+     - Instruction cache unit testbench (``make test-icache``): tails left
+       waiting more than 32 entries behind an override. Program
+       ``uc_evict`` in the top-level suite.
