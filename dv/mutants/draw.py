@@ -23,7 +23,12 @@ UNITS = [
     ("af_fuse", "decode"),
     ("af_uop_queue", "uop_queue"),
     ("af_predecode", "predecode"),
+    ("af_bpu_", "top"),
     ("af_bpu", "bpu_fetch"),
+    ("af_btb", "top"),
+    ("af_itt", "top"),
+    ("af_tage", "tage"),
+    ("af_ras", "ras"),
     ("af_fetch", "bpu_fetch"),
     ("af_regs", "top"),
     ("af_l0_btb", "l0"),
@@ -40,6 +45,8 @@ TESTS = {
     "top": "top-test-default",
     "l0": "test-l0",
     "uop_cache": "test-uc",
+    "tage": "test-tage",
+    "ras": "test-ras",
 }
 
 # Fault operators, tried in this order on each drawn line

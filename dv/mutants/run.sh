@@ -8,7 +8,7 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-units=${MUTANT_UNITS:-ftq icache decode uop_queue predecode bpu_fetch top l0 uop_cache}
+units=${MUTANT_UNITS:-ftq icache decode uop_queue predecode bpu_fetch top l0 uop_cache tage ras}
 jobs=${MUTANT_JOBS:-$(nproc)}
 work=$root/build/mutants
 mkdir -p "$work"
