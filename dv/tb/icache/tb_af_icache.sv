@@ -207,6 +207,7 @@ module tb_af_icache;
   expect_t         exp_q               [ $];
   access_t         src_q               [ $];
   prefetch_t       pf_q                [ $];
+  prefetch_t       pf_log              [ $];
   bit              fetch_taken = 0;
   bit              pf_taken = 0;
   int              fetch_pct = 80;
@@ -382,6 +383,7 @@ module tb_af_icache;
       u_l2.clear_fills();
       line_requests.delete();
       line_bursts.delete();
+      pf_log.delete();
     end else begin
       if (rs_check_ready && !ic_fetch_ready) fail("ic_fetch_ready low in cycle 1 of a restart");
       rs_check_ready <= rs_valid;
@@ -415,6 +417,7 @@ module tb_af_icache;
 
       if (ftq_pf_valid && ic_pf_take) begin
         note_request(ftq_pf_pc);
+        pf_log.push_back({ftq_pf_pc, ftq_pf_idx});
         pf_taken <= 1'b1;
       end
 
@@ -432,17 +435,6 @@ module tb_af_icache;
                ic_uc_inv_way,
                u_l2.fills_ub[ic_uc_inv_set]
                ));
-      end
-
-      if (bpu_ovr_valid) begin
-        expect_t kept[$];
-        kept.delete();
-        foreach (exp_q[k]) begin
-          logic [5:0] age;
-          age = exp_q[k].acc.idx - bpu_ovr_idx;
-          if (age == 0 || age > 6'd31) kept.push_back(exp_q[k]);
-        end
-        exp_q = kept;
       end
 
       // A kill drops the first entry's accesses, the one presented with it too
@@ -949,36 +941,131 @@ module tb_af_icache;
     end
   endtask
 
+  // Entry p is younger than entry idx when (p - idx) mod 64 is 1 to 32
+  function automatic bit younger(input logic [5:0] p, input logic [5:0] idx);
+    logic [5:0] age;
+    age = p - idx;
+    return age != 0 && age <= 6'd32;
+  endfunction
+
+  function automatic longint line_of_pc(input logic [38:0] pc);
+    longint ppn;
+    void'(translate(longint'(pc[38:12]), ppn));
+    return (ppn << 6) | longint'(pc[11:6]);
+  endfunction
+
+  // Override while the prefetcher holds entries on both sides of the index
+  task automatic override_prefetches();
+    logic [5:0] ovr;
+    int         ars     [$];
+    int         held;
+    int         queued;
+    set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+    u_l2.freeze = 1;
+    next_pf_idx = next_idx;
+    for (int s = 0; s < 8; s++) push_prefetch(make_pc(PAGE_DIRECTED + 9, s * 3, 0, 0));
+    for (int s = 0; s < 4; s++) push_prefetch(make_pc(PAGE_DIRECTED + 10, s * 5 + 1, 1, 0));
+    wait_cycles(200);
+    expect_true(u_l2.ar_total == 8, $sformatf(
+                "%0d ARs for twelve prefetch entries with the L2 stalled, expected 8",
+                u_l2.ar_total));
+
+    // Override entry 9 of the twelve, so entries 10 and 11 are younger
+    step();
+    ovr = next_idx + 6'd9;
+    bpu_ovr_valid = 1;
+    bpu_ovr_idx = ovr;
+    for (int k = pf_q.size() - 1; k >= 0; k--) if (younger(pf_q[k].idx, ovr)) pf_q.delete(k);
+    if (ftq_pf_valid && younger(ftq_pf_idx, ovr)) ftq_pf_valid = 0;
+    held = pf_log.size();
+    queued = 0;
+    foreach (pf_log[k]) begin
+      ars.push_back(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)));
+      if (younger(pf_log[k].idx, ovr) && ars[k] == 0) queued++;
+    end
+    step();
+    bpu_ovr_valid = 0;
+    next_idx = ovr + 6'd1;
+    next_pf_idx = next_idx;
+    $display("  %0d prefetch entries taken before the override at %0d, %0d younger without AR",
+             held, ovr, queued);
+    expect_true(queued != 0, "no younger prefetch entry was queued at the override");
+
+    // Release the L2 and count the bursts of the younger entries
+    u_l2.freeze = 0;
+    drain();
+    for (int k = 0; k < held; k++) begin
+      if (younger(pf_log[k].idx, ovr))
+        expect_true(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)) == ars[k], $sformatf(
+                    "queued prefetch of entry %0d, younger than the override at %0d, sent an AR",
+                    pf_log[k].idx, ovr));
+    end
+  endtask
+
   task automatic case_override();
+    int lagging_tails;
+    lagging_tails = 0;
     set_knobs(100, 70, 100, 4, 30, 90, 90, 3);
     do_reset(4, 0, 0);
+    u_l2.clear_stats();
+    override_prefetches();
+
+    set_knobs(100, 70, 100, 4, 30, 90, 90, 3);
     for (int r = 0; r < 24 && !wd_fired; r++) begin
-      int pick;
+      // Leave a tail waiting on a slow refill after its entry's block has
+      // gone, then skip entries served by the micro-op cache. The next
+      // override then lies 33 to 43 entries past the tail's entry.
+      if (r % 6 == 5) begin
+        logic [38:0] pc;
+        access_t     head;
+        access_t     tail;
+        wait_delivered();
+        pc = make_pc(PAGE_DIRECTED + 11, urange(0, 62), 1, 14);
+        src_q.push_back(new_access(pc, 15, 0));
+        wait_delivered();
+        u_l2.lat_min = 150;
+        u_l2.lat_max = 200;
+        head = new_access(pc, 15, 0);
+        tail = head;
+        tail.pc = {pc[38:5] + 34'd1, 5'd0};
+        tail.start_off = 0;
+        tail.end_off = 0;
+        tail.tail = 1;
+        src_q.push_back(head);
+        src_q.push_back(tail);
+        for (int i = 0; i < 1000 && !wd_fired; i++) begin
+          if (src_q.size() == 0 && !fetch_ic_valid
+              && (exp_q.size() == 0 || (exp_q.size() == 1 && exp_q[0].acc.tail)))
+            break;
+          step();
+        end
+        if (exp_q.size() != 0) lagging_tails++;
+        u_l2.lat_min = 4;
+        u_l2.lat_max = 30;
+        next_idx += 6'(urange(33, 40));
+      end
+
       for (int s = 0; s < 6; s++)
       push_demand(
           make_pc(
           urange(PAGE_DIRECTED, PAGE_DIRECTED + 3), urange(0, 15), urange(0, 1), urange(0, 15)), 0,
           1);
       wait_cycles(urange(1, 12));
-      // Override one accepted entry and drop every younger one
+
+      // Override the newest entry read by fetch or one not yet read
       step();
       pd_ic_ready = 0;
-      fetch_ic_valid = 0;
-      fetch_taken = 0;
-      src_q.delete();
       bpu_ovr_valid = 1;
-      if (exp_q.size() != 0) begin
-        pick = urange(0, exp_q.size() - 1);
-        bpu_ovr_idx = exp_q[pick].acc.idx;
-      end else begin
-        bpu_ovr_idx = next_idx - 1;
-      end
+      bpu_ovr_idx = next_idx - 6'd1 + 6'(urange(0, 3));
       step();
       bpu_ovr_valid = 0;
       next_idx = bpu_ovr_idx + 1;
-      if (r % 4 == 3) wait_delivered();
+
+      // Keep every other access within 32 entries of the next override
+      if (r % 3 == 2) wait_delivered();
     end
     drain();
+    $display("  %0d overrides with a tail more than 32 entries behind", lagging_tails);
   endtask
 
   task automatic case_back_to_back_restarts();
