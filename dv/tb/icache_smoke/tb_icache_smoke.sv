@@ -11,6 +11,7 @@ module tb_icache_smoke;
   typedef struct packed {
     logic [38:0] pc;
     logic [5:0]  idx;
+    logic        tail;
   } access_t;
 
   logic         clk = 0;
@@ -21,6 +22,7 @@ module tb_icache_smoke;
   logic         ic_fetch_ready;
   logic [38:0]  fetch_ic_pc = 0;
   logic [5:0]   fetch_ic_ftq_idx = 0;
+  logic         fetch_ic_tail = 0;
   logic         ic_pf_take;
   logic         ic_pd_valid;
   logic         pd_ic_ready = 1;
@@ -77,9 +79,9 @@ module tb_icache_smoke;
       .ic_fetch_ready    (ic_fetch_ready),
       .fetch_ic_pc       (fetch_ic_pc),
       .fetch_ic_start_off(fetch_ic_pc[4:1]),
-      .fetch_ic_end_off  (4'd15),
+      .fetch_ic_end_off  (fetch_ic_tail ? 4'd0 : 4'd15),
       .fetch_ic_ftq_idx  (fetch_ic_ftq_idx),
-      .fetch_ic_tail     (1'b0),
+      .fetch_ic_tail     (fetch_ic_tail),
       .fetch_ic_first    (1'b0),
       .fetch_ic_kill     (1'b0),
       .ftq_pf_valid      (1'b0),
@@ -159,9 +161,11 @@ module tb_icache_smoke;
   );
 
   int      errors = 0;
+  int      accepted = 0;
   int      delivered = 0;
   int      dropped = 0;
   int      overrides = 0;
+  int      lagging = 0;
   longint  cycle = 0;
   longint  last_progress = 0;
   access_t exp_q[$];
@@ -174,18 +178,11 @@ module tb_icache_smoke;
     $display("ERROR %0t cycle %0d: %s", $time, cycle, msg);
   endfunction
 
-  // Spec rule: p is younger than the override when (p - idx) mod 64 is 1 to 32
-  function automatic bit is_younger(input logic [5:0] p, input logic [5:0] idx);
-    int d;
-    d = (int'(p) - int'(idx) + 64) % 64;
-    return d >= 1 && d <= 32;
-  endfunction
-
   function automatic logic [38:0] make_pc(input int page, input int set, input int half);
     return {27'(27'h00_3000 + page * 5), 6'(set), 1'(half), 5'd0};
   endfunction
 
-  // Check a delivered block against the oldest surviving access
+  // Check a delivered block against the oldest accepted access
   function automatic void check_delivery();
     access_t     a;
     longint      ppn;
@@ -198,9 +195,9 @@ module tb_icache_smoke;
     delivered++;
     void'(translate(longint'(a.pc[38:12]), ppn));
     line = {28'(ppn), a.pc[11:6]};
-    if (ic_pd_pc != a.pc || ic_pd_ftq_idx != a.idx)
-      fail($sformatf("delivered pc %h idx %0d, expected pc %h idx %0d", ic_pd_pc, ic_pd_ftq_idx,
-                     a.pc, a.idx));
+    if (ic_pd_pc != a.pc || ic_pd_ftq_idx != a.idx || ic_pd_tail != a.tail)
+      fail($sformatf("delivered pc %h idx %0d tail %b, expected pc %h idx %0d tail %b", ic_pd_pc,
+                     ic_pd_ftq_idx, ic_pd_tail, a.pc, a.idx, a.tail));
     else if (ic_pd_fault != 0 || ic_pd_data != block_data(longint'(line), int'(a.pc[5]), 0))
       fail($sformatf("wrong data or fault %0d for pc %h", ic_pd_fault, a.pc));
   endfunction
@@ -212,18 +209,10 @@ module tb_icache_smoke;
         check_delivery();
         last_progress <= cycle;
       end
-      if (bpu_ovr_valid) begin
-        for (int k = exp_q.size() - 1; k >= 0; k--) begin
-          if (is_younger(exp_q[k].idx, bpu_ovr_idx)) begin
-            exp_q.delete(k);
-            dropped++;
-          end
-        end
-      end
       if (fetch_ic_valid && ic_fetch_ready) begin
         fetch_taken <= 1'b1;
-        if (bpu_ovr_valid && is_younger(fetch_ic_ftq_idx, bpu_ovr_idx)) dropped++;
-        else exp_q.push_back({fetch_ic_pc, fetch_ic_ftq_idx});
+        exp_q.push_back({fetch_ic_pc, fetch_ic_ftq_idx, fetch_ic_tail});
+        accepted++;
         last_progress <= cycle;
       end
       if (cycle - last_progress > WATCHDOG && (exp_q.size() != 0 || src_q.size() != 0)) begin
@@ -246,6 +235,7 @@ module tb_icache_smoke;
       fetch_ic_valid = 1;
       fetch_ic_pc = a.pc;
       fetch_ic_ftq_idx = a.idx;
+      fetch_ic_tail = a.tail;
     end
     pd_ic_ready = chance(70);
   endtask
@@ -256,25 +246,35 @@ module tb_icache_smoke;
       access_t a;
       a.pc  = make_pc(page, cold ? urange(0, 63) : urange(0, 7), urange(0, 1));
       a.idx = next_idx;
+      a.tail = 0;
       next_idx++;
       src_q.push_back(a);
     end
   endtask
 
-  // Override an accepted access, or the next one, keeping every live index
-  // within the FTQ window
+  // Entry i lies within 32 entries before index o
+  function automatic bit near(input logic [5:0] i, input logic [5:0] o);
+    return 6'(o - i) <= 6'd31;
+  endfunction
+
+  // Every access in flight other than a lagging tail lies within 32 entries
+  // of the farthest override that can come next
+  function automatic bit window_ok();
+    logic [5:0] last;
+    last = next_idx + 6'd2;
+    foreach (exp_q[k]) if (!exp_q[k].tail && !near(exp_q[k].idx, last)) return 0;
+    foreach (src_q[k]) if (!near(src_q[k].idx, last)) return 0;
+    return !fetch_ic_valid || near(fetch_ic_ftq_idx, last);
+  endfunction
+
+  // Override the newest entry read by fetch or one not yet read, so that no
+  // access in flight is younger. Fetch goes on at idx + 1.
   task automatic override_in_flight();
     logic [5:0] idx;
-    if (exp_q.size() != 0 && chance(80)) idx = exp_q[urange(0, exp_q.size() - 1)].idx;
-    else idx = next_idx - 6'd1;
+    idx = next_idx - 6'd1 + 6'(urange(0, 3));
     bpu_ovr_valid = 1;
     bpu_ovr_idx = idx;
     overrides++;
-    // Fetch drops its own accesses past the override and goes on at idx + 1
-    for (int k = src_q.size() - 1; k >= 0; k--) begin
-      if (is_younger(src_q[k].idx, idx)) src_q.delete(k);
-    end
-    if (fetch_ic_valid && is_younger(fetch_ic_ftq_idx, idx)) fetch_ic_valid = 0;
     next_idx = idx + 6'd1;
   endtask
 
@@ -296,6 +296,7 @@ module tb_icache_smoke;
     for (int s = 0; s < 8; s++) begin
       access_t a;
       a.pc = make_pc(0, s, 0);
+      a.tail = 0;
       a.idx = next_idx;
       next_idx++;
       src_q.push_back(a);
@@ -306,20 +307,54 @@ module tb_icache_smoke;
     $display("override rounds");
     for (int r = 0; r < ROUNDS; r++) begin
       while (src_q.size() > 4 || exp_q.size() > 8) step();
+
+      // Leave a tail waiting on a slow refill after its entry's block has
+      // gone, then skip entries served by the micro-op cache, so that the
+      // override lies more than 32 entries past the tail's entry
+      if (r % 10 == 9) begin
+        access_t head;
+        access_t tail;
+        while (src_q.size() != 0 || exp_q.size() != 0 || fetch_ic_valid) step();
+        head.pc = make_pc(urange(1, 3), urange(8, 62), 1);
+        head.idx = next_idx;
+        head.tail = 0;
+        next_idx++;
+        src_q.push_back(head);
+        while (src_q.size() != 0 || exp_q.size() != 0 || fetch_ic_valid) step();
+        u_l2.lat_min = 150;
+        u_l2.lat_max = 200;
+        tail = head;
+        tail.pc = head.pc + 39'd32;
+        tail.tail = 1;
+        src_q.push_back(head);
+        src_q.push_back(tail);
+        while (src_q.size() != 0 || fetch_ic_valid || (exp_q.size() != 0 && !exp_q[0].tail))
+          step();
+        u_l2.lat_min = 2;
+        u_l2.lat_max = 25;
+        if (exp_q.size() != 0) lagging++;
+        next_idx += 6'(urange(33, 40));
+      end
+
       push_run(urange(2, 10), r % 4 == 3 ? urange(1, 3) : 0, r % 4 == 3);
       repeat (urange(0, 8)) step();
+      while (!window_ok()) step();
       step();
       override_in_flight();
-      if (r % 50 == 49) $display("  %0d rounds, %0d delivered, %0d dropped", r + 1, delivered,
-                                  dropped);
+      if (r % 50 == 49) $display("  %0d rounds, %0d delivered, %0d in flight", r + 1, delivered,
+                                  exp_q.size());
     end
     while (src_q.size() != 0 || exp_q.size() != 0 || fetch_ic_valid) step();
     repeat (50) step();
     if (ic_pd_valid) fail("block left over after the last access");
 
+    // Every accepted access must be delivered, none dropped by an override
+    dropped = accepted - delivered;
+    if (dropped != 0) fail($sformatf("%0d accepted accesses never delivered", dropped));
+    $display("%0d overrides with a tail more than 32 entries behind", lagging);
     $display("%0d delivered, %0d dropped, %0d overrides, %0d errors", delivered, dropped,
              overrides, errors + u_l2.errors + u_itlb.errors);
-    if (errors + u_l2.errors + u_itlb.errors != 0 || delivered == 0 || dropped == 0)
+    if (errors + u_l2.errors + u_itlb.errors != 0 || delivered == 0 || lagging == 0)
       $fatal(1, "tb_icache_smoke failed");
     $display("tb_icache_smoke passed");
     $finish;
