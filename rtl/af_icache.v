@@ -112,20 +112,7 @@ module af_icache #(
   localparam [S3_W-1:0] S3_WAIT = 2'd2;
   localparam [S3_W-1:0] S3_ERR = 2'd3;
 
-  // An entry is younger than the override when (idx - ovr) mod 64 is 1 to 32
-  localparam [PTR_W-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
-
   integer i;
-
-  function younger;
-    input [PTR_W-1:0] idx;
-    input [PTR_W-1:0] ovr;
-    reg [PTR_W-1:0] distance;
-    begin
-      distance = idx - ovr;
-      younger  = (distance != {PTR_W{1'b0}}) && (distance <= YOUNGER_MAX);
-    end
-  endfunction
 
   // ---------------------------------------------------------------------
   // State
@@ -273,29 +260,13 @@ module af_icache #(
   );
 
   // ---------------------------------------------------------------------
-  // Override and access queue
+  // Access queue
   // ---------------------------------------------------------------------
 
-  // Mark queue slots of entries younger than the override
-  reg [AQ_DEPTH-1:0] ovr_kill;
-  always @* begin
-    for (i = 0; i < AQ_DEPTH; i = i + 1) begin
-      ovr_kill[i] = bpu_ovr_valid & younger(aq_ftq_reg[i], bpu_ovr_idx);
-    end
-  end
-
-  // Keep the queue up to its first entry killed by the override
-  reg [AQ_CNT_W-1:0] aq_keep;
-  reg [AQ_PTR_W-1:0] aq_pos_slot;
-  always @* begin
-    aq_keep = aq_count_reg;
-    for (i = AQ_DEPTH - 1; i >= 0; i = i - 1) begin
-      aq_pos_slot = aq_head_reg + i[AQ_PTR_W-1:0];
-      if ((i < aq_count_reg) && ovr_kill[aq_pos_slot]) begin
-        aq_keep = i[AQ_CNT_W-1:0];
-      end
-    end
-  end
+  // Demand accesses ignore overrides. Fetch control reads only entries that
+  // P2 has passed, and the first entry after a restart, which is the oldest
+  // entry an override can name. No access here is younger than an override,
+  // and an FTQ index compare would alias on a stale tail access.
 
   // A kill drops the first entry's accesses, which lead the queue after the
   // restart. Count the leading run of them and mark their slots.
@@ -309,7 +280,7 @@ module af_icache #(
     first_lead = fetch_ic_kill;
     for (i = 0; i < AQ_DEPTH; i = i + 1) begin
       run_slot   = aq_head_reg + i[AQ_PTR_W-1:0];
-      first_lead = first_lead & (i < aq_keep) & aq_first_reg[run_slot];
+      first_lead = first_lead & (i < aq_count_reg) & aq_first_reg[run_slot];
       if (first_lead) begin
         first_kill[run_slot] = 1'b1;
         first_run = first_run + 1'b1;
@@ -317,7 +288,7 @@ module af_icache #(
     end
   end
 
-  wire [AQ_DEPTH-1:0] aq_kill = ovr_kill | first_kill;
+  wire [AQ_DEPTH-1:0] aq_kill = first_kill;
 
   // Accept an access into the queue
   assign ic_fetch_ready = rst_n & (aq_count_reg != AQ_FULL);
@@ -330,11 +301,9 @@ module af_icache #(
                    ~aq_tail_reg[aq_last_slot] & (aq_ftq_reg[aq_last_slot] == fetch_ic_ftq_idx) &
                    (aq_pc_reg[aq_last_slot][PAGE_LO+:`AF_VPN_W] ==
                     fetch_ic_pc[PAGE_LO+:`AF_VPN_W]);
-  wire acc_kill = (bpu_ovr_valid & younger(
-      fetch_ic_ftq_idx, bpu_ovr_idx
-  )) | (fetch_ic_kill & fetch_ic_first);
+  wire acc_kill = fetch_ic_kill & fetch_ic_first;
   wire acc_keep = acc_fire & ~rs_valid & ~acc_kill;
-  wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_keep[AQ_PTR_W-1:0];
+  wire [AQ_PTR_W-1:0] acc_slot = aq_head_reg + aq_count_reg[AQ_PTR_W-1:0];
 
   // Pick the next access to issue: the oldest unissued queue entry, else
   // the access accepted this cycle
@@ -760,8 +729,6 @@ module af_icache #(
       .rst_n          (rst_n),
       .rs_valid       (rs_valid),
       .fetch_ic_kill  (fetch_ic_kill),
-      .bpu_ovr_valid  (bpu_ovr_valid),
-      .bpu_ovr_idx    (bpu_ovr_idx),
       .s3_deq         (s3_deq),
       .s3_out_data    (s3_out_data),
       .s3_out_pc      (s3_out_pc),
@@ -793,20 +760,14 @@ module af_icache #(
   reg [AQ_CNT_W-1:0] aq_issued_tmp;
   always @* begin
     aq_head_next = aq_head_reg + {{AQ_PTR_W - 1{1'b0}}, s3_deq} + first_run[AQ_PTR_W-1:0];
-    aq_count_next = aq_keep + {{AQ_CNT_W - 1{1'b0}}, acc_keep} - {{AQ_CNT_W - 1{1'b0}}, s3_deq} -
-                    first_run;
+    aq_count_next = aq_count_reg + {{AQ_CNT_W - 1{1'b0}}, acc_keep} -
+                    {{AQ_CNT_W - 1{1'b0}}, s3_deq} - first_run;
     aq_issued_tmp = aq_issued_reg + {{AQ_CNT_W - 1{1'b0}}, issue};
 
     // Reissue from the head after a miss; an access that ended with a bus
     // error stays issued because it is delivered from stage 3
     if (s3_stuck) begin
       aq_issued_tmp = {{AQ_CNT_W - 1{1'b0}}, s3_done & mq_done_err};
-    end
-
-    // An override never leaves the pointer past the kept entries; an access
-    // accepted this cycle counts only if it issued straight from the input
-    if (aq_issued_tmp > aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued}) begin
-      aq_issued_tmp = aq_keep + {{AQ_CNT_W - 1{1'b0}}, issue & ~aq_unissued};
     end
     aq_issued_next = aq_issued_tmp - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
     aq_issued_next = (aq_issued_next > first_run) ? aq_issued_next - first_run : {AQ_CNT_W{1'b0}};

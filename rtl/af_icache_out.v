@@ -6,11 +6,9 @@ module af_icache_out (
     input wire clk,
     input wire rst_n,
 
-    // Restart bus and override
-    input wire                     rs_valid,
-    input wire                     fetch_ic_kill,
-    input wire                     bpu_ovr_valid,
-    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    // Restart bus and kill
+    input wire rs_valid,
+    input wire fetch_ic_kill,
 
     // Block leaving stage 3
     input  wire                      s3_deq,
@@ -44,19 +42,6 @@ module af_icache_out (
   localparam OFF_W = `AF_OFF_W;
   localparam WAY_W = `AF_IC_WAY_W;
   localparam BLK = `AF_BLOCK_BITS;
-
-  // An entry is younger than the override when (idx - ovr) mod 64 is 1 to 32
-  localparam [PTR_W-1:0] YOUNGER_MAX = `AF_FTQ_DEPTH;
-
-  function younger;
-    input [PTR_W-1:0] idx;
-    input [PTR_W-1:0] ovr;
-    reg [PTR_W-1:0] distance;
-    begin
-      distance = idx - ovr;
-      younger  = (distance != {PTR_W{1'b0}}) && (distance <= YOUNGER_MAX);
-    end
-  endfunction
 
   // Output register
   reg out_valid_reg;
@@ -104,12 +89,8 @@ module af_icache_out (
 
   // The output register takes new content when it is empty, taken or dropped
   // A kill drops the first entry's blocks
-  wire out_kill = (bpu_ovr_valid & younger(
-      out_ftq_reg, bpu_ovr_idx
-  )) | (fetch_ic_kill & out_first_reg);
-  wire skid_kill = (bpu_ovr_valid & younger(
-      skid_ftq_reg, bpu_ovr_idx
-  )) | (fetch_ic_kill & skid_first_reg);
+  wire out_kill = fetch_ic_kill & out_first_reg;
+  wire skid_kill = fetch_ic_kill & skid_first_reg;
   wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
