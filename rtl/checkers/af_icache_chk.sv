@@ -10,8 +10,6 @@ module af_icache_chk #(
     input logic                               rs_valid,
     input logic                               rs_flush,
     input logic [            `AF_FLUSH_W-1:0] rs_flush_kind,
-    input logic                               bpu_ovr_valid,
-    input logic [          `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input logic                               fetch_ic_valid,
     input logic                               ic_fetch_ready,
     input logic [               `AF_PC_W-1:0] fetch_ic_pc,
@@ -72,12 +70,6 @@ module af_icache_chk #(
   logic demand_drop;
   assign demand_drop = rs_valid || fetch_ic_kill;
 
-  function automatic logic younger(input logic [PTR_W-1:0] idx, input logic [PTR_W-1:0] ovr);
-    logic [PTR_W-1:0] distance;
-    distance = idx - ovr;
-    return distance != '0 && distance <= PTR_W'(`AF_FTQ_DEPTH);
-  endfunction
-
   // ITLB timing
   a_itlb_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,12 +80,11 @@ module af_icache_chk #(
       itlb_req_valid, ITLB_LATENCY
   ));
 
-  // Handshakes hold until taken, unless a restart or override drops them
+  // Handshakes hold until taken, unless a restart or kill drops them
   a_pd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_pd_valid && !pd_ic_ready && !rs_valid && !(fetch_ic_kill && ic_pd_first) && !(bpu_ovr_valid && younger(
-      ic_pd_ftq_idx, bpu_ovr_idx
-  )) |=> ic_pd_valid && $stable(
+      ic_pd_valid && !pd_ic_ready && !rs_valid && !(fetch_ic_kill && ic_pd_first)
+      |=> ic_pd_valid && $stable(
       ic_pd_data
   ) && $stable(
       ic_pd_pc
@@ -115,8 +106,8 @@ module af_icache_chk #(
 
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !demand_drop && !bpu_ovr_valid
-      |=> demand_drop || bpu_ovr_valid || mq_req_valid && !mq_req_prefetch && $stable(
+      mq_req_valid && !mq_req_prefetch && !mq_req_ready && !demand_drop
+      |=> demand_drop || mq_req_valid && !mq_req_prefetch && $stable(
       mq_req_line
   ) && $stable(
       mq_req_priv
@@ -245,20 +236,13 @@ module af_icache_chk #(
         else $error("af_icache_chk: block %h delivered out of order", seen);
         if (order_q.size() != 0) void'(order_q.pop_front());
       end
-      if (bpu_ovr_valid) begin
-        for (int k = order_q.size() - 1; k >= 0; k--) begin
-          if (younger(order_q[k][PTR_W+1:2], bpu_ovr_idx)) order_q.delete(k);
-        end
-      end
       if (rs_valid) order_q.delete();
       if (fetch_ic_kill) begin
         for (int k = order_q.size() - 1; k >= 0; k--) begin
           if (order_q[k][0]) order_q.delete(k);
         end
       end
-      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(fetch_ic_kill && fetch_ic_first) && !(bpu_ovr_valid && younger(
-              fetch_ic_ftq_idx, bpu_ovr_idx
-          ))) begin
+      if (fetch_ic_valid && ic_fetch_ready && !rs_valid && !(fetch_ic_kill && fetch_ic_first)) begin
         order_q.push_back({
                           fetch_ic_pc,
                           fetch_ic_start_off,
@@ -298,8 +282,6 @@ bind af_icache af_icache_chk #(
     .rs_valid          (rs_valid),
     .rs_flush          (rs_flush),
     .rs_flush_kind     (rs_flush_kind),
-    .bpu_ovr_valid     (bpu_ovr_valid),
-    .bpu_ovr_idx       (bpu_ovr_idx),
     .fetch_ic_valid    (fetch_ic_valid),
     .ic_fetch_ready    (ic_fetch_ready),
     .fetch_ic_pc       (fetch_ic_pc),
