@@ -1321,8 +1321,15 @@ ftq_upd_rec         2 x 251 ftq    Update records (fields in af_defines.vh).
 bpu_upd_take        2       bpu    Records taken this cycle (0 to 2).
 =================== ======= ====== =================================================
 
-The override is also seen by fetch, the instruction cache, predecode, decode
-and the queue, which drop work for entries younger than ``bpu_ovr_idx``.
+The override is also seen by fetch, predecode, decode, the queue and the
+prefetcher of the instruction cache, which drop work for entries younger than
+``bpu_ovr_idx``. Fetch control reads only entries that P2 has passed, and the
+first entry after a restart. An override names an entry that P2 has not
+passed or that first entry, and never an older one. No demand access, tail
+access or block in the instruction cache can therefore belong to an entry
+younger than an override, and the cache's demand path ignores overrides. The
+prefetcher runs ahead of the fetch pointer over entries that P2 has not
+passed, so it still drops them.
 
 FTQ to fetch control and prefetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1570,8 +1577,8 @@ an error, and the offer is held until ``mq_fill_ready`` or until a FENCE.I
 withdraws it. ``mq_fill_wait4`` counts from the first cycle of the offer. A
 request that joins an MSHR in the cycle of its done pulse gets a second done
 pulse in the next cycle. A prefetch request may be withdrawn before it is
-accepted; a demand request is held until accepted, except that a restart, a
-kill or an override of its access withdraws it. ``ic_uc_inv_valid`` reports
+accepted; a demand request is held until accepted, except that a restart or
+a kill of its access withdraws it. ``ic_uc_inv_valid`` reports
 evictions only; a FENCE.I clear sends no notices, because the micro-op cache
 is cleared by the same flush.
 
@@ -1585,6 +1592,15 @@ effect and opens no demand-priority window, but it ends the window of the
 current restart. Fetch asserts the kill in cycle 2 of a restart, and never
 in cycle 1, where it would drop the new first access before its lookup
 (asserted).
+
+An override drops no demand access, tail access or block, for the reason
+given under BPU to FTQ. The cache compares no FTQ indexes on its demand
+path, because a tail access for a straddler that its entry turned out not
+to have can wait for a refill while its entry commits and the FTQ moves on
+by more than 32 entries, and an index distance would then alias. The
+prefetcher drops the entry that waits for its ITLB lookup when
+(idx - ``bpu_ovr_idx``) mod 64 is 1 to 32. Translations, probes and MSHR
+requests already under way are kept.
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the
