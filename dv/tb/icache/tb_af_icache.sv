@@ -208,6 +208,7 @@ module tb_af_icache;
   access_t         src_q               [ $];
   prefetch_t       pf_q                [ $];
   prefetch_t       pf_log              [ $];
+  int              lookups             [longint];
   bit              fetch_taken = 0;
   bit              pf_taken = 0;
   int              fetch_pct = 80;
@@ -384,6 +385,7 @@ module tb_af_icache;
       line_requests.delete();
       line_bursts.delete();
       pf_log.delete();
+      lookups.delete();
     end else begin
       if (rs_check_ready && !ic_fetch_ready) fail("ic_fetch_ready low in cycle 1 of a restart");
       rs_check_ready <= rs_valid;
@@ -422,6 +424,10 @@ module tb_af_icache;
       end
 
       if (m_axi_arvalid && m_axi_arready) check_burst(m_axi_araddr);
+
+      if (itlb_req_valid)
+        lookups[longint'(itlb_req_vpn)] = (lookups.exists(longint'(itlb_req_vpn)) ?
+                                           lookups[longint'(itlb_req_vpn)] : 0) + 1;
 
       if (ic_uc_inv_valid) begin
         notices[ic_uc_inv_set]++;
@@ -954,52 +960,82 @@ module tb_af_icache;
     return (ppn << 6) | longint'(pc[11:6]);
   endfunction
 
-  // Override while the prefetcher holds entries on both sides of the index
+  function automatic int lookups_of(input int page);
+    return lookups.exists(vpn_of(page)) ? lookups[vpn_of(page)] : 0;
+  endfunction
+
+  // Override while the prefetcher holds entries on both sides of the index.
+  // All entries of the second page wait behind the stalled MSHRs, and a
+  // younger one whose ITLB lookup has not gone out by the override must be
+  // dropped. The lookups of that page are counted to tell which.
   task automatic override_prefetches();
+    localparam int PAGE_LATE = PAGE_DIRECTED + 10;
     logic [5:0] ovr;
     int         ars     [$];
     int         held;
-    int         queued;
+    int         looked_before;
+    int         looked_after;
+    int         rank;
+    int         waiting;
+    logic [5:0] first_pf;
     set_knobs(100, 100, 100, 4, 8, 100, 100, 0);
+
+    // Warm four lines for a stream of demand hits
+    for (int s = 0; s < 4; s++) push_demand(make_pc(PAGE_DIRECTED, s, 0, 0), 0, 0);
+    drain();
+    u_l2.clear_stats();
+
+    // Fill the eight MSHRs with prefetches of entries ahead of fetch
     u_l2.freeze = 1;
-    next_pf_idx = next_idx;
+    first_pf = next_idx + 6'd20;
+    next_pf_idx = first_pf;
     for (int s = 0; s < 8; s++) push_prefetch(make_pc(PAGE_DIRECTED + 9, s * 3, 0, 0));
-    for (int s = 0; s < 4; s++) push_prefetch(make_pc(PAGE_DIRECTED + 10, s * 5 + 1, 1, 0));
     wait_cycles(200);
     expect_true(u_l2.ar_total == 8, $sformatf(
-                "%0d ARs for twelve prefetch entries with the L2 stalled, expected 8",
+                "%0d ARs for eight prefetch entries with the L2 stalled, expected 8",
                 u_l2.ar_total));
 
-    // Override entry 9 of the twelve, so entries 10 and 11 are younger
+    // Keep the ITLB busy with demand hits while four more entries arrive
+    for (int s = 0; s < 20; s++) push_demand(make_pc(PAGE_DIRECTED, s % 4, 0, 0), 0, 0);
+    wait_cycles(3);
+    for (int s = 0; s < 4; s++) push_prefetch(make_pc(PAGE_LATE, s * 5 + 1, 1, 0));
+    wait_cycles(5);
+
+    // Override the eighth prefetch entry, so the last four are younger
     step();
-    ovr = next_idx + 6'd9;
+    ovr = first_pf + 6'd7;
     bpu_ovr_valid = 1;
     bpu_ovr_idx = ovr;
     for (int k = pf_q.size() - 1; k >= 0; k--) if (younger(pf_q[k].idx, ovr)) pf_q.delete(k);
     if (ftq_pf_valid && younger(ftq_pf_idx, ovr)) ftq_pf_valid = 0;
     held = pf_log.size();
-    queued = 0;
-    foreach (pf_log[k]) begin
-      ars.push_back(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)));
-      if (younger(pf_log[k].idx, ovr) && ars[k] == 0) queued++;
-    end
+    foreach (pf_log[k]) ars.push_back(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)));
+    looked_before = lookups_of(PAGE_LATE);
     step();
+    looked_after = lookups_of(PAGE_LATE);
     bpu_ovr_valid = 0;
     next_idx = ovr + 6'd1;
     next_pf_idx = next_idx;
-    $display("  %0d prefetch entries taken before the override at %0d, %0d younger without AR",
-             held, ovr, queued);
-    expect_true(queued != 0, "no younger prefetch entry was queued at the override");
 
-    // Release the L2 and count the bursts of the younger entries
+    // Release the L2 and count the bursts of the waiting younger entries
     u_l2.freeze = 0;
     drain();
+    rank = 0;
+    waiting = 0;
     for (int k = 0; k < held; k++) begin
-      if (younger(pf_log[k].idx, ovr))
-        expect_true(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)) == ars[k], $sformatf(
-                    "queued prefetch of entry %0d, younger than the override at %0d, sent an AR",
+      if (pf_log[k].pc[38:12] != 27'(vpn_of(PAGE_LATE))) continue;
+      if (younger(pf_log[k].idx, ovr) && rank >= looked_after && ars[k] == 0) begin
+        waiting++;
+        expect_true(u_l2.ar_count_of(line_of_pc(pf_log[k].pc)) == 0, $sformatf(
+                    "prefetch of entry %0d waited for its ITLB lookup at the override of entry %0d and still sent an AR",
                     pf_log[k].idx, ovr));
+      end
+      rank++;
     end
+    expect_true(waiting != 0, "no younger prefetch entry waited for its ITLB lookup at the override");
+    $display(
+        "  override of entry %0d: %0d prefetch entries taken, %0d lookups of the second page before it, %0d in its cycle, %0d younger entries waiting for a lookup",
+        ovr, held, looked_before, looked_after - looked_before, waiting);
   endtask
 
   task automatic case_override();
