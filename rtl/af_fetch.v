@@ -230,10 +230,9 @@ module af_fetch #(
   // never reaches the decode-path ring.
   wire c0_seq = last_valid_reg && (c0_block == last_succ_reg) && last_end15_reg;
   wire c0_forced = c0_seq && !last_pending_reg && !last_hit_reg;
-  wire c0_blocked = c0_seq && last_pending_reg && !new_hit;
   wire c0_from_second = c0_seq && (c0_pc[BLOCK_LSB-1:1] == FIRST_OFF) &&
                         (last_pending_reg ? new_hit && new_spill : last_hit_reg && last_spill_reg);
-  wire [PC_W-1:0] c0_key = c0_from_second ? {c0_block, SECOND_OFF, 1'b0} : c0_pc;
+  wire [PC_W-1:0] c0_key = {c0_block, c0_from_second ? {SECOND_OFF, 1'b0} : c0_pc[BLOCK_LSB-1:0]};
 
   // Look two entries up together only in different banks or the same block,
   // and never an entry whose predecessor's result decides its key
@@ -250,7 +249,10 @@ module af_fetch #(
   // or while its ring might not hold every entry that could still miss
   wire room = (dq_count_reg <= 3'd1) && (dq_count_reg + {1'b0, res_count} <= 3'd2);
   wire hand_on = !restart_reg && c0_valid && room;
-  wire look = uc_on && hand_on && !c0_forced && !c0_blocked;
+  // Gate the lookup with the late result last
+  wire look_early = uc_on && hand_on && !c0_forced;
+  wire look_wait = c0_seq && last_pending_reg;
+  wire look = look_early && (!look_wait || new_hit);
   wire send_decode = hand_on && (res_valid_reg == 2'b00) && (!uc_on || c0_forced);
 
   wire [1:0] look_valid = direct ? {1'b0, uc_on} : {look && pair_ok, look};
