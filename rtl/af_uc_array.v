@@ -25,6 +25,7 @@ module af_uc_array #(
     // Data writes, one set in one bank
     input wire [2*`AF_UC_WAYS-1:0] data_wr_en,
     input wire [`AF_UC_SET_W-1:0] data_wr_set,
+    input wire [1:0] data_wr_pick,
     input wire [`AF_UC_WAYS*DATA_W-1:0] data_wr_data
 );
 
@@ -52,11 +53,12 @@ module af_uc_array #(
             .wr_data(tag_wr_data[way*TAG_W+:TAG_W])
         );
 
-        // A read and a write never meet in one bank, so the address follows
-        // the read enable alone
+        // A read and a write never meet in one bank. The address follows
+        // data_wr_pick, which is set in every write cycle of the bank and in
+        // no read cycle of it.
         wire data_write = data_wr_en[bank*WAYS+way];
         wire data_en = data_write | data_rd_en[bank];
-        wire [SET_W-1:0] data_set = data_rd_en[bank] ? data_rd_set[bank*SET_W+:SET_W] : data_wr_set;
+        wire [SET_W-1:0] data_set = data_wr_pick[bank] ? data_wr_set : data_rd_set[bank*SET_W+:SET_W];
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           af_ram_sp_64x256 u_data (

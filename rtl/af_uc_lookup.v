@@ -9,6 +9,8 @@ module af_uc_lookup #(
     input wire                   lk_first_valid,
     input wire [ 2*`AF_PC_W-1:0] lk_pc,
     input wire [2*`AF_OFF_W-1:0] lk_end,
+    input wire [2*`AF_BLOCK_HW-1:0] lk_end_hot,
+    input wire [2*`AF_BLOCK_HW-1:0] lk_end_le,
     input wire [            1:0] lk_priv,
     input wire                   lk_follow,
 
@@ -94,6 +96,8 @@ module af_uc_lookup #(
   reg [DATA_W-1:0] first_row;
   reg [DATA_W-1:0] second_row;
   reg [OFF_W-1:0] req_end;
+  reg [HW-1:0] req_hot;
+  reg [HW-1:0] req_le;
   reg [OFF_W-1:0] key_start;
   reg [HW-1:0] cut_row;
   reg bank;
@@ -103,6 +107,8 @@ module af_uc_lookup #(
       port      = compare == 0 ? 0 : 1;
       bank      = lk_pc[port*P+5];
       req_end   = lk_end[port*OFF_W+:OFF_W];
+      req_hot   = lk_end_hot[port*HW+:HW];
+      req_le    = lk_end_le[port*HW+:HW];
       key_start = compare == 2 ? 4'd1 : lk_pc[port*P+1+:OFF_W];
       rd_tags   = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
       rd_data   = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
@@ -117,8 +123,8 @@ module af_uc_lookup #(
             tag_row[TAG_START+:OFF_W] == key_start;
         entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
             tag_row[TAG_PRIV+:2] == lk_priv &&
-            tag_row[TAG_END+:OFF_W] >= req_end &&
-            !cut_row[req_end];
+            req_le[tag_row[TAG_END+:OFF_W]] &&
+            (cut_row & req_hot) == {HW{1'b0}};
         second_match[way] = second_match[way] && tag_row[TAG_SECOND];
         way_fits[way] = {1'b0, rd_data[way*DATA_W+DATA_UPTO+req_end*OFF_W+:OFF_W]} <= pair_room;
       end
@@ -139,7 +145,7 @@ module af_uc_lookup #(
 
       cmp_hit[compare] = entry_match != {WAYS{1'b0}};
       cmp_fits[compare] = (entry_match & way_fits) != {WAYS{1'b0}};
-      cmp_spill[compare] = tag_row[TAG_SPILL] && (&req_end);
+      cmp_spill[compare] = tag_row[TAG_SPILL] && req_hot[HW-1];
       cmp_first[compare*WAY_W+:WAY_W] = encode(entry_match);
       cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
       cmp_two[compare] = tag_row[TAG_TWO];

@@ -239,12 +239,12 @@ module af_uop_cache #(
   assign bank_read[1] = lk_accept && ((fetch_uc_valid[0] && lk_bank[0]) ||
                                       (fetch_uc_valid[1] && lk_bank[1]));
 
-  // Two lookups in one bank are of one block, so lookup 0's set serves both
+  // Two lookups in one bank are of one block, so lookup 0's set serves both.
+  // A bank is read only with lookup 0 valid, so the late valid bit stays off
+  // the RAM address.
   wire [2*SET_W-1:0] read_set;
-  assign read_set[0+:SET_W] = (fetch_uc_valid[0] && !lk_bank[0]) ?
-      lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
-  assign read_set[SET_W+:SET_W] = (fetch_uc_valid[0] && lk_bank[0]) ?
-      lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+  assign read_set[0+:SET_W] = !lk_bank[0] ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
+  assign read_set[SET_W+:SET_W] = lk_bank[0] ? lk_set[0+:SET_W] : lk_set[SET_W+:SET_W];
 
   // ---------------------------------------------------------------------
   // Fill sequence
@@ -354,10 +354,30 @@ module af_uop_cache #(
   wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[P+1+:OFF_W] == {OFF_W{1'b0}} &&
       fetch_uc_pc[2*P-1:P+5] == lk_next_block;
 
+  // Decode each end offset for the hit compare. The hit takes its own copy,
+  // so the count and fit selects do not load the registers the hit path
+  // starts from.
+  reg [2*HW-1:0] lk_end_hot_reg;
+  reg [2*HW-1:0] lk_end_le_reg;
+  reg [2*HW-1:0] end_hot;
+  reg [2*HW-1:0] end_le;
+  integer end_port;
+  integer end_bit;
+  always @* begin
+    for (end_port = 0; end_port < 2; end_port = end_port + 1) begin
+      for (end_bit = 0; end_bit < HW; end_bit = end_bit + 1) begin
+        end_hot[end_port*HW+end_bit] = fetch_uc_end_off[end_port*OFF_W+:OFF_W] == end_bit[OFF_W-1:0];
+        end_le[end_port*HW+end_bit] = fetch_uc_end_off[end_port*OFF_W+:OFF_W] <= end_bit[OFF_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (lk_accept) begin
       lk_pc_reg <= fetch_uc_pc;
       lk_end_reg <= fetch_uc_end_off;
+      lk_end_hot_reg <= end_hot;
+      lk_end_le_reg <= end_le;
       lk_idx_reg <= fetch_uc_ftq_idx;
       lk_priv_reg <= cur_priv;
       lk_follow_reg <= lk_follow;
@@ -373,6 +393,13 @@ module af_uop_cache #(
   wire [2*WAYS-1:0] tag_wr_en;
   wire [WAYS*TAG_W-1:0] tag_wr_data;
   wire [WAYS*DATA_W-1:0] data_wr_data;
+
+  // Point the data RAM at the write set while a write is due in its bank.
+  // Only a first lookup, whose bank comes from the restart target, can read
+  // such a bank, and it cancels the write. Selecting on these early terms
+  // keeps the late lookup valid off the data RAM address.
+  wire [1:0] first_bank = {2{fetch_uc_first}} & {lk_bank[0], !lk_bank[0]};
+  wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg} & ~first_bank;
 
   wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {issue_bank, !issue_bank});
   wire [2*SET_W-1:0] tag_rd_set = {
@@ -391,6 +418,7 @@ module af_uop_cache #(
       .tag_wr_data (tag_wr_data),
       .data_rd_en  (bank_read),
       .data_rd_set (read_set),
+      .data_wr_pick(data_wr_pick),
       .data_rd_data(data_rd_data),
       .data_wr_en  (tag_wr_en),
       .data_wr_set (w_set_reg),
@@ -423,6 +451,8 @@ module af_uop_cache #(
       .lk_first_valid(lk_valid_reg[0]),
       .lk_pc         (lk_pc_reg),
       .lk_end        (lk_end_reg),
+      .lk_end_hot    (lk_end_hot_reg),
+      .lk_end_le     (lk_end_le_reg),
       .lk_priv       (lk_priv_reg),
       .lk_follow     (lk_follow_reg),
       .tag_rd_data   (tag_rd_data),

@@ -32,6 +32,7 @@ module af_uop_cache_chk #(
     input logic [                          1:0] bank_read,
     input logic                                 fill_bank,
     input logic [            2*`AF_UC_WAYS-1:0] tag_wr_en,
+    input logic [                          1:0] data_wr_pick,
     input logic [                          2:0] skid_count,
     input logic [                          2:0] skid_head,
     input logic [           5*SKID_ENTRY_W-1:0] skid_entries,
@@ -212,6 +213,13 @@ module af_uop_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) uc_fill_valid |-> !bank_read[fill_bank])
   else $error("af_uop_cache_chk: fill written in a bank that a lookup takes");
 
+  // The data RAM address follows the write pick, so the pick must be set
+  // in each write of a bank and clear in each read of it
+  a_data_addr_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((bank_writes & ~data_wr_pick) == 2'b00) && ((bank_read & data_wr_pick) == 2'b00))
+  else $error("af_uop_cache_chk: data RAM address picks the wrong set");
+
   // A clear wins over a fill in its cycle
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> valid_bits == '0)
@@ -265,6 +273,7 @@ bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
     .bank_read      (bank_read),
     .fill_bank      (w_bank_reg),
     .tag_wr_en      (tag_wr_en),
+    .data_wr_pick   (data_wr_pick),
     .skid_count     (skid_count),
     .skid_head      (u_out.skid_head_reg),
     .skid_entries   (u_out.skid_reg),
