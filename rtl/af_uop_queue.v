@@ -273,10 +273,8 @@ module af_uop_queue #(
 
   // Check the order of both paths. A group or entry that is not the one
   // expected waits on its path, unless the queue has stopped.
-  // Compare against both sources and pick by sync_reg last, which keeps the
-  // select off the compare and the write decision behind it
-  wire dec_in_order = sync_reg ? (dec_uq_ftq_idx == ftq_tail) : (dec_uq_ftq_idx == expect_reg);
-  wire uc_in_order = sync_reg ? (uc_idx0 == ftq_tail) : (uc_idx0 == expect_reg);
+  wire dec_in_order = (dec_uq_ftq_idx == expect_idx);
+  wire uc_in_order = (uc_idx0 == expect_idx);
   wire dec_ovr_drop = bpu_ovr_valid && younger(dec_uq_ftq_idx, bpu_ovr_idx);
   wire start_entry = (dec_uq_ftq_idx != last_write_reg);
   wire uc_start = (uc_idx0 != last_write_reg);
