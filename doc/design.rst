@@ -804,8 +804,9 @@ The indirect table trains taken jumps, calls and indirect jumps. On a hit, a
 target equal to T increments the confidence (saturating at 3). Another
 target decrements a confidence of 1 to 3, and replaces the target by T at
 confidence 0, where the confidence stays 0. On a miss, the row is written
-valid with the tag, T and confidence 0 when the exit is an indirect jump, or
-when the training lookup found the exit's BTB way with a target other than T.
+valid with the tag, T and confidence 0 when the training lookup found the
+exit's BTB way with a target other than T, or found no BTB way for an
+indirect jump.
 A direct jump or call that the BTB does not hold yet allocates nothing, so
 that it takes no row from an indirect branch. The BTB reports its lookup on
 ``btb_trn_hit`` and ``btb_trn_same_target``.

@@ -129,10 +129,10 @@ module af_itt (
   wire trains = trn_taken && (trn_kind == `AF_KIND_JUMP || trn_kind == `AF_KIND_CALL ||
       trn_kind == `AF_KIND_IND);
   wire same = old_target == trn_target[PC_W-1:1];
-  // Allocate for an indirect jump, or for a branch whose BTB target moved.
-  // A direct jump or call found by its first training stays out, so that it
-  // takes no row from a real indirect branch.
-  wire alloc = trn_kind == `AF_KIND_IND || (btb_trn_hit && !btb_trn_same_target);
+  // Allocate for an indirect jump that the BTB lacks, or for a branch whose
+  // BTB target moved. A direct jump or call found by its first training stays
+  // out, so that it takes no row from a real indirect branch.
+  wire alloc = btb_trn_hit ? !btb_trn_same_target : trn_kind == `AF_KIND_IND;
 
   // Move the confidence, or replace the target at confidence 0
   reg [TGT_W-1:0] new_target;
