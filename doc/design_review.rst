@@ -532,7 +532,8 @@ and changed a rule of the same sections.
      - Every first training of a direct jump or call allocated an
        indirect-table row and evicted indirect targets.
      - low
-     - Only indirect jumps and branches whose BTB target moved allocate.
+     - Only branches whose BTB target moved, and indirect jumps that the
+       BTB does not hold, allocate.
      - Prediction check of every indirect-table write.
    * - Q14
      - A tail access whose entry had already ended waited for a refill while
