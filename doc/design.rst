@@ -536,7 +536,9 @@ so fetch can read an entry written at the end of cycle t from cycle t + 3.
 In an override's cycle ``bpu_verify`` counts the entries passed ahead of the
 overridden one (1 when entry 0 passes and entry 1 is overridden), and the
 FTQ sets their QUIET bits (``bpu_verify_quiet``) but takes the verified
-pointer from the override.
+pointer from the override. The first entry after a restart is read earlier
+(see Restart), and an override of it is handled as described under First
+entry after a restart.
 
 The return stack, P1's PC and history and the all-tags compare are set for
 an override already in P2: ``ras_fix_*`` with the entry's checkpoint and the
@@ -549,8 +551,6 @@ to spare and the P1 loop has none.
 
 The QUIET bit of an override that removes a taken exit (d above e) is set,
 as for a decision without exit, because the entry then has no exit up to e.
-The first entry after a restart is read earlier (see Restart), and an
-override of it is handled as described under First entry after a restart.
 
 Every override also writes the L0 through request 2 with the decision: the
 block, end_off d, kind, taken and target, and as hw_len d - o + 1 for an exit
@@ -829,7 +829,9 @@ After reset every RAM of the main tables is written with zeros, one row of
 every RAM per cycle, for 256 cycles. The BTB clears sets ``walk_row`` and
 ``walk_row`` + 256 of both banks in one cycle, and the indirect table writes
 only while ``walk_row`` is below 128. The useful bits and the round-robin
-pointers are reset with the other control state.
+pointers are reset with the other control state. While ``rst_n`` is low the
+direction predictor ignores ``tbl_rd_en``, ``walk_valid`` and ``trn_wr``, and
+writes nothing.
 
 The restart bus is held during the walk, and the FTQ offers no room
 (``bpu_walk``). A flush during the walk only records its target and
@@ -1404,9 +1406,10 @@ units, wired in ``af_bpu`` under these names, and carry the clear walk too.
 During the walk ``btb_wr_set`` is ``walk_row`` with bit 8 clear, and the
 write also covers the set 256 above it.
 
-A unit takes only the signals it uses. ``af_btb`` takes no history, and
-``af_itt`` takes neither trn_off nor trn_len but takes ``btb_trn_hit`` and
-``btb_trn_same_target``, as does ``af_tage`` for ``btb_trn_hit``.
+A unit takes only the signals it uses. ``af_btb`` takes no history,
+``af_tage`` takes neither trn_len nor trn_target, and ``af_itt`` takes
+neither trn_off nor trn_len. ``btb_trn_hit`` goes to ``af_tage`` and
+``af_itt``, and ``btb_trn_same_target`` to ``af_itt``.
 
 The direction predictor shows a training write in the cycle of ``trn_wr``.
 ``bim_wr_en`` has the written bank's bit set, ``bim_wr_row`` is the block's
