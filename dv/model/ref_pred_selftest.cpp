@@ -582,7 +582,7 @@ void table_training_cases() {
             !write.useful_bits[0][0] && !write.useful_bits[3][1] && write.bim,
         "useful bits of all four rows cleared, no allocation");
 
-  // Taken jump into a full set: round-robin victim, indirect table allocates
+  // Taken jump into a full set: round-robin victim, no indirect row for a new direct jump
   for (unsigned w = 0; w < 4; w++) {
     BtbWay other = way(w, 1, kKindJump, 0x80000800);
     other.tag = 0x20000 + w;
@@ -591,22 +591,54 @@ void table_training_cases() {
   rows = tables.read(kBlock, kHistory);
   write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000900)));
   check(write.btb && write.ways[0] == way(6, 2, kKindJump, 0x80000900) && write.rr_advance, "way 0 from the pointer");
-  check(write.itt && write.itt_row == 6 && write.itt_data.valid && write.itt_data.tag == 2 &&
-            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
-        "indirect table row allocated");
+  check(!write.itt && !write.itt_data.valid, "jump without a BTB way allocates no indirect row");
   tables.write(write);
   check(tables.round_robin(0) == 1, "pointer advances");
+
+  // Retarget the jump: its way holds another target, so the indirect table allocates
   rows = tables.read(kBlock, kHistory);
   write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000a00)));
-  check(write.btb && write.ways[0].target == 0x80000a00 && !write.rr_advance && write.itt &&
+  check(write.btb && write.ways[0].target == 0x80000a00 && !write.rr_advance, "way 0 takes the new target");
+  check(write.itt && write.itt_row == 6 && write.itt_data.valid && write.itt_data.tag == 2 &&
             write.itt_data.target == 0x80000a00 && write.itt_data.conf == 0,
+        "retargeted jump allocates an indirect row");
+  tables.write(write);
+  rows = tables.read(kBlock, kHistory);
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000b00)));
+  check(write.itt && write.itt_data.target == 0x80000b00 && write.itt_data.conf == 0,
         "confidence 0: the target is replaced");
   tables.write(write);
   rows = tables.read(kBlock, kHistory);
-  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000a00)));
+  write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000b00)));
   check(!write.btb && write.itt && write.itt_data.conf == 1, "same target raises the confidence");
   write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, false, 0x80000048)));
   check(write.btb && !write.ways[0].valid && !write.itt, "not-taken jump clears its way");
+
+  // Allocate on an indirect-table miss for indirect jumps and retargeted ways only
+  RefTables fresh;
+  fresh.reset();
+  rows = fresh.read(kBlock, kHistory);
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindJump, true, 0x80000900)));
+  check(write.btb && !write.itt, "direct jump missing in the BTB allocates nothing");
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindCall, true, 0x80000900)));
+  check(write.btb && !write.itt, "call missing in the BTB allocates nothing");
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindInd, true, 0x80000900)));
+  check(write.btb && write.itt && write.itt_row == 6 && write.itt_data.valid && write.itt_data.tag == 2 &&
+            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
+        "indirect jump missing in the BTB allocates");
+  fresh.set_way(0, 1, 0, way(6, 2, kKindCall, 0x80000800));
+  rows = fresh.read(kBlock, kHistory);
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindCall, true, 0x80000900)));
+  check(write.btb && write.itt && write.itt_data.valid && write.itt_data.tag == 2 &&
+            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
+        "call whose way holds another target allocates");
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindCall, true, 0x80000800)));
+  check(!write.btb && !write.itt, "call whose way holds its target allocates nothing");
+  fresh.set_way(0, 1, 0, way(6, 2, kKindInd, 0x80000800));
+  rows = fresh.read(kBlock, kHistory);
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindInd, true, 0x80000800)));
+  check(!write.btb && write.itt && write.itt_data.target == 0x80000800 && write.itt_data.conf == 0,
+        "indirect jump whose way holds its target allocates");
 
   // Skip rule
   UpdateRecord quiet = main_record(3, 2, kKindCond, true, 0x80000100);
