@@ -387,6 +387,15 @@ void decision_cases() {
   check(decision.end_off == 10 && decision.target == 0x80000300 && !decision.quiet,
         "indirect table target, not quiet because the BTB target differs");
 
+  // Indirect jump with an indirect-table miss and its target in the BTB is quiet
+  RefTables missing;
+  missing.reset();
+  missing.set_way(0, 1, 0, way(6, 2, kKindInd, 0x80000800));
+  rows = missing.read(kBlock, kHistory);
+  decision = decide(missing, rows, 0, 0);
+  check(decision.end_off == 7 && decision.kind == kKindInd && decision.target == 0x80000800 && decision.quiet,
+        "indirect jump missing in the indirect table with the BTB target is quiet");
+
   // Return takes the return-stack top
   tables.set_way(0, 1, 3, way(1, 1, kKindRet, 0x80000600));
   rows = tables.read(kBlock, kHistory);
