@@ -561,8 +561,8 @@ TrainWrite RefTables::train(const TableRows &rows, const Exit &exit) const {
       } else {
         result.itt_data.target = target;
       }
-    } else if (exit.kind == kKindInd || (found >= 0 && rows.ways[found].target != target)) {
-      // Allocate for an indirect jump, or a jump or call whose BTB way holds another target
+    } else if (found >= 0 ? rows.ways[found].target != target : exit.kind == kKindInd) {
+      // Allocate when the way holds another target, or an indirect jump has no way
       result.itt_data.valid = true;
       result.itt_data.tag = index.itt_tag;
       result.itt_data.target = target;

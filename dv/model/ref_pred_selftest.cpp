@@ -623,7 +623,7 @@ void table_training_cases() {
   write = tables.train(rows, record_exit(main_record(6, 2, kKindJump, false, 0x80000048)));
   check(write.btb && !write.ways[0].valid && !write.itt, "not-taken jump clears its way");
 
-  // Allocate on an indirect-table miss for indirect jumps and retargeted ways only
+  // Allocate on an indirect-table miss for retargeted ways and indirect jumps without a way
   RefTables fresh;
   fresh.reset();
   rows = fresh.read(kBlock, kHistory);
@@ -646,8 +646,17 @@ void table_training_cases() {
   fresh.set_way(0, 1, 0, way(6, 2, kKindInd, 0x80000800));
   rows = fresh.read(kBlock, kHistory);
   write = fresh.train(rows, record_exit(main_record(6, 2, kKindInd, true, 0x80000800)));
-  check(!write.btb && write.itt && write.itt_data.target == 0x80000800 && write.itt_data.conf == 0,
-        "indirect jump whose way holds its target allocates");
+  check(!write.btb && !write.itt && !write.itt_data.valid, "indirect jump whose way holds its target allocates nothing");
+  write = fresh.train(rows, record_exit(main_record(6, 2, kKindInd, true, 0x80000900)));
+  check(write.btb && write.itt && write.itt_data.valid && write.itt_data.tag == 2 &&
+            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
+        "indirect jump whose way holds another target allocates");
+
+  // Indirect jump with no way of its own in an occupied set allocates
+  write = fresh.train(rows, record_exit(main_record(9, 2, kKindInd, true, 0x80000900)));
+  check(write.btb && write.itt && write.itt_data.valid && write.itt_data.tag == 2 &&
+            write.itt_data.target == 0x80000900 && write.itt_data.conf == 0,
+        "indirect jump with no BTB way allocates");
 
   // Skip rule
   UpdateRecord quiet = main_record(3, 2, kKindCond, true, 0x80000100);
