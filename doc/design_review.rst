@@ -82,8 +82,9 @@ does not exist yet says so.
        after a restart, whose range the queue trims. Internal FTQ indexes
        carry a wrap bit that the queue checks.
      - Verified-pointer gating runs in the top-level suite and in the FTQ
-       unit testbench. The override tests need the main predictor, not built
-       yet.
+       unit testbench. Program ``ovr_first`` overrides each block of the
+       first pair after a redirect on both paths, and its cover point for
+       R6 (the old pair's second block already fetched) is reached.
    * - R7
      - A straddling instruction whose successor is on the other path hangs the
        decode path. A fault on the successor is reported on the wrong
@@ -340,10 +341,13 @@ rows below keep the findings.
        so the next block starts at halfword 1 and its first instruction is
        lost.
      - high
-     - None yet. Only P2 overrides, and P2 is not built. When it lands, an
-       override of the first entry must also update fetch's end for it and
-       ``fetch_first_end_off`` and drop its spill state and carry.
-     - Not reachable until P2 is built (listed in the README).
+     - Fetch control takes the new end for the entry and
+       ``fetch_first_end_off``, drops a waiting tail access and the spill
+       state, and predecode drops the carry, when the new end is below 15
+       (design specification, First entry after a restart).
+     - Predecode unit testbench (``make test-predecode``, override cases),
+       program ``ovr_first`` and the first-entry override cover points of
+       the top-level suite.
    * - M2
      - An entry with no micro-op after a straddler (a stale L0 exit at
        offset 0) passes the boundary check, hides its taken exit and is never
@@ -358,10 +362,12 @@ rows below keep the findings.
        changes its exit after the back end has seen the old one, and no
        redirect follows.
      - high
-     - None yet. Only P2 overrides, and P2 is not built. When it lands, the
-       queue must write no micro-op of an entry that P2 has not passed, or P2
-       must decide the first entry before the queue takes it.
-     - Not reachable until P2 is built (listed in the README).
+     - Fetch reads only entries that P2 passed. P2 decides the first entry
+       after a restart in cycle 2, its override reaches the queue in cycle 3,
+       and the queue trims that entry's micro-ops beyond the new end, also in
+       the override's cycle.
+     - Queue unit testbench (``make test-uq``, override cases) and program
+       ``ovr_first`` (S2: an illegal encoding beyond the new end).
    * - M4
      - The order in which the queue advances its expected entry against a
        same-cycle offer is not stated. No failing case was found.

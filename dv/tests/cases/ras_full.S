@@ -1,7 +1,7 @@
 // Call and return in one block with a full return stack
 
-// The return stack is not built yet, so these calls run on the decode path
-// and check only the stream across the redirects of every return.
+// Deep call chains overflow the return stack, so the oldest returns
+// mispredict and every redirect of them is checked in the stream.
 
 #include "common.h"
 
