@@ -64,9 +64,11 @@ no AXI response or ITLB response of a request made before reset arrives after
 it.
 
 In the first cycle after ``rst_n`` rises, a commit flush and a register access
-are accepted. A flush at that time only replaces the address at which fetch
-starts and the privilege level. Fetch starts at ``reset_pc`` (or at the
-flush target) in machine mode once the predictor tables have been cleared.
+are accepted. The predictor tables are then cleared, which takes 256 cycles.
+A flush in that time only replaces the address at which fetch starts and the
+privilege level. Fetch starts at ``reset_pc`` (or at the last such flush's
+target and privilege level, else in machine mode) once the tables have been
+cleared.
 No mispredict redirect can arrive before the first micro-op has been
 delivered, because a redirect names an FTQ entry.
 
