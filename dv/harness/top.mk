@@ -74,10 +74,6 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
-#   itlb3 uc_evict:1043: the instruction cache checker's a_order fails at
-#   cycle 16202 of the harsh run, a block delivered out of order (a design
-#   fault since P2 overrides, not yet traced)
-TOP_KNOWN_itlb3 := latency uc_evict:1043
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
 #   default uop-rate:threeblock: fetch never looks an entry up together with
