@@ -74,6 +74,7 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
 TOP_KNOWN_itlb2 := latency
+TOP_KNOWN_itlb3 := latency
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
 #   default uop-rate:threeblock: fetch never looks an entry up together with
