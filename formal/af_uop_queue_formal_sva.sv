@@ -6,6 +6,7 @@ module af_uop_queue_formal_sva (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               rs_valid,
+    input logic                               rs_internal,
     input logic                                 any_write,
     input logic [          2*`AF_DEC_LANES-1:0] keep,
     input logic [2*`AF_DEC_LANES*`AF_UOP_W-1:0] in_uop,
@@ -45,7 +46,7 @@ module af_uop_queue_formal_sva (
           if (m_uop_valid[lane] && accepted.size() != 0) void'(accepted.pop_front());
         end
       end
-      if (rs_valid) begin
+      if (rs_valid && !rs_internal) begin
         accepted.delete();
       end else if (any_write) begin
         for (int lane = 0; lane < 2 * L; lane++) begin
@@ -91,6 +92,7 @@ bind af_uop_queue af_uop_queue_formal_sva u_formal_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .rs_valid   (rs_valid),
+    .rs_internal(rs_internal),
     .any_write  (any_write),
     .keep       (keep),
     .in_uop     (in_uop),

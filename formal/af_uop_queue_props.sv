@@ -58,6 +58,7 @@ module af_uop_queue_props #(
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
+      .rs_internal      (1'b0),
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),

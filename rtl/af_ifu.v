@@ -593,6 +593,7 @@ module af_ifu #(
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
+      .rs_internal      (bnd_restart),
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),

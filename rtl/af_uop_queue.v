@@ -8,6 +8,7 @@ module af_uop_queue #(
     input  wire                                     clk,
     input  wire                                     rst_n,
     input  wire                                     rs_valid,
+    input  wire                                     rs_internal,
     input  wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
     input  wire                                     bpu_ovr_valid,
     input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
@@ -250,6 +251,11 @@ module af_uop_queue #(
   reg  [ ENTRIES*PC_W-1:0] out_grp_start_pc_reg;
   reg  [ ENTRIES*PC_W-1:0] out_grp_target_reg;
 
+  // A port restart empties the queue and the lanes. The internal restart
+  // keeps both, because everything queued is older than the failing entry
+  // and a group at the lanes must hold until it is taken.
+  wire rs_empty = rs_valid && !rs_internal;
+
   // Pick the entry expected next
   wire [PTR_W-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
 
@@ -370,10 +376,11 @@ module af_uop_queue #(
   end
 
   // Trim each entry to its current range
+  wire [WIDE-1:0] keep_align;
   wire [WIDE-1:0] keep;
   wire [WIDE-1:0] keep_last;
   wire [WIDE-1:0] keep_taken;
-  wire            keep_exc;
+  wire [WIDE-1:0] exc_align;
 
   af_uop_queue_align #(
       .LANES(WIDE)
@@ -385,10 +392,10 @@ module af_uop_queue #(
       .lane_exc    (lane_exc),
       .lane_end_off(in_end_off),
       .lane_taken  (in_taken),
-      .keep        (keep),
+      .keep        (keep_align),
       .keep_last   (keep_last),
       .keep_taken  (keep_taken),
-      .keep_exc    (keep_exc)
+      .keep_exc    (exc_align)
   );
 
   wire [4:0] keep_count = count_ones(keep);
@@ -448,16 +455,21 @@ module af_uop_queue #(
   end
 
   // Check entry 1 of a pair against entry 0. A failing entry 1 is taken with
-  // its pair but never reaches the lanes, and the restart in the next cycle
-  // discards it. So is entry 1 behind a trimmed entry 0, which would leave a
-  // gap in the lanes written. Entry 0's last lane is also found when entry 1
+  // its pair but not written, and the restart in the next cycle fetches it
+  // again. So is entry 1 behind a trimmed entry 0, which would leave a gap
+  // in the lanes written. Entry 0's last lane is also found when entry 1
   // has no micro-op.
   wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
   wire pair_fail = uc_uq_valid[1] && !uc_taken0 &&
                    (!continues(pair_after, uc_start_hw1) || empty_range(pair_after, uc_start_hw1, uc_end1));
-  wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep) != {WIDE{1'b0}});
+  wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep_align) != {WIDE{1'b0}});
   wire pair_drop = pair_fail || pair_cut;
-  wire [LANES-1:0] out_keep = keep[LANES-1:0] & ~(in_ent[LANES-1:0] & {LANES{pair_drop}});
+
+  // Drop entry 1 from the write. The internal restart keeps the queue, so
+  // entry 1 must not reach the store either.
+  assign keep = keep_align & ~(in_ent & {WIDE{pair_drop}});
+  wire keep_exc = |(exc_align & keep);
+  wire [LANES-1:0] out_keep = keep[LANES-1:0];
 
   // Decide where the write goes. Into an empty queue, the first eight lanes
   // go straight to the output registers and the rest to the store. The store
@@ -636,7 +648,7 @@ module af_uop_queue #(
     bnd_idx_next       = bnd_idx_reg;
     bnd_target_next    = bnd_target_reg;
 
-    if (rs_valid) begin
+    if (rs_empty) begin
       // Empty everything at the end of the restart cycle
       head_next          = {POS_W{1'b0}};
       tail_next          = {POS_W{1'b0}};
@@ -693,8 +705,13 @@ module af_uop_queue #(
         check_next = 1'b0;
       end
 
-      // Raise the internal restart for the entry that failed
-      if (uc_write && pair_drop) begin
+      // Resynchronize to the entry of the internal restart, which is not
+      // checked, or raise the internal restart for an entry that failed
+      if (rs_valid) begin
+        sync_next     = 1'b1;
+        check_next    = 1'b0;
+        open_any_next = 1'b0;
+      end else if (uc_write && pair_drop) begin
         bnd_valid_next  = 1'b1;
         bnd_idx_next    = uc_idx1[IDX_W-1:0];
         bnd_target_next = pair_cut ? uc_start_hw1 : pair_after;
@@ -709,8 +726,8 @@ module af_uop_queue #(
       end
     end
 
-    ready_next      = rs_valid || (room_bound <= DEPTH - LANES);
-    ready_wide_next = rs_valid || (room_bound <= DEPTH - WIDE);
+    ready_next      = rs_empty || (room_bound <= DEPTH - LANES);
+    ready_wide_next = rs_empty || (room_bound <= DEPTH - WIDE);
   end
 
   // Control registers

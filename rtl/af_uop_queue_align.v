@@ -15,7 +15,7 @@ module af_uop_queue_align #(
     output reg  [          LANES-1:0] keep,
     output reg  [          LANES-1:0] keep_last,
     output reg  [          LANES-1:0] keep_taken,
-    output reg                        keep_exc
+    output reg  [          LANES-1:0] keep_exc
 );
 
   localparam OFF_W = `AF_OFF_W;
@@ -35,7 +35,7 @@ module af_uop_queue_align #(
     keep       = {LANES{1'b0}};
     keep_last  = {LANES{1'b0}};
     keep_taken = {LANES{1'b0}};
-    keep_exc   = 1'b0;
+    keep_exc   = {LANES{1'b0}};
     faulted    = 1'b0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       pc_off           = lane_pc_off[lane*OFF_W+:OFF_W];
@@ -50,9 +50,9 @@ module af_uop_queue_align #(
       keep[lane]       = in_range && !faulted;
       keep_last[lane]  = keep[lane] && lane_last[lane] && (next_off > {1'b0, end_off});
       keep_taken[lane] = keep_last[lane] && taken;
-      if (keep[lane] && exc) begin
-        keep_exc = 1'b1;
-        faulted  = 1'b1;
+      keep_exc[lane]   = keep[lane] && exc;
+      if (keep_exc[lane]) begin
+        faulted = 1'b1;
       end
     end
   end

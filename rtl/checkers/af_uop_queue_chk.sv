@@ -6,6 +6,7 @@ module af_uop_queue_chk (
     input logic                                                 clk,
     input logic                                                 rst_n,
     input logic                                                 rs_valid,
+    input logic                                                 rs_internal,
     input logic [                            `AF_FTQ_PTR_W-1:0] ftq_tail,
     input logic                                                 bpu_ovr_valid,
     input logic [                            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
@@ -108,6 +109,7 @@ module af_uop_queue_chk (
   logic [PTR_W-1:0] youngest_q;
   logic         busy;
   logic         uc_write;
+  wire          rs_port = rs_valid && !rs_internal;
   wire [PTR_W-1:0] uc_idx0 = uc_uq_ftq_idx[PTR_W-1:0];
   wire [PTR_W-1:0] uc_idx1 = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
   wire [PTR_W-1:0] uc_newest = uc_uq_valid[1] ? uc_idx1 : uc_idx0;
@@ -117,10 +119,12 @@ module af_uop_queue_chk (
   assign busy = (count != '0) || m_uop_valid[0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || rs_valid) begin
+    if (!rst_n || rs_port) begin
       sync_q           <= 1'b1;
       expect_q         <= '0;
       youngest_valid_q <= 1'b0;
+    end else if (rs_valid) begin
+      sync_q <= 1'b1;
     end else begin
       sync_q   <= 1'b0;
       expect_q <= expect_now;
@@ -164,10 +168,10 @@ module af_uop_queue_chk (
   a_taken_with_last :
   assert property (@(posedge clk) disable iff (!rst_n) (m_uop_taken & ~m_uop_last) == '0);
 
-  // Stable under backpressure
+  // Stable under backpressure, also across the internal restart
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_uop_valid[0] && !m_uop_ready && !rs_valid |=>
+      m_uop_valid[0] && !m_uop_ready && !rs_port |=>
       $stable(
       m_uop_valid
   ) && $stable(
@@ -200,9 +204,12 @@ module af_uop_queue_chk (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> m_uop_valid == '0 && !uq_dec_ready);
 
-  // A restart empties the lanes at the end of its cycle
+  // A port restart empties the lanes at the end of its cycle
   a_restart_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |=> m_uop_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rs_port |=> m_uop_valid == '0);
+
+  c_internal_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) rs_internal && m_uop_valid[0] && !m_uop_ready);
 
   // Both paths accept only the entry expected next in FTQ order, so nothing
   // is accepted out of order or twice, and one path at a time
@@ -295,7 +302,7 @@ module af_uop_queue_chk (
   end
 
   a_window_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !rs_valid |-> window_match)
+  assert property (@(posedge clk) disable iff (!rst_n) !rs_port |-> window_match)
   else $error("af_uop_queue_chk: head window differs from the store");
 
   // Exercise
@@ -326,6 +333,7 @@ bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .rs_valid         (rs_valid),
+    .rs_internal      (rs_internal),
     .ftq_tail         (ftq_tail),
     .bpu_ovr_valid    (bpu_ovr_valid),
     .bpu_ovr_idx      (bpu_ovr_idx),

@@ -18,6 +18,7 @@ module tb;
   logic                   rst_n = 1'b0;
   logic                   rs_port = 1'b0;
   logic                   rs_valid;
+  logic                   rs_internal;
   logic [      PTR_W-1:0] ftq_tail = '0;
   logic                   bpu_ovr_valid = 1'b0;
   logic [      PTR_W-1:0] bpu_ovr_idx = '0;
@@ -67,11 +68,13 @@ module tb;
   // The internal restart joins the restart bus below the port restarts, as
   // the top level does
   assign rs_valid = rst_n && (rs_port || uq_bnd_valid);
+  assign rs_internal = uq_bnd_valid && !rs_port;
 
   af_uop_queue dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
+      .rs_internal      (rs_internal),
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
@@ -521,6 +524,12 @@ module tb;
     if (uq_bnd_valid || flush_delay == 0 || (traffic_on && chance(restart_pct))) begin
       rs_port = !uq_bnd_valid || chance(300);
       start_restart();
+      // The internal restart goes on with the failing entry, behind the
+      // entries still queued
+      if (!rs_port) begin
+        restart_ptr = model_expect;
+        next_ptr    = restart_ptr;
+      end
       present = chance(500);
       if (present) begin
         dec_uq_valid = 1'b1;
@@ -925,13 +934,17 @@ module tb;
 
     if (bnd_now && !rs_valid) bnd_due = 1'b1;
 
-    // Restart empties everything at the end of the cycle
-    if (rs_valid) begin
+    // A port restart empties everything at the end of the cycle. The
+    // internal restart keeps what is queued, all of it older than the
+    // restarted entry.
+    if (rs_valid && !rs_internal) begin
       expect_q.delete();
       model_stopped   = 1'b0;
-      model_check     = 1'b0;
-      model_open_any  = 1'b0;
       want_valid_next = 1'b0;
+    end
+    if (rs_valid) begin
+      model_check    = 1'b0;
+      model_open_any = 1'b0;
     end
 
     if (idle_cycles > WATCHDOG) begin
