@@ -1160,8 +1160,17 @@ that entry, on either path. The top level merges it into the restart bus
 below a port redirect or flush, which win in the same cycle, and drops it
 when a restart comes first.
 
-When entry 1 of a pair fails, the queue takes the pair, writes entry 1 into
-no output group, and restarts entry 1 as above. It does the same, with
+The queue keeps its contents and its output group through the internal
+restart. Every micro-op that it holds belongs to an entry older than the
+failing one, which stays live, so those micro-ops are still delivered in
+order. A group that waits at the lanes under backpressure therefore stays
+stable, as the interface requires, because the internal restart is not
+visible at the ports. Otherwise the queue only resynchronizes. It expects
+the FTQ tail of the next cycle, which is the failing entry, and does not
+check that entry.
+
+When entry 1 of a pair fails, the queue takes the pair, writes none of
+entry 1's micro-ops, and restarts entry 1 as above. It does the same, with
 entry 1's own start PC (``uc_uq_pc``) as target, when entry 0 of a pair must
 be trimmed, because the lanes that it writes must stay contiguous. Only an
 override can shorten an entry that the micro-op cache has delivered, and
@@ -1249,7 +1258,7 @@ registers. An output group holds up to eight micro-ops of at most four FTQ
 entries, in order. The per-entry fields of the output group (start PC,
 target) are read from the FTQ when the group is formed. A redirect or flush
 presented in cycle 0 empties the queue and its output registers at the end
-of cycle 0.
+of cycle 0. The internal restart empties neither (see Entry boundary check).
 
 Restart bus
 -----------
@@ -1259,6 +1268,8 @@ internal restart (see Entry boundary check), into one restart bus that every
 unit sees in cycle 0, the cycle in which the redirect or flush is presented.
 A flush wins over a redirect, and both over the internal restart, which
 appears on the bus as a trap flush with ``cur_priv`` as its privilege level. Every unit discards its in-flight work at the end of cycle 0.
+The queue is told when the bus carries the internal restart alone
+(``rs_internal``), because it then keeps what it holds.
 During reset the bus is idle.
 
 ================ ===== ===========================================================
@@ -1266,6 +1277,9 @@ Signal           Width Meaning
 ================ ===== ===========================================================
 rs_valid         1     A redirect or flush is presented.
 rs_flush         1     It is a flush (else a redirect).
+rs_internal      1     It is the internal restart alone, with no port
+                       redirect or flush and no restart of the prediction
+                       pipeline in the cycle (to the queue only).
 rs_flush_kind    2     Flush kind.
 rs_ftq_idx       5     FTQ index from the port.
 rs_pc_off        4     Redirect: offset of the resolving instruction.
