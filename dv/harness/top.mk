@@ -84,10 +84,6 @@ TOP_KNOWN_itlb3 := latency uc_evict:1043
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
 TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
-#   no_dual l0_stale:1035: the port checker's a_group_stable fails at cycle
-#   1938 of the harsh run, because the lanes change while valid and not
-#   taken (a design fault since P2 overrides, not yet traced)
-TOP_KNOWN_no_dual   := l0_stale:1035
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
