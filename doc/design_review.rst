@@ -437,8 +437,8 @@ Review of the main predictors and P2
 The sections on the main predictors, P2, the first entry after a restart,
 the return stack, table training and the clear walk were reviewed in the same
 way while their RTL was written. The rows below keep the faults found and the
-changes made. Row Q14 was found by the top-level suite, not by the review,
-and changed a rule of the same sections.
+changes made. Rows Q14 and Q15 were found by the top-level suite, not by
+the review, and each changed a rule of these sections.
 
 .. list-table::
    :header-rows: 1
@@ -553,3 +553,16 @@ and changed a rule of the same sections.
      - Instruction cache unit testbench (``make test-icache``): tails left
        waiting more than 32 entries behind an override. Program
        ``uc_evict`` in the top-level suite.
+   * - Q15
+     - The queue's entry boundary check restarts a failing entry through an
+       internal trap flush, and the queue emptied itself on it. A group of
+       an older, live entry waiting at the lanes was taken back and its
+       micro-ops were lost, against the lanes' stability rule.
+     - high
+     - A port redirect or flush empties the queue. The internal restart
+       keeps the queue and the lanes and only sets the queue to expect the
+       failing entry next, whose micro-ops it does not write.
+     - Queue unit testbench (``make test-uq``, internal restarts kept
+       through a waiting group) and the port checker's stability assertion
+       in every top-level run; program ``l0_stale`` in the no_dual build
+       reached the case.
