@@ -562,7 +562,7 @@ the review, and each changed a rule of these sections.
      - A port redirect or flush empties the queue. The internal restart
        keeps the queue and the lanes and only sets the queue to expect the
        failing entry next, whose micro-ops it does not write.
-     - Queue unit testbench (``make test-uq``, internal restarts kept
-       through a waiting group) and the port checker's stability assertion
-       in every top-level run; program ``l0_stale`` in the no_dual build
-       reached the case.
+     - Queue unit testbench (``make test-uq``: about 280 internal
+       restarts a seed, whose model keeps the queued micro-ops across them)
+       and the port checker's stability assertion in every top-level run.
+       Program ``l0_stale`` in the no_dual build reached the case.
