@@ -399,8 +399,7 @@ module af_bpu #(
 
   // Drive the return stack with the pair's operations
   wire [1:0] op0 = call0 ? `AF_RAS_PUSH : ret0 ? `AF_RAS_POP : `AF_RAS_NONE;
-  wire [1:0] op1 = !pair ? `AF_RAS_NONE : call1 ? `AF_RAS_PUSH : ret1 ? `AF_RAS_POP :
-      `AF_RAS_NONE;
+  wire [1:0] op1 = !pair ? `AF_RAS_NONE : call1 ? `AF_RAS_PUSH : ret1 ? `AF_RAS_POP : `AF_RAS_NONE;
 
   assign ras_p1_valid = p1_fire;
   assign ras_p1_op = {op1, op0};
@@ -422,7 +421,9 @@ module af_bpu #(
   wire [PC_W-1:0] rs_exit_pc = {ftq_rs_start_pc[PC_W-1:BLOCK_LSB], rs_pc_off, 1'b0};
   wire rs_exit_taken = !rs_flush && rs_taken;
   wire [HIST_W-1:0] rs_hist = rs_exit_taken ? hist_shift(ftq_rs_hist, rs_exit_pc) : ftq_rs_hist;
-  wire [PC_W-1:0] rs_push = rs_exit_pc + {{(PC_W - HW_LEN_W - 1) {1'b0}}, rs_hw_len, 1'b0};
+  // Add in halfwords, so the push address keeps bit 0 clear by construction
+  wire [PC_W-2:0] rs_push_hw = rs_exit_pc[PC_W-1:1] + {{(PC_W - HW_LEN_W - 1) {1'b0}}, rs_hw_len};
+  wire [PC_W-1:0] rs_push = {rs_push_hw, 1'b0};
   wire [1:0] rs_op = !rs_exit_taken ? `AF_RAS_NONE : rs_kind == `AF_KIND_CALL ? `AF_RAS_PUSH :
       rs_kind == `AF_KIND_RET ? `AF_RAS_POP : `AF_RAS_NONE;
 
@@ -531,7 +532,7 @@ module af_bpu #(
       p2_ovr_any ? ovr_hist : hist_reg;
 
   always @* begin
-    pc_next = p1_advance ? (pair ? target1 : target0) : pc_held;
+    pc_next   = p1_advance ? (pair ? target1 : target0) : pc_held;
     hist_next = p1_advance ? (pair ? hist2 : hist1) : hist_held;
   end
 
@@ -693,7 +694,7 @@ module af_bpu #(
 
   // Clear every table RAM after reset
   assign walk_valid = !walk_done_reg;
-  assign bpu_walk = !walk_done_reg;
+  assign bpu_walk   = !walk_done_reg;
 
   // Record a flush during the walk, and present one trap flush to its target,
   // or to reset_pc, in the first cycle after the walk. The restart bus is held
@@ -711,7 +712,7 @@ module af_bpu #(
       if (walk_done_reg) boot_pending_reg <= 1'b0;
       if (!walk_done_reg && flush_valid) begin
         boot_target_reg <= flush_target;
-        boot_priv_reg <= flush_priv;
+        boot_priv_reg   <= flush_priv;
       end
     end
   end
