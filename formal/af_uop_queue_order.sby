@@ -1,6 +1,6 @@
 [options]
 mode bmc
-timeout 360
+timeout 900
 depth 7
 
 [engines]
