@@ -378,21 +378,28 @@ module af_ftq (
           flush_tail_restart_live, cmt_count
       );
 
-      // Count P1's write, for each write count
+      // Count P1's write, for each write count. The step index is a constant
+      // for each pair of write and commit counts, and the commit count picks
+      // last.
       reg [2:0] p1_alloc_by_count;
       reg [2:0] p1_restart_by_count;
-      reg [2:0] live_step;
+      reg [2:0] p1_alloc_live;
+      reg [2:0] p1_restart_live;
       reg p1_room;
       reg p1_alloc_room;
       integer writes;
+      integer p1_commits;
 
       always @* begin
-        live_step = 3'd2 - {1'b0, cmt_count};
         for (writes = 0; writes < 3; writes = writes + 1) begin
           p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
           p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
-          p1_alloc_by_count[writes] = p1_alloc_room && alloc_live_by_step[live_step+writes[2:0]];
-          p1_restart_by_count[writes] = p1_room && restart_live_by_step[live_step+writes[2:0]];
+          for (p1_commits = 0; p1_commits < 3; p1_commits = p1_commits + 1) begin
+            p1_alloc_live[p1_commits]   = alloc_live_by_step[2+writes-p1_commits];
+            p1_restart_live[p1_commits] = restart_live_by_step[2+writes-p1_commits];
+          end
+          p1_alloc_by_count[writes] = p1_alloc_room && pick_commits(p1_alloc_live, cmt_count);
+          p1_restart_by_count[writes] = p1_room && pick_commits(p1_restart_live, cmt_count);
         end
       end
 
