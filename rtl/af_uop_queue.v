@@ -5,38 +5,38 @@
 module af_uop_queue #(
     parameter UOP_CACHE_EN = 1
 ) (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire                                     rs_valid,
-    input  wire                                     rs_internal,
-    input  wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
-    input  wire                                     bpu_ovr_valid,
-    input  wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
-    input  wire [                    `AF_OFF_W-1:0] bpu_ovr_end_off,
-    input  wire                                     bpu_ovr_taken,
-    input  wire [                     `AF_PC_W-1:0] bpu_ovr_target,
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     rs_valid,
+    input wire                     rs_internal,
+    input wire [`AF_FTQ_PTR_W-1:0] ftq_tail,
+    input wire                     bpu_ovr_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire [    `AF_OFF_W-1:0] bpu_ovr_end_off,
+    input wire                     bpu_ovr_taken,
+    input wire [     `AF_PC_W-1:0] bpu_ovr_target,
 
     // Decode path
-    input  wire                                     dec_uq_valid,
-    output wire                                     uq_dec_ready,
-    output wire                                     uq_dec_take,
-    input  wire [                `AF_DEC_LANES-1:0] dec_uq_uop_valid,
-    input  wire [      `AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
-    input  wire [                `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
-    input  wire [                     `AF_PC_W-1:0] dec_uq_pc,
-    input  wire                                     dec_uq_done,
-    input  wire                                     dec_uq_entry_done,
-    input  wire [                 `AF_IC_WAY_W-1:0] dec_uq_way,
-    input  wire                                     dec_uq_first,
+    input  wire                               dec_uq_valid,
+    output wire                               uq_dec_ready,
+    output wire                               uq_dec_take,
+    input  wire [          `AF_DEC_LANES-1:0] dec_uq_uop_valid,
+    input  wire [`AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
+    input  wire [          `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input  wire [               `AF_PC_W-1:0] dec_uq_pc,
+    input  wire                               dec_uq_done,
+    input  wire                               dec_uq_entry_done,
+    input  wire [           `AF_IC_WAY_W-1:0] dec_uq_way,
+    input  wire                               dec_uq_first,
 
     // Micro-op cache path
-    input  wire [                              1:0] uc_uq_valid,
-    output wire                                     uq_uc_take,
-    input  wire [              2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
-    input  wire [                   2*`AF_PC_W-1:0] uc_uq_pc,
-    input  wire [              2*`AF_DEC_LANES-1:0] uc_uq_uop_valid,
-    input  wire [              2*`AF_DEC_LANES-1:0] uc_uq_uop_ent,
-    input  wire [    2*`AF_DEC_LANES*`AF_UOP_W-1:0] uc_uq_uop,
+    input  wire [                          1:0] uc_uq_valid,
+    output wire                                 uq_uc_take,
+    input  wire [          2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input  wire [               2*`AF_PC_W-1:0] uc_uq_pc,
+    input  wire [          2*`AF_DEC_LANES-1:0] uc_uq_uop_valid,
+    input  wire [          2*`AF_DEC_LANES-1:0] uc_uq_uop_ent,
+    input  wire [2*`AF_DEC_LANES*`AF_UOP_W-1:0] uc_uq_uop,
 
     // FTQ reads
     output wire [              3*`AF_FTQ_PTR_W-1:0] uq_align_idx,
@@ -47,9 +47,9 @@ module af_uop_queue #(
     input  wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
 
     // Internal restart
-    output wire                                     uq_bnd_valid,
-    output wire [                `AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx,
-    output wire [                     `AF_PC_W-1:0] uq_bnd_target,
+    output wire                     uq_bnd_valid,
+    output wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx,
+    output wire [     `AF_PC_W-1:0] uq_bnd_target,
 
     // Rename lanes
     output wire [                `AF_DEC_LANES-1:0] m_uop_valid,
@@ -196,51 +196,51 @@ module af_uop_queue #(
     begin
       straddle_next = (after[OFF_W-1:0] == 4'd1) && (start[OFF_W-1:0] == 4'd0) &&
                       (start[HW_W-1:OFF_W] == after[HW_W-1:OFF_W]);
-      empty_range   = straddle_next ? (end_off == 4'd0) : (end_off < start[OFF_W-1:0]);
+      empty_range = straddle_next ? (end_off == 4'd0) : (end_off < start[OFF_W-1:0]);
     end
   endfunction
 
   // State
-  reg  [    POS_W-1:0] head_reg;
-  reg  [    POS_W-1:0] head_next;
-  reg  [    POS_W-1:0] tail_reg;
-  reg  [    POS_W-1:0] tail_next;
-  reg  [    CNT_W-1:0] count_reg;
-  reg  [    CNT_W-1:0] count_next;
-  reg                  ready_reg;
-  reg                  ready_next;
-  reg                  ready_wide_reg;
-  reg                  ready_wide_next;
-  reg  [    PTR_W-1:0] last_write_reg;
-  reg  [    PTR_W-1:0] last_write_next;
-  reg  [    PTR_W-1:0] expect_reg;
-  reg  [    PTR_W-1:0] expect_next;
-  reg                  sync_reg;
-  reg                  sync_next;
-  reg                  stop_reg;
-  reg                  stop_next;
-  reg  [    LANES-1:0] out_valid_reg;
-  reg  [    LANES-1:0] out_valid_next;
-  reg  [  ENTRIES-1:0] out_grp_valid_reg;
-  reg  [  ENTRIES-1:0] out_grp_valid_next;
-  reg  [LANES*WIN_W-1:0] window_reg;
-  reg  [LANES*WIN_W-1:0] window_next;
+  reg  [        POS_W-1:0] head_reg;
+  reg  [        POS_W-1:0] head_next;
+  reg  [        POS_W-1:0] tail_reg;
+  reg  [        POS_W-1:0] tail_next;
+  reg  [        CNT_W-1:0] count_reg;
+  reg  [        CNT_W-1:0] count_next;
+  reg                      ready_reg;
+  reg                      ready_next;
+  reg                      ready_wide_reg;
+  reg                      ready_wide_next;
+  reg  [        PTR_W-1:0] last_write_reg;
+  reg  [        PTR_W-1:0] last_write_next;
+  reg  [        PTR_W-1:0] expect_reg;
+  reg  [        PTR_W-1:0] expect_next;
+  reg                      sync_reg;
+  reg                      sync_next;
+  reg                      stop_reg;
+  reg                      stop_next;
+  reg  [        LANES-1:0] out_valid_reg;
+  reg  [        LANES-1:0] out_valid_next;
+  reg  [      ENTRIES-1:0] out_grp_valid_reg;
+  reg  [      ENTRIES-1:0] out_grp_valid_next;
+  reg  [  LANES*WIN_W-1:0] window_reg;
+  reg  [  LANES*WIN_W-1:0] window_next;
 
   // Boundary check state: the last micro-op written and the entry it ended
-  reg                  check_reg;
-  reg                  check_next;
-  reg                  open_any_reg;
-  reg                  open_any_next;
-  reg  [     HW_W-1:0] after_reg;
-  reg  [     HW_W-1:0] after_next;
+  reg                      check_reg;
+  reg                      check_next;
+  reg                      open_any_reg;
+  reg                      open_any_next;
+  reg  [         HW_W-1:0] after_reg;
+  reg  [         HW_W-1:0] after_next;
 
   // Internal restart
-  reg                  bnd_valid_reg;
-  reg                  bnd_valid_next;
-  reg  [    IDX_W-1:0] bnd_idx_reg;
-  reg  [    IDX_W-1:0] bnd_idx_next;
-  reg  [     HW_W-1:0] bnd_target_reg;
-  reg  [     HW_W-1:0] bnd_target_next;
+  reg                      bnd_valid_reg;
+  reg                      bnd_valid_next;
+  reg  [        IDX_W-1:0] bnd_idx_reg;
+  reg  [        IDX_W-1:0] bnd_idx_next;
+  reg  [         HW_W-1:0] bnd_target_reg;
+  reg  [         HW_W-1:0] bnd_target_next;
 
   // Output data registers, loaded whenever the lanes are free
   reg  [  LANES*UOP_W-1:0] out_uop_reg;
@@ -254,16 +254,16 @@ module af_uop_queue #(
   // A port restart empties the queue and the lanes. The internal restart
   // keeps both, because everything queued is older than the failing entry
   // and a group at the lanes must hold until it is taken.
-  wire rs_empty = rs_valid && !rs_internal;
+  wire                     rs_empty = rs_valid && !rs_internal;
 
   // Pick the entry expected next
-  wire [PTR_W-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
+  wire [        PTR_W-1:0] expect_idx = sync_reg ? ftq_tail : expect_reg;
 
-  wire [PTR_W-1:0] uc_idx0 = uc_uq_ftq_idx[PTR_W-1:0];
-  wire [PTR_W-1:0] uc_idx1 = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
-  wire [HW_W-1:0] dec_start_hw = dec_uq_pc[PC_W-1:1];
-  wire [HW_W-1:0] uc_start_hw0 = uc_uq_pc[PC_W-1:1];
-  wire [HW_W-1:0] uc_start_hw1 = uc_uq_pc[2*PC_W-1:PC_W+1];
+  wire [        PTR_W-1:0] uc_idx0 = uc_uq_ftq_idx[PTR_W-1:0];
+  wire [        PTR_W-1:0] uc_idx1 = uc_uq_ftq_idx[2*PTR_W-1:PTR_W];
+  wire [         HW_W-1:0] dec_start_hw = dec_uq_pc[PC_W-1:1];
+  wire [         HW_W-1:0] uc_start_hw0 = uc_uq_pc[PC_W-1:1];
+  wire [         HW_W-1:0] uc_start_hw1 = uc_uq_pc[2*PC_W-1:PC_W+1];
 
   assign uq_align_idx = {uc_idx1, uc_idx0, dec_uq_ftq_idx};
 
@@ -286,10 +286,16 @@ module af_uop_queue #(
   wire uc_start = (uc_idx0 != last_write_reg);
 
   // Check the first group or entry that continues the previous entry
-  wire dec_bnd_fail = check_reg && start_entry &&
-                      (!continues(after_reg, dec_start_hw) || empty_range(after_reg, dec_start_hw, dec_end));
-  wire uc_bnd_fail = check_reg && uc_start &&
-                     (!continues(after_reg, uc_start_hw0) || empty_range(after_reg, uc_start_hw0, uc_end0));
+  wire dec_bnd_fail = check_reg && start_entry && (!continues(
+      after_reg, dec_start_hw
+  ) || empty_range(
+      after_reg, dec_start_hw, dec_end
+  ));
+  wire uc_bnd_fail = check_reg && uc_start && (!continues(
+      after_reg, uc_start_hw0
+  ) || empty_range(
+      after_reg, uc_start_hw0, uc_end0
+  ));
 
   wire dec_offer = dec_uq_valid && ready_reg && dec_in_order && !stop_reg && !dec_ovr_drop;
   wire uc_offer = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg &&
@@ -304,9 +310,9 @@ module af_uop_queue #(
   assign uq_uc_take = rst_n && (uc_write || ((UOP_CACHE_EN != 0) && uc_uq_valid[0] && stop_reg && !rs_valid));
 
   // Merge the two paths into one write of up to sixteen lanes
-  wire    [      WIDE-1:0] dec_valid_wide;
-  wire    [WIDE*UOP_W-1:0] dec_uop_wide;
-  wire    [      WIDE-1:0] ent_before = {uc_uq_uop_ent[WIDE-2:0], 1'b0};
+  wire [      WIDE-1:0] dec_valid_wide;
+  wire [WIDE*UOP_W-1:0] dec_uop_wide;
+  wire [      WIDE-1:0] ent_before = {uc_uq_uop_ent[WIDE-2:0], 1'b0};
 
   // Without the micro-op cache the write is eight lanes wide, and the upper
   // lanes of its ports are left unread
@@ -335,14 +341,13 @@ module af_uop_queue #(
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       if (uc_select) begin
-        in_valid[lane]                = uc_uq_uop_valid[lane];
-        in_uop[lane*UOP_W+:UOP_W]     = uc_uq_uop[lane*UOP_W+:UOP_W];
-        in_ent[lane]                  = uc_uq_uop_ent[lane];
-        in_idx[lane*PTR_W+:PTR_W]     = uc_uq_uop_ent[lane] ? uc_idx1 : uc_idx0;
+        in_valid[lane] = uc_uq_uop_valid[lane];
+        in_uop[lane*UOP_W+:UOP_W] = uc_uq_uop[lane*UOP_W+:UOP_W];
+        in_ent[lane] = uc_uq_uop_ent[lane];
+        in_idx[lane*PTR_W+:PTR_W] = uc_uq_uop_ent[lane] ? uc_idx1 : uc_idx0;
         in_end_off[lane*OFF_W+:OFF_W] = uc_uq_uop_ent[lane] ? uc_end1 : uc_end0;
-        in_taken[lane]                = uc_uq_uop_ent[lane] ? uc_taken1 : uc_taken0;
-        in_start[lane]                = ((lane == 0) && uc_start) ||
-                                        (uc_uq_uop_ent[lane] && !ent_before[lane]);
+        in_taken[lane] = uc_uq_uop_ent[lane] ? uc_taken1 : uc_taken0;
+        in_start[lane] = ((lane == 0) && uc_start) || (uc_uq_uop_ent[lane] && !ent_before[lane]);
       end else begin
         in_valid[lane]                = dec_valid_wide[lane];
         in_uop[lane*UOP_W+:UOP_W]     = dec_uop_wide[lane*UOP_W+:UOP_W];
@@ -409,7 +414,7 @@ module af_uop_queue #(
         last_lane[lane]  = keep[lane];
         last_lane0[lane] = in_valid[lane] && !in_ent[lane];
       end else begin
-        last_lane[lane]  = keep[lane] && !keep[lane+1];
+        last_lane[lane] = keep[lane] && !keep[lane+1];
         last_lane0[lane] = in_valid[lane] && !in_ent[lane] && (in_ent[lane+1] || !in_valid[lane+1]);
       end
     end
@@ -460,14 +465,17 @@ module af_uop_queue #(
   // in the lanes written. Entry 0's last lane is also found when entry 1
   // has no micro-op.
   wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
-  wire pair_fail = uc_uq_valid[1] && !uc_taken0 &&
-                   (!continues(pair_after, uc_start_hw1) || empty_range(pair_after, uc_start_hw1, uc_end1));
+  wire pair_fail = uc_uq_valid[1] && !uc_taken0 && (!continues(
+      pair_after, uc_start_hw1
+  ) || empty_range(
+      pair_after, uc_start_hw1, uc_end1
+  ));
   wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep_align) != {WIDE{1'b0}});
   wire pair_drop = pair_fail || pair_cut;
 
   // Drop entry 1 from the write. The internal restart keeps the queue, so
   // entry 1 must not reach the store either.
-  assign keep = keep_align & ~(in_ent & {WIDE{pair_drop}});
+  assign keep = keep_align & ~(in_ent &{WIDE{pair_drop}});
   wire keep_exc = |(exc_align & keep);
   wire [LANES-1:0] out_keep = keep[LANES-1:0];
 
@@ -478,7 +486,7 @@ module af_uop_queue #(
   wire queue_empty = (count_reg == {CNT_W{1'b0}});
   wire out_free = !out_valid_reg[0] || m_uop_ready;
   wire bypass = queue_empty && out_free;
-  reg  [WIDE-1:0] store_mask;
+  reg [WIDE-1:0] store_mask;
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       store_mask[lane] = !bypass || (lane >= LANES);
@@ -493,8 +501,8 @@ module af_uop_queue #(
 
   // Write data. The entry boundary is marked on write, which keeps the
   // index compare off the path from the head pointer to the FTQ read.
-  reg  [WIDE*SLOT_W-1:0] wr_data;
-  reg  [ WIDE*WIN_W-1:0] wr_window;
+  reg [WIDE*SLOT_W-1:0] wr_data;
+  reg [WIDE*WIN_W-1:0] wr_window;
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       wr_data[lane*SLOT_W+:SLOT_W] = {
@@ -533,7 +541,7 @@ module af_uop_queue #(
       .win_data        (window_read)
   );
 
-  integer slot;
+  integer                     slot;
 
   // Form a group of up to four entries from the registered head window, so
   // the FTQ reads behind uq_grp_idx start from a register
@@ -589,14 +597,14 @@ module af_uop_queue #(
   end
 
   // Select the next output group
-  reg [      LANES-1:0] form_valid;
-  reg [LANES*UOP_W-1:0] form_uop;
-  reg [LANES*IDX_W-1:0] form_idx;
-  reg [      LANES-1:0] form_last;
-  reg [      LANES-1:0] form_taken;
-  reg [    ENTRIES-1:0] form_grp_valid;
-  wire [PTR_W-1:0] bypass_idx1 = uc_select ? uc_idx1 : dec_uq_ftq_idx;
-  wire bypass_second = uc_select && |(out_keep & in_ent[LANES-1:0]);
+  reg  [      LANES-1:0] form_valid;
+  reg  [LANES*UOP_W-1:0] form_uop;
+  reg  [LANES*IDX_W-1:0] form_idx;
+  reg  [      LANES-1:0] form_last;
+  reg  [      LANES-1:0] form_taken;
+  reg  [    ENTRIES-1:0] form_grp_valid;
+  wire [      PTR_W-1:0] bypass_idx1 = uc_select ? uc_idx1 : dec_uq_ftq_idx;
+  wire                   bypass_second = uc_select && |(out_keep & in_ent[LANES-1:0]);
 
   always @* begin
     if (queue_empty) begin

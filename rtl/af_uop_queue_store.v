@@ -8,19 +8,19 @@ module af_uop_queue_store #(
     parameter WIN_W    = 1,
     parameter WR_LANES = 2 * `AF_DEC_LANES
 ) (
-    input  wire                              clk,
-    input  wire [            WR_LANES-1:0]   wr_lane_valid,
-    input  wire [                     2:0]   wr_bank,
-    input  wire [                     2:0]   wr_row,
-    input  wire [     WR_LANES*SLOT_W-1:0]   wr_data,
-    input  wire [                     2:0]   rd_bank,
-    input  wire [                     2:0]   rd_row,
-    output reg  [  `AF_DEC_LANES*SLOT_W-1:0] rd_data,
-    input  wire                              win_forward,
-    input  wire                              win_forward_high,
-    input  wire [                     2:0]   win_bank,
-    input  wire [                     2:0]   win_row,
-    output reg  [   `AF_DEC_LANES*WIN_W-1:0] win_data
+    input  wire                            clk,
+    input  wire [            WR_LANES-1:0] wr_lane_valid,
+    input  wire [                     2:0] wr_bank,
+    input  wire [                     2:0] wr_row,
+    input  wire [     WR_LANES*SLOT_W-1:0] wr_data,
+    input  wire [                     2:0] rd_bank,
+    input  wire [                     2:0] rd_row,
+    output reg  [`AF_DEC_LANES*SLOT_W-1:0] rd_data,
+    input  wire                            win_forward,
+    input  wire                            win_forward_high,
+    input  wire [                     2:0] win_bank,
+    input  wire [                     2:0] win_row,
+    output reg  [ `AF_DEC_LANES*WIN_W-1:0] win_data
 );
 
   localparam LANES = `AF_DEC_LANES;
