@@ -136,7 +136,6 @@ module af_ftq (
   wire [     PTR_W-1:0] prefetch_off = prefetch_reg - head_reg;
 
   // Map the restart index onto the live range
-  wire [     IDX_W-1:0] rs_rel = rs_ftq_idx - head_reg[IDX_W-1:0];
   wire                  rs_below_head;
   wire                  rs_above_tail;
   wire [     PTR_W-1:0] rs_ptr;
@@ -238,10 +237,10 @@ module af_ftq (
   end
 
   // Register the allocation limits for the next cycle. The restart flags are
-  // bounds on rs_rel worked out ahead from registered state, because the
-  // restart index arrives late. Entry k of a redirect leaves rs_rel + 1 live
-  // entries, a flush rs_rel, less the commits of the cycle. The BUDGET_W
-  // values are two's complement.
+  // bounds on rs_rel, the restart index less the head slot, worked out ahead
+  // from registered state, because the restart index arrives late. Entry k
+  // of a redirect leaves rs_rel + 1 live entries, a flush rs_rel, less the
+  // commits of the cycle. The BUDGET_W values are two's complement.
   localparam BUDGET_W = UPDQ_CNT_W + 2;
   localparam [BUDGET_W-1:0] UPDQ_BUDGET = {1'b0, UPDQ_MAX_RESERVED};
 
@@ -293,11 +292,63 @@ module af_ftq (
   localparam [PTR_W:0] ALLOC_LIVE_LIMIT = DEPTH - 2;
   localparam [PTR_W:0] RESTART_LIVE_LIMIT = DEPTH;
 
-  wire [BUDGET_W-1:0] commit_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
   wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count};
-  wire [BUDGET_W-1:0] rel_wide = {{(BUDGET_W - IDX_W) {1'b0}}, rs_rel};
-  wire [BUDGET_W-1:0] alloc_limit = {{(BUDGET_W - PTR_W) {1'b0}}, ALLOC_MAX_LIVE};
-  wire [BUDGET_W-1:0] restart_limit = {{(BUDGET_W - PTR_W) {1'b0}}, RESTART_MAX_LIVE};
+
+  // Test rs_rel against a bound by comparing the index with the slot the
+  // bound reaches from the head. The slot comes from registered state, so no
+  // subtractor sits behind the late index.
+  function rel_at_most;
+    input [BUDGET_W-1:0] bound;
+    input [IDX_W-1:0] idx;
+    input [IDX_W-1:0] head_slot;
+    input below_head;
+    reg [IDX_W-1:0] last_slot;
+    begin
+      last_slot = head_slot + bound[IDX_W-1:0];
+      if (bound[BUDGET_W-1]) begin
+        rel_at_most = 1'b0;
+      end else if (bound >= DEPTH - 1) begin
+        rel_at_most = 1'b1;
+      end else if (last_slot < head_slot) begin
+        rel_at_most = !below_head || (idx <= last_slot);
+      end else begin
+        rel_at_most = !below_head && (idx <= last_slot);
+      end
+    end
+  endfunction
+
+  // Bound rs_rel by the commits and the live limits, for every commit count
+  wire [IDX_W-1:0] head_slot = head_reg[IDX_W-1:0];
+  localparam [BUDGET_W-1:0] ALLOC_BOUND = {{(BUDGET_W - PTR_W) {1'b0}}, ALLOC_MAX_LIVE};
+  localparam [BUDGET_W-1:0] RESTART_BOUND = {{(BUDGET_W - PTR_W) {1'b0}}, RESTART_MAX_LIVE};
+
+  reg [2:0] flush_alloc_by_commits;
+  reg [2:0] flush_restart_by_commits;
+  reg [2:0] redir_alloc_by_commits;
+  reg [2:0] redir_restart_by_commits;
+  reg [BUDGET_W-1:0] commits_wide;
+  reg flush_low_ok;
+  reg redir_low_ok;
+  integer limit_commits;
+
+  always @* begin
+    for (limit_commits = 0; limit_commits < 3; limit_commits = limit_commits + 1) begin
+      commits_wide = limit_commits[BUDGET_W-1:0];
+      flush_low_ok = (limit_commits == 0) ||
+          !rel_at_most(commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
+      redir_low_ok = (limit_commits < 2) ||
+          !rel_at_most(commits_wide - 2'd2, rs_ftq_idx, head_slot, rs_below_head);
+      flush_alloc_by_commits[limit_commits] = flush_low_ok &&
+          rel_at_most(ALLOC_BOUND + commits_wide, rs_ftq_idx, head_slot, rs_below_head);
+      flush_restart_by_commits[limit_commits] = flush_low_ok &&
+          rel_at_most(RESTART_BOUND + commits_wide, rs_ftq_idx, head_slot, rs_below_head);
+      redir_alloc_by_commits[limit_commits] = redir_low_ok &&
+          rel_at_most(ALLOC_BOUND + commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
+      redir_restart_by_commits[limit_commits] = redir_low_ok &&
+          rel_at_most(RESTART_BOUND + commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
+    end
+  end
+
   wire [PTR_W-1:0] ovr_span = ovr_tail - head_reg;
   wire [UPDQ_CNT_W+1:0] queued_base = {2'b00, updq_count} +
       {{(UPDQ_CNT_W + 2 - PTR_W) {1'b0}}, tail_off};
@@ -407,21 +458,20 @@ module af_ftq (
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
       wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
-      wire flush_room = !flush_budget[BUDGET_W-1] && (rel_wide <= flush_budget);
-      wire redir_room = !redir_budget[BUDGET_W-1] && (rel_wide <= redir_budget);
-      wire flush_low_ok = (rel_wide >= commit_wide);
-      wire redir_low_ok = (rel_wide + 1'b1 >= commit_wide);
+      wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
+      wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
       wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
       wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
-      wire flush_alloc_room = !flush_alloc_budget[BUDGET_W-1] && (rel_wide <= flush_alloc_budget);
-      wire redir_alloc_room = !redir_alloc_budget[BUDGET_W-1] && (rel_wide <= redir_alloc_budget);
-      wire flush_alloc_ok = flush_low_ok && flush_alloc_room && (rel_wide <= alloc_limit + commit_wide);
-      wire flush_restart_ok = flush_low_ok && flush_room &&
-          (rel_wide <= restart_limit + commit_wide);
-      wire redir_alloc_ok = redir_low_ok && redir_alloc_room &&
-          (rel_wide + 1'b1 <= alloc_limit + commit_wide);
-      wire redir_restart_ok = redir_low_ok && redir_room &&
-          (rel_wide + 1'b1 <= restart_limit + commit_wide);
+      wire flush_alloc_room = rel_at_most(
+          flush_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
+      );
+      wire redir_alloc_room = rel_at_most(
+          redir_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
+      );
+      wire flush_alloc_ok = flush_alloc_room && pick_commits(flush_alloc_by_commits, cmt_count);
+      wire flush_restart_ok = flush_room && pick_commits(flush_restart_by_commits, cmt_count);
+      wire redir_alloc_ok = redir_alloc_room && pick_commits(redir_alloc_by_commits, cmt_count);
+      wire redir_restart_ok = redir_room && pick_commits(redir_restart_by_commits, cmt_count);
 
       // Pick the case for every P1 write count. A restart writes nothing, so
       // its flags stand in every column.
