@@ -1260,6 +1260,13 @@ target) are read from the FTQ when the group is formed. A redirect or flush
 presented in cycle 0 empties the queue and its output registers at the end
 of cycle 0. The internal restart empties neither (see Entry boundary check).
 
+The storage writes the arriving lanes into the slots at the tail in every
+cycle in which the queue can take a group of that path, whether or not the
+group passes the order check, the boundary check and the trim. Only the tail
+and the count follow those checks, so a slot becomes live only when the tail
+moves over it in the same cycle, and its content is never read before that
+write.
+
 Restart bus
 -----------
 

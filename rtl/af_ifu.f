@@ -30,6 +30,7 @@ rtl/af_decode_lane.v
 rtl/af_fuse.v
 rtl/af_decode.v
 rtl/af_uop_queue_align.v
+rtl/af_uop_queue_lanes.v
 rtl/af_uop_queue_store.v
 rtl/af_uop_queue.v
 rtl/af_uc_array.v

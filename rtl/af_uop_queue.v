@@ -72,7 +72,6 @@ module af_uop_queue #(
   localparam ENTRIES = `AF_GRP_ENTRIES;
   localparam PC_W = `AF_PC_W;
   localparam OFF_W = `AF_OFF_W;
-  localparam EXC_W = `AF_EXC_W;
   localparam DEPTH = `AF_UQ_DEPTH;
   localparam ROWS = `AF_UQ_DEPTH / `AF_DEC_LANES;
   localparam CNT_W = `AF_UQ_CNT_W;
@@ -94,6 +93,7 @@ module af_uop_queue #(
 
   // Position of a slot as {row, bank}
   localparam POS_W = 6;
+  localparam WIDE_SEL_W = (WIDE > LANES) ? 4 : 3;
 
   // These ports carry what the micro-op cache fill needs, which watches them
   // beside the queue. Bit 0 of a PC is always zero.
@@ -109,17 +109,6 @@ module af_uop_queue #(
     begin
       diff    = p - ref_idx;
       younger = (diff != {PTR_W{1'b0}}) && (diff <= (1 << (PTR_W - 1)));
-    end
-  endfunction
-
-  function [4:0] count_ones;
-    input [WIDE-1:0] bits;
-    integer n;
-    begin
-      count_ones = 5'd0;
-      for (n = 0; n < WIDE; n = n + 1) begin
-        count_ones = count_ones + {4'd0, bits[n]};
-      end
     end
   endfunction
 
@@ -329,116 +318,151 @@ module af_uop_queue #(
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
-  reg     [      WIDE-1:0] in_valid;
   reg     [WIDE*UOP_W-1:0] in_uop;
   reg     [WIDE*PTR_W-1:0] in_idx;
-  reg     [      WIDE-1:0] in_ent;
   reg     [      WIDE-1:0] in_start;
-  reg     [WIDE*OFF_W-1:0] in_end_off;
-  reg     [      WIDE-1:0] in_taken;
   integer                  lane;
 
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       if (uc_select) begin
-        in_valid[lane] = uc_uq_uop_valid[lane];
         in_uop[lane*UOP_W+:UOP_W] = uc_uq_uop[lane*UOP_W+:UOP_W];
-        in_ent[lane] = uc_uq_uop_ent[lane];
         in_idx[lane*PTR_W+:PTR_W] = uc_uq_uop_ent[lane] ? uc_idx1 : uc_idx0;
-        in_end_off[lane*OFF_W+:OFF_W] = uc_uq_uop_ent[lane] ? uc_end1 : uc_end0;
-        in_taken[lane] = uc_uq_uop_ent[lane] ? uc_taken1 : uc_taken0;
         in_start[lane] = ((lane == 0) && uc_start) || (uc_uq_uop_ent[lane] && !ent_before[lane]);
       end else begin
-        in_valid[lane]                = dec_valid_wide[lane];
-        in_uop[lane*UOP_W+:UOP_W]     = dec_uop_wide[lane*UOP_W+:UOP_W];
-        in_ent[lane]                  = 1'b0;
-        in_idx[lane*PTR_W+:PTR_W]     = dec_uq_ftq_idx;
-        in_end_off[lane*OFF_W+:OFF_W] = dec_end;
-        in_taken[lane]                = dec_taken;
-        in_start[lane]                = (lane == 0) && start_entry;
+        in_uop[lane*UOP_W+:UOP_W] = dec_uop_wide[lane*UOP_W+:UOP_W];
+        in_idx[lane*PTR_W+:PTR_W] = dec_uq_ftq_idx;
+        in_start[lane]            = (lane == 0) && start_entry;
       end
     end
   end
 
-  // Split the lanes into the fields alignment needs
-  reg [WIDE*OFF_W-1:0] lane_pc_off;
-  reg [    WIDE*3-1:0] lane_hw_len;
-  reg [      WIDE-1:0] lane_last;
-  reg [WIDE*EXC_W-1:0] lane_exc;
-  // Only the alignment fields of this copy are read
+  // Work out the lane control of each path apart, so the order check picks
+  // between finished results instead of steering the alignment
+  wire [ WIDE-1:0] dec_keep;
+  wire [ WIDE-1:0] dec_keep_last;
+  wire [ WIDE-1:0] dec_keep_taken;
+  wire             dec_keep_exc;
+  wire [ WIDE-1:0] dec_lane_end;
+  wire [      4:0] dec_keep_count;
+  wire [OFF_W-1:0] dec_last_pc_off;
+  wire [      2:0] dec_last_hw_len;
+  wire [ WIDE-1:0] uc_keep_align;
+  wire [ WIDE-1:0] uc_keep;
+  wire [ WIDE-1:0] uc_keep_last;
+  wire [ WIDE-1:0] uc_keep_taken;
+  wire             uc_keep_exc;
+  wire [ WIDE-1:0] uc_lane_end;
+  wire [      4:0] uc_keep_count;
+  wire [OFF_W-1:0] uc_last_pc_off;
+  wire [      2:0] uc_last_hw_len;
+  wire             uc_last_ent;
+  wire [OFF_W-1:0] pair_pc_off;
+  wire [      2:0] pair_hw_len;
+  wire             pair_drop;
+
+  // Only the keep mask, the flags and the last lane of the decode path are read
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [     UOP_W-1:0] lane_uop;
+  wire [ WIDE-1:0] dec_keep_align;
+  wire             dec_last_ent;
+  wire [OFF_W-1:0] dec_pair_pc_off;
+  wire [      2:0] dec_pair_hw_len;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
-    for (lane = 0; lane < WIDE; lane = lane + 1) begin
-      lane_uop                       = in_uop[lane*UOP_W+:UOP_W];
-      lane_pc_off[lane*OFF_W+:OFF_W] = lane_uop[`AF_UOP_PCOFF];
-      lane_hw_len[lane*3+:3]         = lane_uop[`AF_UOP_HWLEN];
-      lane_last[lane]                = lane_uop[`AF_UOP_LAST];
-      lane_exc[lane*EXC_W+:EXC_W]    = lane_uop[`AF_UOP_EXC];
-    end
-  end
-
-  // Trim each entry to its current range
-  wire [WIDE-1:0] keep_align;
-  wire [WIDE-1:0] keep;
-  wire [WIDE-1:0] keep_last;
-  wire [WIDE-1:0] keep_taken;
-  wire [WIDE-1:0] exc_align;
-
-  af_uop_queue_align #(
+  af_uop_queue_lanes #(
       .LANES(WIDE)
-  ) u_align (
-      .lane_valid  (in_valid),
-      .lane_pc_off (lane_pc_off),
-      .lane_hw_len (lane_hw_len),
-      .lane_last   (lane_last),
-      .lane_exc    (lane_exc),
-      .lane_end_off(in_end_off),
-      .lane_taken  (in_taken),
-      .keep        (keep_align),
-      .keep_last   (keep_last),
-      .keep_taken  (keep_taken),
-      .keep_exc    (exc_align)
+  ) u_dec_lanes (
+      .lane_valid  (dec_valid_wide),
+      .lane_uop    (dec_uop_wide),
+      .lane_ent    ({WIDE{1'b0}}),
+      .lane_end_off({WIDE{dec_end}}),
+      .lane_taken  ({WIDE{dec_taken}}),
+      .lane_drop   ({WIDE{1'b0}}),
+      .keep_align  (dec_keep_align),
+      .keep        (dec_keep),
+      .keep_last   (dec_keep_last),
+      .keep_taken  (dec_keep_taken),
+      .keep_exc    (dec_keep_exc),
+      .lane_end    (dec_lane_end),
+      .keep_count  (dec_keep_count),
+      .last_pc_off (dec_last_pc_off),
+      .last_hw_len (dec_last_hw_len),
+      .last_ent    (dec_last_ent),
+      .pair_pc_off (dec_pair_pc_off),
+      .pair_hw_len (dec_pair_hw_len)
   );
 
-  wire [4:0] keep_count = count_ones(keep);
-
-  // Find the last kept micro-op, and the last one of entry 0 of a pair
-  reg [WIDE-1:0] last_lane;
-  reg [WIDE-1:0] last_lane0;
-  always @* begin
-    for (lane = 0; lane < WIDE; lane = lane + 1) begin
-      if (lane == WIDE - 1) begin
-        last_lane[lane]  = keep[lane];
-        last_lane0[lane] = in_valid[lane] && !in_ent[lane];
-      end else begin
-        last_lane[lane] = keep[lane] && !keep[lane+1];
-        last_lane0[lane] = in_valid[lane] && !in_ent[lane] && (in_ent[lane+1] || !in_valid[lane+1]);
+  // Drop entry 1 from the write. The internal restart keeps the queue, so
+  // entry 1 must not reach the store either.
+  generate
+    if (UOP_CACHE_EN != 0) begin : g_uc_lanes
+      reg [WIDE*OFF_W-1:0] uc_end_off;
+      reg [      WIDE-1:0] uc_taken;
+      always @* begin
+        for (lane = 0; lane < WIDE; lane = lane + 1) begin
+          uc_end_off[lane*OFF_W+:OFF_W] = uc_uq_uop_ent[lane] ? uc_end1 : uc_end0;
+          uc_taken[lane]                = uc_uq_uop_ent[lane] ? uc_taken1 : uc_taken0;
+        end
       end
-    end
-  end
 
-  reg [OFF_W-1:0] last_pc_off;
-  reg [      2:0] last_hw_len;
-  reg             last_ent;
-  reg [OFF_W-1:0] pair_pc_off;
-  reg [      2:0] pair_hw_len;
-  always @* begin
-    last_pc_off = {OFF_W{1'b0}};
-    last_hw_len = 3'd0;
-    last_ent    = 1'b0;
-    pair_pc_off = {OFF_W{1'b0}};
-    pair_hw_len = 3'd0;
-    for (lane = 0; lane < WIDE; lane = lane + 1) begin
-      last_pc_off = last_pc_off | ({OFF_W{last_lane[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
-      last_hw_len = last_hw_len | ({3{last_lane[lane]}} & lane_hw_len[lane*3+:3]);
-      last_ent    = last_ent | (last_lane[lane] && in_ent[lane]);
-      pair_pc_off = pair_pc_off | ({OFF_W{last_lane0[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
-      pair_hw_len = pair_hw_len | ({3{last_lane0[lane]}} & lane_hw_len[lane*3+:3]);
+      af_uop_queue_lanes #(
+          .LANES(WIDE)
+      ) u_uc_lanes (
+          .lane_valid  (uc_uq_uop_valid[WIDE-1:0]),
+          .lane_uop    (uc_uq_uop[WIDE*UOP_W-1:0]),
+          .lane_ent    (uc_uq_uop_ent[WIDE-1:0]),
+          .lane_end_off(uc_end_off),
+          .lane_taken  (uc_taken),
+          .lane_drop   (uc_uq_uop_ent[WIDE-1:0] & {WIDE{pair_drop}}),
+          .keep_align  (uc_keep_align),
+          .keep        (uc_keep),
+          .keep_last   (uc_keep_last),
+          .keep_taken  (uc_keep_taken),
+          .keep_exc    (uc_keep_exc),
+          .lane_end    (uc_lane_end),
+          .keep_count  (uc_keep_count),
+          .last_pc_off (uc_last_pc_off),
+          .last_hw_len (uc_last_hw_len),
+          .last_ent    (uc_last_ent),
+          .pair_pc_off (pair_pc_off),
+          .pair_hw_len (pair_hw_len)
+      );
+    end else begin : g_no_uc_lanes
+      assign uc_keep_align  = {WIDE{1'b0}};
+      assign uc_keep        = {WIDE{1'b0}};
+      assign uc_keep_last   = {WIDE{1'b0}};
+      assign uc_keep_taken  = {WIDE{1'b0}};
+      assign uc_keep_exc    = 1'b0;
+      assign uc_lane_end    = {WIDE{1'b0}};
+      assign uc_keep_count  = 5'd0;
+      assign uc_last_pc_off = {OFF_W{1'b0}};
+      assign uc_last_hw_len = 3'd0;
+      assign uc_last_ent    = 1'b0;
+      assign pair_pc_off    = {OFF_W{1'b0}};
+      assign pair_hw_len    = 3'd0;
     end
-  end
+  endgenerate
+
+  // Pick the path that passed the order check
+  wire [WIDE-1:0] keep = uc_select ? uc_keep : dec_keep;
+  wire [WIDE-1:0] keep_last = uc_select ? uc_keep_last : dec_keep_last;
+  wire [WIDE-1:0] keep_taken = uc_select ? uc_keep_taken : dec_keep_taken;
+  wire [WIDE-1:0] lane_end = uc_select ? uc_lane_end : dec_lane_end;
+  wire [4:0] keep_count = uc_select ? uc_keep_count : dec_keep_count;
+  wire keep_exc = uc_select ? uc_keep_exc : dec_keep_exc;
+  wire last_ent = uc_select && uc_last_ent;
+  wire [WIDE-1:0] lane_taken = uc_select ? (uc_uq_uop_ent[WIDE-1:0] & {WIDE{uc_taken1}}) |
+                                           (~uc_uq_uop_ent[WIDE-1:0] & {WIDE{uc_taken0}}) :
+                                           {WIDE{dec_taken}};
+
+  // The bypass reads the end flags of the first eight lanes alone
+  generate
+    if (WIDE > LANES) begin : g_align_high
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire align_unused = ^{keep_last[WIDE-1:LANES], keep_taken[WIDE-1:LANES]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // Step each block to its successor ahead of the late alignment result
   wire [BLOCK_W-1:0] dec_block = dec_start_hw[HW_W-1:OFF_W];
@@ -448,16 +472,15 @@ module af_uop_queue #(
   wire [BLOCK_W-1:0] uc_block0_next = uc_block0 + 1'b1;
   wire [BLOCK_W-1:0] uc_block1_next = uc_block1 + 1'b1;
 
-  reg [HW_W-1:0] after_now;
-  always @* begin
-    if (!uc_select) begin
-      after_now = after_uop(dec_block, dec_block_next, last_pc_off, last_hw_len);
-    end else if (last_ent) begin
-      after_now = after_uop(uc_block1, uc_block1_next, last_pc_off, last_hw_len);
-    end else begin
-      after_now = after_uop(uc_block0, uc_block0_next, last_pc_off, last_hw_len);
-    end
-  end
+  wire [HW_W-1:0] dec_after = after_uop(
+      dec_block, dec_block_next, dec_last_pc_off, dec_last_hw_len
+  );
+  wire [HW_W-1:0] uc_after = uc_last_ent ? after_uop(
+      uc_block1, uc_block1_next, uc_last_pc_off, uc_last_hw_len
+  ) : after_uop(
+      uc_block0, uc_block0_next, uc_last_pc_off, uc_last_hw_len
+  );
+  wire [HW_W-1:0] after_now = uc_select ? uc_after : dec_after;
 
   // Check entry 1 of a pair against entry 0. A failing entry 1 is taken with
   // its pair but not written, and the restart in the next cycle fetches it
@@ -470,13 +493,9 @@ module af_uop_queue #(
   ) || empty_range(
       pair_after, uc_start_hw1, uc_end1
   ));
-  wire pair_cut = uc_uq_valid[1] && ((in_valid & ~in_ent & ~keep_align) != {WIDE{1'b0}});
-  wire pair_drop = pair_fail || pair_cut;
-
-  // Drop entry 1 from the write. The internal restart keeps the queue, so
-  // entry 1 must not reach the store either.
-  assign keep = keep_align & ~(in_ent &{WIDE{pair_drop}});
-  wire keep_exc = |(exc_align & keep);
+  wire pair_cut = uc_uq_valid[1] &&
+                  ((uc_uq_uop_valid[WIDE-1:0] & ~uc_uq_uop_ent[WIDE-1:0] & ~uc_keep_align) != {WIDE{1'b0}});
+  assign pair_drop = pair_fail || pair_cut;
   wire [LANES-1:0] out_keep = keep[LANES-1:0];
 
   // Decide where the write goes. Into an empty queue, the first eight lanes
@@ -486,13 +505,18 @@ module af_uop_queue #(
   wire queue_empty = (count_reg == {CNT_W{1'b0}});
   wire out_free = !out_valid_reg[0] || m_uop_ready;
   wire bypass = queue_empty && out_free;
-  reg [WIDE-1:0] store_mask;
+
+  // Write every lane whose slot is free, whatever the order check and the
+  // alignment decide, and let only the pointers follow that decision. A slot
+  // at or past the tail becomes live only through a write that moves the
+  // tail over it in the same cycle. An empty queue has every slot free, so a
+  // bypass may write its first eight lanes behind the tail.
+  reg [WIDE-1:0] store_lanes;
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
-      store_mask[lane] = !bypass || (lane >= LANES);
+      store_lanes[lane] = (lane < LANES) ? ready_reg : ready_wide_reg;
     end
   end
-  wire [WIDE-1:0] store_lanes = keep & store_mask & {WIDE{any_write}};
   wire [POS_W-1:0] write_pos = bypass ? {(tail_reg[5:3] == 3'd0) ? LAST_ROW : tail_reg[5:3] - 3'd1, tail_reg[2:0]} : tail_reg;
   wire [4:0] store_count = !any_write ? 5'd0 :
                            !bypass ? keep_count :
@@ -500,14 +524,16 @@ module af_uop_queue #(
                            keep_count[3] ? {2'd0, keep_count[2:0]} : 5'd0;
 
   // Write data. The entry boundary is marked on write, which keeps the
-  // index compare off the path from the head pointer to the FTQ read.
+  // index compare off the path from the head pointer to the FTQ read. Every
+  // slot that turns live was kept, so the end and taken flags are written
+  // without the keep mask.
   reg [WIDE*SLOT_W-1:0] wr_data;
   reg [WIDE*WIN_W-1:0] wr_window;
   always @* begin
     for (lane = 0; lane < WIDE; lane = lane + 1) begin
       wr_data[lane*SLOT_W+:SLOT_W] = {
-        keep_taken[lane],
-        keep_last[lane],
+        lane_end[lane] && lane_taken[lane],
+        lane_end[lane],
         in_start[lane],
         in_idx[lane*PTR_W+:PTR_W],
         in_uop[lane*UOP_W+:UOP_W]
@@ -517,7 +543,7 @@ module af_uop_queue #(
   end
 
   wire [LANES*SLOT_W-1:0] rd_data;
-  wire [LANES*WIN_W-1:0] window_read;
+  wire [2*LANES*WIN_W-1:0] store_span;
   wire [POS_W-1:0] head_step;
 
   af_uop_queue_store #(
@@ -526,19 +552,15 @@ module af_uop_queue #(
       .WIN_W   (WIN_W),
       .WR_LANES(WIDE)
   ) u_store (
-      .clk             (clk),
-      .wr_lane_valid   (store_lanes),
-      .wr_bank         (write_pos[2:0]),
-      .wr_row          (write_pos[5:3]),
-      .wr_data         (wr_data),
-      .rd_bank         (head_reg[2:0]),
-      .rd_row          (head_reg[5:3]),
-      .rd_data         (rd_data),
-      .win_forward     (ready_reg),
-      .win_forward_high(ready_wide_reg),
-      .win_bank        (head_step[2:0]),
-      .win_row         (head_step[5:3]),
-      .win_data        (window_read)
+      .clk          (clk),
+      .wr_lane_valid(store_lanes),
+      .wr_bank      (write_pos[2:0]),
+      .wr_row       (write_pos[5:3]),
+      .wr_data      (wr_data),
+      .rd_bank      (head_reg[2:0]),
+      .rd_row       (head_reg[5:3]),
+      .rd_data      (rd_data),
+      .span_data    (store_span)
   );
 
   integer                     slot;
@@ -573,27 +595,45 @@ module af_uop_queue #(
 
   wire [4:0] take_count = {1'b0, count_group(store_take)};
 
-  // Step the head past the group that leaves the store. The window is read at
-  // the stepped head whether or not the lanes are free, because m_uop_ready
-  // arrives late. It then only picks between the two windows.
+  // Step the head past the group that leaves the store
   wire       head_moves = out_free && !queue_empty;
   assign head_step = advance(head_reg, take_count);
 
-  // Load the window for the next head. A held head keeps its live lanes and
-  // takes the lanes written at the tail, which follow the count. After a
-  // bypass the store holds the write from lane 8 on.
-  reg [LANES*WIN_W-1:0] window_hold;
-  reg [            3:0] hold_lane;
+  // Form the sixteen slots from the head, from the store while live and
+  // from this cycle's write beyond the count. After a bypass the store holds
+  // the write from lane 8 on. A slot past the write is never counted live,
+  // so its content does not matter.
+  reg [2*LANES*WIN_W-1:0] span;
+  reg [   WIDE_SEL_W-1:0] span_lane;
   always @* begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      hold_lane = lane[3:0] - count_reg[3:0] + {bypass && (WIDE > LANES), 3'd0};
-      if (lane[CNT_W-1:0] >= count_reg) begin
-        window_hold[lane*WIN_W+:WIN_W] = wr_window[hold_lane*WIN_W+:WIN_W];
+    for (slot = 0; slot < 2 * LANES; slot = slot + 1) begin
+      span_lane = slot[WIDE_SEL_W-1:0] - count_reg[WIDE_SEL_W-1:0] +
+                  ((bypass && (WIDE > LANES)) ? LANES[WIDE_SEL_W-1:0] : {WIDE_SEL_W{1'b0}});
+      if (slot[CNT_W-1:0] < count_reg) begin
+        span[slot*WIN_W+:WIN_W] = store_span[slot*WIN_W+:WIN_W];
       end else begin
-        window_hold[lane*WIN_W+:WIN_W] = window_reg[lane*WIN_W+:WIN_W];
+        span[slot*WIN_W+:WIN_W] = wr_window[span_lane*WIN_W+:WIN_W];
       end
     end
-    window_next = head_moves ? window_read : window_hold;
+  end
+
+  // Shift the span by the lanes that leave. The take is a prefix of the
+  // lanes, so exactly one of its edges is set, and the shift needs no count.
+  reg [LANES:0] take_edge;
+  always @* begin
+    for (lane = 0; lane <= LANES; lane = lane + 1) begin
+      if (lane == 0) begin
+        take_edge[lane] = !(head_moves && store_take[0]);
+      end else if (lane == LANES) begin
+        take_edge[lane] = head_moves && store_take[LANES-1];
+      end else begin
+        take_edge[lane] = head_moves && store_take[lane-1] && !store_take[lane];
+      end
+    end
+    window_next = {LANES * WIN_W{1'b0}};
+    for (slot = 0; slot <= LANES; slot = slot + 1) begin
+      window_next = window_next | ({LANES * WIN_W{take_edge[slot]}} & span[slot*WIN_W+:LANES*WIN_W]);
+    end
   end
 
   // Select the next output group
@@ -604,7 +644,7 @@ module af_uop_queue #(
   reg  [      LANES-1:0] form_taken;
   reg  [    ENTRIES-1:0] form_grp_valid;
   wire [      PTR_W-1:0] bypass_idx1 = uc_select ? uc_idx1 : dec_uq_ftq_idx;
-  wire                   bypass_second = uc_select && |(out_keep & in_ent[LANES-1:0]);
+  wire                   bypass_second = uc_select && |(out_keep & uc_uq_uop_ent[LANES-1:0]);
 
   always @* begin
     if (queue_empty) begin

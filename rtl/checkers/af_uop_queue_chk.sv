@@ -146,6 +146,11 @@ module af_uop_queue_chk (
   end
 
   // Lanes and slots
+  a_keep_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grp_write || uc_write) |-> (keep_wide & (keep_wide + 1'b1)) == '0)
+  else $error("af_uop_queue_chk: a write keeps lanes that are not a prefix");
+
   a_lanes_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) (m_uop_valid & (m_uop_valid + 1'b1)) == '0);
 

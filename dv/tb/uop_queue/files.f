@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/af_uop_queue_align.v
+rtl/af_uop_queue_lanes.v
 rtl/af_uop_queue_store.v
 rtl/af_uop_queue.v
 rtl/checkers/af_uop_queue_chk.sv
