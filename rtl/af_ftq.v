@@ -337,7 +337,9 @@ module af_ftq (
       flush_low_ok = (limit_commits == 0) ||
           !rel_at_most(commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
       redir_low_ok = (limit_commits < 2) ||
-          !rel_at_most(commits_wide - 2'd2, rs_ftq_idx, head_slot, rs_below_head);
+          !rel_at_most(
+              commits_wide - {{(BUDGET_W - 2) {1'b0}}, 2'd2}, rs_ftq_idx, head_slot, rs_below_head
+          );
       flush_alloc_by_commits[limit_commits] = flush_low_ok &&
           rel_at_most(ALLOC_BOUND + commits_wide, rs_ftq_idx, head_slot, rs_below_head);
       flush_restart_by_commits[limit_commits] = flush_low_ok &&
