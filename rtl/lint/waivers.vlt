@@ -1,7 +1,7 @@
 `verilator_config
 
-// The micro-op cache that takes line invalidations and the coarse-grain
-// disable bit is not built yet, so the top level leaves them open
+// A build without the micro-op cache has nothing to take the instruction
+// cache's line invalidations or the coarse-grain disable bit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_ifu.v" -match "*ctrl_coarse_dis*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_ifu.v" -match "*ic_uc_inv_*"
 
@@ -12,9 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*dec_uq_pc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*dec_uq_done*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ftq_align_end_off*"
 
-// Trace points of the micro-op cache are read by the bound monitor
+// Trace points of the micro-op cache are read by the bound monitor, which
+// lint does not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_lk_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*'uc_fill_*"
-
-// Without the escape-point controller the coarse-grain disable bit has no use
-lint_off -rule UNUSEDSIGNAL -file "*rtl/af_uop_cache.v" -match "*ctrl_coarse_dis*"
