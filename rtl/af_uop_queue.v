@@ -348,23 +348,30 @@ module af_uop_queue #(
   wire [OFF_W-1:0] dec_last_pc_off;
   wire [      2:0] dec_last_hw_len;
   wire [ WIDE-1:0] uc_keep_align;
-  wire [ WIDE-1:0] uc_keep;
   wire [ WIDE-1:0] uc_keep_last;
   wire [ WIDE-1:0] uc_keep_taken;
-  wire             uc_keep_exc;
+  wire             uc_pair_exc;
+  wire             uc_first_exc;
   wire [ WIDE-1:0] uc_lane_end;
-  wire [      4:0] uc_keep_count;
+  wire [      4:0] uc_pair_count;
+  wire [      4:0] uc_first_count;
   wire [OFF_W-1:0] uc_last_pc_off;
   wire [      2:0] uc_last_hw_len;
   wire             uc_last_ent;
+  wire [OFF_W-1:0] uc_first_pc_off;
+  wire [      2:0] uc_first_hw_len;
   wire [OFF_W-1:0] pair_pc_off;
   wire [      2:0] pair_hw_len;
   wire             pair_drop;
 
-  // Only the keep mask, the flags and the last lane of the decode path are read
+  // The decode path has no entry 1, so its entry 0 results and pair fields
+  // are left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ WIDE-1:0] dec_keep_align;
+  wire             dec_first_exc;
+  wire [      4:0] dec_first_count;
   wire             dec_last_ent;
+  wire [OFF_W-1:0] dec_first_pc_off;
+  wire [      2:0] dec_first_hw_len;
   wire [OFF_W-1:0] dec_pair_pc_off;
   wire [      2:0] dec_pair_hw_len;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -372,28 +379,28 @@ module af_uop_queue #(
   af_uop_queue_lanes #(
       .LANES(WIDE)
   ) u_dec_lanes (
-      .lane_valid  (dec_valid_wide),
-      .lane_uop    (dec_uop_wide),
-      .lane_ent    ({WIDE{1'b0}}),
-      .lane_end_off({WIDE{dec_end}}),
-      .lane_taken  ({WIDE{dec_taken}}),
-      .lane_drop   ({WIDE{1'b0}}),
-      .keep_align  (dec_keep_align),
-      .keep        (dec_keep),
-      .keep_last   (dec_keep_last),
-      .keep_taken  (dec_keep_taken),
-      .keep_exc    (dec_keep_exc),
-      .lane_end    (dec_lane_end),
-      .keep_count  (dec_keep_count),
-      .last_pc_off (dec_last_pc_off),
-      .last_hw_len (dec_last_hw_len),
-      .last_ent    (dec_last_ent),
-      .pair_pc_off (dec_pair_pc_off),
-      .pair_hw_len (dec_pair_hw_len)
+      .lane_valid       (dec_valid_wide),
+      .lane_uop         (dec_uop_wide),
+      .lane_ent         ({WIDE{1'b0}}),
+      .lane_end_off     ({WIDE{dec_end}}),
+      .lane_taken       ({WIDE{dec_taken}}),
+      .keep_align       (dec_keep),
+      .keep_last        (dec_keep_last),
+      .keep_taken       (dec_keep_taken),
+      .keep_exc         (dec_keep_exc),
+      .first_keep_exc   (dec_first_exc),
+      .lane_end         (dec_lane_end),
+      .keep_count       (dec_keep_count),
+      .first_keep_count (dec_first_count),
+      .last_pc_off      (dec_last_pc_off),
+      .last_hw_len      (dec_last_hw_len),
+      .last_ent         (dec_last_ent),
+      .first_last_pc_off(dec_first_pc_off),
+      .first_last_hw_len(dec_first_hw_len),
+      .pair_pc_off      (dec_pair_pc_off),
+      .pair_hw_len      (dec_pair_hw_len)
   );
 
-  // Drop entry 1 from the write. The internal restart keeps the queue, so
-  // entry 1 must not reach the store either.
   generate
     if (UOP_CACHE_EN != 0) begin : g_uc_lanes
       reg [WIDE*OFF_W-1:0] uc_end_off;
@@ -408,49 +415,58 @@ module af_uop_queue #(
       af_uop_queue_lanes #(
           .LANES(WIDE)
       ) u_uc_lanes (
-          .lane_valid  (uc_uq_uop_valid[WIDE-1:0]),
-          .lane_uop    (uc_uq_uop[WIDE*UOP_W-1:0]),
-          .lane_ent    (uc_uq_uop_ent[WIDE-1:0]),
-          .lane_end_off(uc_end_off),
-          .lane_taken  (uc_taken),
-          .lane_drop   (uc_uq_uop_ent[WIDE-1:0] & {WIDE{pair_drop}}),
-          .keep_align  (uc_keep_align),
-          .keep        (uc_keep),
-          .keep_last   (uc_keep_last),
-          .keep_taken  (uc_keep_taken),
-          .keep_exc    (uc_keep_exc),
-          .lane_end    (uc_lane_end),
-          .keep_count  (uc_keep_count),
-          .last_pc_off (uc_last_pc_off),
-          .last_hw_len (uc_last_hw_len),
-          .last_ent    (uc_last_ent),
-          .pair_pc_off (pair_pc_off),
-          .pair_hw_len (pair_hw_len)
+          .lane_valid       (uc_uq_uop_valid[WIDE-1:0]),
+          .lane_uop         (uc_uq_uop[WIDE*UOP_W-1:0]),
+          .lane_ent         (uc_uq_uop_ent[WIDE-1:0]),
+          .lane_end_off     (uc_end_off),
+          .lane_taken       (uc_taken),
+          .keep_align       (uc_keep_align),
+          .keep_last        (uc_keep_last),
+          .keep_taken       (uc_keep_taken),
+          .keep_exc         (uc_pair_exc),
+          .first_keep_exc   (uc_first_exc),
+          .lane_end         (uc_lane_end),
+          .keep_count       (uc_pair_count),
+          .first_keep_count (uc_first_count),
+          .last_pc_off      (uc_last_pc_off),
+          .last_hw_len      (uc_last_hw_len),
+          .last_ent         (uc_last_ent),
+          .first_last_pc_off(uc_first_pc_off),
+          .first_last_hw_len(uc_first_hw_len),
+          .pair_pc_off      (pair_pc_off),
+          .pair_hw_len      (pair_hw_len)
       );
     end else begin : g_no_uc_lanes
-      assign uc_keep_align  = {WIDE{1'b0}};
-      assign uc_keep        = {WIDE{1'b0}};
-      assign uc_keep_last   = {WIDE{1'b0}};
-      assign uc_keep_taken  = {WIDE{1'b0}};
-      assign uc_keep_exc    = 1'b0;
-      assign uc_lane_end    = {WIDE{1'b0}};
-      assign uc_keep_count  = 5'd0;
-      assign uc_last_pc_off = {OFF_W{1'b0}};
-      assign uc_last_hw_len = 3'd0;
-      assign uc_last_ent    = 1'b0;
-      assign pair_pc_off    = {OFF_W{1'b0}};
-      assign pair_hw_len    = 3'd0;
+      assign uc_keep_align   = {WIDE{1'b0}};
+      assign uc_keep_last    = {WIDE{1'b0}};
+      assign uc_keep_taken   = {WIDE{1'b0}};
+      assign uc_pair_exc     = 1'b0;
+      assign uc_first_exc    = 1'b0;
+      assign uc_lane_end     = {WIDE{1'b0}};
+      assign uc_pair_count   = 5'd0;
+      assign uc_first_count  = 5'd0;
+      assign uc_last_pc_off  = {OFF_W{1'b0}};
+      assign uc_last_hw_len  = 3'd0;
+      assign uc_last_ent     = 1'b0;
+      assign uc_first_pc_off = {OFF_W{1'b0}};
+      assign uc_first_hw_len = 3'd0;
+      assign pair_pc_off     = {OFF_W{1'b0}};
+      assign pair_hw_len     = 3'd0;
     end
   endgenerate
+
+  // Drop entry 1 from the write. The internal restart keeps the queue, so
+  // entry 1 must not reach the store either.
+  wire [WIDE-1:0] uc_keep = uc_keep_align & ~(uc_uq_uop_ent[WIDE-1:0] &{WIDE{pair_drop}});
 
   // Pick the path that passed the order check
   wire [WIDE-1:0] keep = uc_select ? uc_keep : dec_keep;
   wire [WIDE-1:0] keep_last = uc_select ? uc_keep_last : dec_keep_last;
   wire [WIDE-1:0] keep_taken = uc_select ? uc_keep_taken : dec_keep_taken;
   wire [WIDE-1:0] lane_end = uc_select ? uc_lane_end : dec_lane_end;
-  wire [4:0] keep_count = uc_select ? uc_keep_count : dec_keep_count;
-  wire keep_exc = uc_select ? uc_keep_exc : dec_keep_exc;
-  wire last_ent = uc_select && uc_last_ent;
+  wire [4:0] keep_count = !uc_select ? dec_keep_count : pair_drop ? uc_first_count : uc_pair_count;
+  wire keep_exc = !uc_select ? dec_keep_exc : pair_drop ? uc_first_exc : uc_pair_exc;
+  wire last_ent = uc_select && !pair_drop && uc_last_ent;
   wire [WIDE-1:0] lane_taken = uc_select ? (uc_uq_uop_ent[WIDE-1:0] & {WIDE{uc_taken1}}) |
                                            (~uc_uq_uop_ent[WIDE-1:0] & {WIDE{uc_taken0}}) :
                                            {WIDE{dec_taken}};
@@ -475,11 +491,15 @@ module af_uop_queue #(
   wire [HW_W-1:0] dec_after = after_uop(
       dec_block, dec_block_next, dec_last_pc_off, dec_last_hw_len
   );
-  wire [HW_W-1:0] uc_after = uc_last_ent ? after_uop(
+  wire [HW_W-1:0] uc_pair_after = uc_last_ent ? after_uop(
       uc_block1, uc_block1_next, uc_last_pc_off, uc_last_hw_len
   ) : after_uop(
       uc_block0, uc_block0_next, uc_last_pc_off, uc_last_hw_len
   );
+  wire [HW_W-1:0] uc_first_after = after_uop(
+      uc_block0, uc_block0_next, uc_first_pc_off, uc_first_hw_len
+  );
+  wire [HW_W-1:0] uc_after = pair_drop ? uc_first_after : uc_pair_after;
   wire [HW_W-1:0] after_now = uc_select ? uc_after : dec_after;
 
   // Check entry 1 of a pair against entry 0. A failing entry 1 is taken with

@@ -10,17 +10,19 @@ module af_uop_queue_lanes #(
     input  wire [          LANES-1:0] lane_ent,
     input  wire [LANES*`AF_OFF_W-1:0] lane_end_off,
     input  wire [          LANES-1:0] lane_taken,
-    input  wire [          LANES-1:0] lane_drop,
     output wire [          LANES-1:0] keep_align,
-    output wire [          LANES-1:0] keep,
     output wire [          LANES-1:0] keep_last,
     output wire [          LANES-1:0] keep_taken,
     output wire                       keep_exc,
+    output wire                       first_keep_exc,
     output reg  [          LANES-1:0] lane_end,
     output reg  [                4:0] keep_count,
+    output reg  [                4:0] first_keep_count,
     output reg  [      `AF_OFF_W-1:0] last_pc_off,
     output reg  [                2:0] last_hw_len,
     output reg                        last_ent,
+    output reg  [      `AF_OFF_W-1:0] first_last_pc_off,
+    output reg  [                2:0] first_last_hw_len,
     output reg  [      `AF_OFF_W-1:0] pair_pc_off,
     output reg  [                2:0] pair_hw_len
 );
@@ -69,8 +71,11 @@ module af_uop_queue_lanes #(
       .keep_exc    (exc_align)
   );
 
-  assign keep     = keep_align & ~lane_drop;
-  assign keep_exc = |(exc_align & keep);
+  // Work out every result for the whole pair and for entry 0 alone, so the
+  // late pair check only picks between them
+  wire [LANES-1:0] first_keep = keep_align & ~lane_ent;
+  assign keep_exc       = |exc_align;
+  assign first_keep_exc = |(exc_align & ~lane_ent);
 
   // Mark the lanes that end their entry, apart from the keep mask
   reg [OFF_W:0] reach;
@@ -81,17 +86,21 @@ module af_uop_queue_lanes #(
     end
   end
 
-  // Find the last kept micro-op, and the last one of entry 0 of a pair
+  // Find the last kept micro-op, of the pair and of entry 0, and the last
+  // micro-op of entry 0
   reg [LANES-1:0] last_lane;
+  reg [LANES-1:0] first_last_lane;
   reg [LANES-1:0] last_lane0;
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lane == LANES - 1) begin
-        last_lane[lane]  = keep[lane];
-        last_lane0[lane] = lane_valid[lane] && !lane_ent[lane];
+        last_lane[lane]       = keep_align[lane];
+        first_last_lane[lane] = first_keep[lane];
+        last_lane0[lane]      = lane_valid[lane] && !lane_ent[lane];
       end else begin
-        last_lane[lane] = keep[lane] && !keep[lane+1];
-        last_lane0[lane] = lane_valid[lane] && !lane_ent[lane] && (lane_ent[lane+1] || !lane_valid[lane+1]);
+        last_lane[lane] = keep_align[lane] && !keep_align[lane+1];
+        first_last_lane[lane] = first_keep[lane] && !first_keep[lane+1];
+        last_lane0[lane]      = lane_valid[lane] && !lane_ent[lane] && (lane_ent[lane+1] || !lane_valid[lane+1]);
       end
     end
   end
@@ -99,17 +108,23 @@ module af_uop_queue_lanes #(
   // Count the kept lanes from the last one. Alignment keeps a prefix of the
   // lanes, which is cheaper to count than any set of lanes.
   always @* begin
-    keep_count  = 5'd0;
-    last_pc_off = {OFF_W{1'b0}};
-    last_hw_len = 3'd0;
-    last_ent    = 1'b0;
-    pair_pc_off = {OFF_W{1'b0}};
-    pair_hw_len = 3'd0;
+    keep_count        = 5'd0;
+    first_keep_count  = 5'd0;
+    last_pc_off       = {OFF_W{1'b0}};
+    last_hw_len       = 3'd0;
+    last_ent          = 1'b0;
+    first_last_pc_off = {OFF_W{1'b0}};
+    first_last_hw_len = 3'd0;
+    pair_pc_off       = {OFF_W{1'b0}};
+    pair_hw_len       = 3'd0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      keep_count  = keep_count | ({5{last_lane[lane]}} & (lane[4:0] + 5'd1));
+      keep_count = keep_count | ({5{last_lane[lane]}} & (lane[4:0] + 5'd1));
+      first_keep_count = first_keep_count | ({5{first_last_lane[lane]}} & (lane[4:0] + 5'd1));
       last_pc_off = last_pc_off | ({OFF_W{last_lane[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
       last_hw_len = last_hw_len | ({3{last_lane[lane]}} & lane_hw_len[lane*3+:3]);
-      last_ent    = last_ent | (last_lane[lane] && lane_ent[lane]);
+      last_ent = last_ent | (last_lane[lane] && lane_ent[lane]);
+      first_last_pc_off = first_last_pc_off | ({OFF_W{first_last_lane[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
+      first_last_hw_len = first_last_hw_len | ({3{first_last_lane[lane]}} & lane_hw_len[lane*3+:3]);
       pair_pc_off = pair_pc_off | ({OFF_W{last_lane0[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
       pair_hw_len = pair_hw_len | ({3{last_lane0[lane]}} & lane_hw_len[lane*3+:3]);
     end
