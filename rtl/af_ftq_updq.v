@@ -100,17 +100,8 @@ module af_ftq_updq #(
     end
   end
 
-  // Hold the four records from the head as it stood before the last pop,
-  // and pick the head pair by that pop. The pop count comes late, through
-  // the predictor's lookup of the head record, so it loads only its own
-  // register and the pointers, and the records are formed without it.
-  reg [UPD_W-1:0] window_reg[0:3];
-  reg [      1:0] popped_reg;
-
-  wire [UPD_W-1:0] head0 = (popped_reg == 2'd2) ? window_reg[2] :
-                           (popped_reg == 2'd1) ? window_reg[1] : window_reg[0];
-  wire [UPD_W-1:0] head1 = (popped_reg == 2'd2) ? window_reg[3] :
-                           (popped_reg == 2'd1) ? window_reg[2] : window_reg[1];
+  reg [UPD_W-1:0] head0_reg;
+  reg [UPD_W-1:0] head1_reg;
 
   // Record at distance q from the current head after this cycle's pushes: a
   // held one while q is below the count, else the push that lands there
@@ -141,37 +132,39 @@ module af_ftq_updq #(
   endfunction
 
   wire [UPD_W-1:0] elem0 = record_at(
-      2'd0, count_reg, head0, head1, ahead_rec2, ahead_rec3, push_rec
+      2'd0, count_reg, head0_reg, head1_reg, ahead_rec2, ahead_rec3, push_rec
   );
   wire [UPD_W-1:0] elem1 = record_at(
-      2'd1, count_reg, head0, head1, ahead_rec2, ahead_rec3, push_rec
+      2'd1, count_reg, head0_reg, head1_reg, ahead_rec2, ahead_rec3, push_rec
   );
   wire [UPD_W-1:0] elem2 = record_at(
-      2'd2, count_reg, head0, head1, ahead_rec2, ahead_rec3, push_rec
+      2'd2, count_reg, head0_reg, head1_reg, ahead_rec2, ahead_rec3, push_rec
   );
   wire [UPD_W-1:0] elem3 = record_at(
-      2'd3, count_reg, head0, head1, ahead_rec2, ahead_rec3, push_rec
+      2'd3, count_reg, head0_reg, head1_reg, ahead_rec2, ahead_rec3, push_rec
   );
 
-  // Load the records from the head before this cycle's pop
+  // Pick the new head pair by the pop count last
   always @(posedge clk) begin
-    window_reg[0] <= elem0;
-    window_reg[1] <= elem1;
-    window_reg[2] <= elem2;
-    window_reg[3] <= elem3;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      popped_reg <= 2'd0;
-    end else begin
-      popped_reg <= pop_count;
-    end
+    case (pop_count)
+      2'd1: begin
+        head0_reg <= elem1;
+        head1_reg <= elem2;
+      end
+      2'd2: begin
+        head0_reg <= elem2;
+        head1_reg <= elem3;
+      end
+      default: begin
+        head0_reg <= elem0;
+        head1_reg <= elem1;
+      end
+    endcase
   end
 
   assign head_valid[0] = (count_reg != {CNT_W{1'b0}});
   assign head_valid[1] = (count_reg > {{(CNT_W - 1) {1'b0}}, 1'b1});
-  assign head_rec      = {head1, head0};
+  assign head_rec      = {head1_reg, head0_reg};
   assign count         = count_reg;
 
 endmodule
