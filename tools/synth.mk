@@ -4,6 +4,7 @@ SYNTH_OUT      ?= build/synth
 PNR_OUT        ?= build/pnr
 ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_SEED     ?= 0
 SYNTH          ?= gatesyn
 PNR            ?= laypnr
 
@@ -13,9 +14,10 @@ PNR            ?= laypnr
 synth:
 	@mkdir -p $(SYNTH_OUT)
 	@echo "== synth af_ifu (asap7, slow corner, macros)"
-	bash -o pipefail -c 'TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(CURDIR) $(CURDIR)/$(SYNTH_OUT) $(ASAP7_DIR) $(SYNTH_THREADS) 2>&1 | tee $(SYNTH_OUT)/synth.log'
-	@echo "== results"
+	bash -o pipefail -c 'TMPDIR=/tmp $(SYNTH) tools/synth.tcl $(CURDIR) $(CURDIR)/$(SYNTH_OUT) $(ASAP7_DIR) $(SYNTH_THREADS) $(SYNTH_SEED) 2>&1 | tee $(SYNTH_OUT)/synth.log'
+	@echo "== results (seed $(SYNTH_SEED), $(SYNTH_THREADS) threads)"
 	@grep -v '^#' $(SYNTH_OUT)/results.txt
+	@sha256sum $(SYNTH_OUT)/af_ifu.v
 	@grep 'FLOW-040' $(SYNTH_OUT)/synth.log
 	@echo "== macros"
 	@grep -v '^ ' $(SYNTH_OUT)/macros.txt

@@ -1,9 +1,12 @@
 # Anoa-IFU synthesis at the slow corner
 
-# Take the repository, output and platform folders and the thread count
-lassign $argv root out platform threads
+# Take the repository, output and platform folders, the thread count and the seed
+lassign $argv root out platform threads seed
 if {$threads eq ""} {
   set threads 1
+}
+if {$seed eq ""} {
+  set seed 0
 }
 
 set top af_ifu
@@ -69,8 +72,11 @@ read_rtl -top $top -include $root/rtl/include -define AF_ASAP7_MACROS \
 progress "reading constraints"
 set pre_layout 1
 read_sdc $sdc
-progress "synthesizing"
-synthesize -effort medium
+# Build from a fixed seed. gatesyn then gives the same netlist for the same
+# sources, libraries, constraints and settings at any thread count, and a
+# figure moves only when one of these changes.
+progress "synthesizing (seed $seed, $threads threads)"
+synthesize -effort medium -seed $seed
 progress "writing netlist and reports"
 
 write_netlist -flat $out/$top.v
