@@ -456,7 +456,7 @@ module af_uop_queue #(
   endgenerate
 
   // Drop entry 1 from the write. The internal restart keeps the queue, so
-  // entry 1 must not reach the store either.
+  // entry 1 must not turn live in the store either.
   wire [WIDE-1:0] uc_keep = uc_keep_align & ~(uc_uq_uop_ent[WIDE-1:0] &{WIDE{pair_drop}});
 
   // Pick the path that passed the order check
