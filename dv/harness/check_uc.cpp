@@ -2,6 +2,8 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
+#include <map>
 #include <memory>
 
 #include "ref_uc.h"
@@ -14,12 +16,21 @@
 #define TB_COARSE_REPLACE_EN 1
 #endif
 
+using afref::UcArrays;
 using afref::UcCycle;
 using afref::UcFollower;
 using afref::UcMonitorLink;
 using afref::UcOffer;
 
 namespace {
+
+// Cycles from an eviction notice after which no valid entry may name its line
+// (design specification, Invalidation and clear)
+const uint64_t kEvictionBound = 2;
+
+// A decode group of the evicted line taken this soon after the notice was read
+// before the eviction, because a refill of the line takes longer
+const uint64_t kRaceWindow = 12;
 
 class UopCacheCheck : public TbCheck {
  public:
@@ -59,11 +70,13 @@ class UopCacheCheck : public TbCheck {
   std::string summary() override {
     if (!TB_UOP_CACHE_EN) return "micro-op cache not built, its monitor saw nothing";
     if (!follower_) return "micro-op cache check: no cycle seen";
-    char text[200];
+    char text[320];
     std::snprintf(text, sizeof text,
                   "; %llu offered micro-ops equal the reference decoder, %llu from code written since the last "
-                  "FENCE.I not compared",
-                  (unsigned long long)compared_, (unsigned long long)stale_);
+                  "FENCE.I not compared; %llu eviction notices followed by no entry of their line, %llu decode groups "
+                  "of an evicted line taken after its notice",
+                  (unsigned long long)compared_, (unsigned long long)stale_, (unsigned long long)evictions_checked_,
+                  (unsigned long long)evictions_racing_);
     return "micro-op cache: " + follower_->summary() + text;
   }
 
@@ -76,6 +89,18 @@ class UopCacheCheck : public TbCheck {
   uint64_t cycles_ = 0, compared_ = 0, stale_ = 0;
   uint64_t satp_ = 0;
 
+  // Eviction notices waiting for their line check
+  struct Eviction {
+    uint64_t seen;
+    unsigned set, way;
+    uint64_t line;
+    bool checked;
+  };
+  std::deque<Eviction> evictions_;
+  std::map<unsigned, uint64_t> line_of_;
+  std::map<unsigned, Eviction> evicted_;
+  uint64_t evictions_checked_ = 0, evictions_racing_ = 0;
+
   void start() {
     UcMonitorLink &link = afref::uc_monitor_link();
     link.configured = false;
@@ -87,6 +112,10 @@ class UopCacheCheck : public TbCheck {
     cycles_ = compared_ = stale_ = 0;
     fenced_ = *memory_;
     satp_ = 0;
+    evictions_.clear();
+    line_of_.clear();
+    evicted_.clear();
+    evictions_checked_ = evictions_racing_ = 0;
   }
 
   static void sink(const UcCycle &cycle, void *context) { static_cast<UopCacheCheck *>(context)->step(cycle); }
@@ -109,6 +138,83 @@ class UopCacheCheck : public TbCheck {
     }
     if (itlb_) satp_ = itlb_->satp;
     if (cycle.rst_n && cycle.rs_valid && cycle.rs_flush && cycle.rs_flush_kind == FLUSH_FENCEI) fenced_ = *memory_;
+    check_evictions(cycle);
+  }
+
+  // Look for entries that outlive their instruction cache line
+  void check_evictions(const UcCycle &cycle) {
+    if (!cycle.rst_n) {
+      evictions_.clear();
+      evicted_.clear();
+      line_of_.clear();
+      return;
+    }
+    const uint64_t now_cycle = follower_->cycle;
+
+    // Count decode groups of an evicted line that reach the queue soon after
+    // the notice. The new line of that way cannot have been refilled and read
+    // by then, so such a group was read from the old line before the eviction.
+    if (cycle.dec_valid && cycle.dec_take) {
+      const unsigned set = unsigned(cycle.dec_pc >> 6) & 63;
+      const uint64_t line = cycle.dec_pc >> 6;
+      for (const Eviction &eviction : evictions_)
+        if (eviction.set == set && eviction.way == cycle.dec_way && eviction.line == line &&
+            now_cycle - eviction.seen <= kRaceWindow) {
+          evictions_racing_++;
+          tb_covers()["evict_race"]++;
+          break;
+        }
+      const auto open = evicted_.find(set * 8 + cycle.dec_way);
+      if (open == evicted_.end() || open->second.line != line) line_of_[set * 8 + cycle.dec_way] = line;
+    }
+    for (Eviction &eviction : evictions_) {
+      if (eviction.checked || now_cycle - eviction.seen < kEvictionBound) continue;
+      eviction.checked = true;
+      evictions_checked_++;
+      for (unsigned bank = 0; bank < UcArrays::kBanks; bank++) {
+        const UcArrays::Set &set = follower_->arrays.set(bank, eviction.set & 31);
+        for (unsigned way = 0; way < UcArrays::kWays; way++) {
+          const UcArrays::Way &entry = set.way[way];
+          if (!entry.valid || entry.second || entry.line_hi != ((eviction.set >> 5) & 1) ||
+              entry.ic_way != eviction.way)
+            continue;
+          error_ = "micro-op cache entry in bank " + std::to_string(bank) + " set " +
+                   std::to_string(eviction.set & 31) + " way " + std::to_string(way) + " (start offset " +
+                   std::to_string(entry.start_off) + ", end " + std::to_string(entry.end_off) +
+                   ") names instruction cache set " + std::to_string(eviction.set) + " way " +
+                   std::to_string(eviction.way) + ", whose eviction notice came in cycle " +
+                   std::to_string(eviction.seen) + ", " + std::to_string(now_cycle - eviction.seen) +
+                   " cycles ago";
+          return;
+        }
+      }
+    }
+    while (!evictions_.empty() && evictions_.front().checked &&
+           now_cycle - evictions_.front().seen > kRaceWindow)
+      evictions_.pop_front();
+    // A fill of the evicted line into the evicted way, written after the
+    // notice, was collected from groups read before the eviction. The window
+    // ends at the next notice of that way, which may bring the line back.
+    if (cycle.fill_valid) {
+      const unsigned key = (unsigned(cycle.fill_pc >> 6) & 63) * 8 + cycle.fill_ic_way;
+      const auto open = evicted_.find(key);
+      if (open != evicted_.end() && open->second.line == (cycle.fill_pc >> 6) && now_cycle > open->second.seen) {
+        error_ = "micro-op cache fill of " + afref::uc_hex(cycle.fill_pc) + " written in cycle " +
+                 std::to_string(now_cycle) + " names instruction cache set " + std::to_string(key / 8) + " way " +
+                 std::to_string(key % 8) + ", whose line was evicted " + std::to_string(now_cycle - open->second.seen) +
+                 " cycles before, so the entry outlives its line";
+        return;
+      }
+    }
+    if (cycle.rs_valid && cycle.rs_flush && (cycle.rs_flush_kind == 1 || cycle.rs_flush_kind == 2)) evicted_.clear();
+    if (cycle.inv_valid) {
+      const unsigned key = cycle.inv_set * 8 + cycle.inv_way;
+      const auto known = line_of_.find(key);
+      const uint64_t line = known == line_of_.end() ? ~uint64_t(0) : known->second;
+      evictions_.push_back(Eviction{now_cycle, cycle.inv_set, cycle.inv_way, line, false});
+      evicted_[key] = Eviction{now_cycle, cycle.inv_set, cycle.inv_way, line, false};
+      line_of_.erase(key);
+    }
   }
 
   bool translate(uint64_t va, unsigned priv, uint64_t &pa) {

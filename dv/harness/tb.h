@@ -197,6 +197,12 @@ struct PerfSample {
   unsigned wr_valid = 0, wr_taken = 0, wr_l0_hit = 0;
   unsigned ovr_valid = 0, ovr_idx = 0, restart = 0, restart_flush = 0, restart_idx = 0;
   unsigned uc_lookup = 0, uc_first = 0, uc_hit = 0, uc_offer = 0, uc_take = 0, uc_uops = 0, uc_spill = 0, ic_inv = 0;
+
+  // Internal restarts of the entry boundary check, by the path of the failing
+  // entry, and the offers of the cycle before
+  bool bnd_seen = false;
+  unsigned bnd_decode = 0, bnd_uc = 0, bnd_unmatched = 0;
+  unsigned prev_dec_valid = 0, prev_dec_idx = 0, prev_uc_valid = 0, prev_uc_idx = 0;
   void clear_cycle() {
     ovr_valid = ovr_idx = restart = restart_flush = restart_idx = 0;
     wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0;
@@ -387,5 +393,8 @@ class TbCheck {
 
 std::vector<TbCheck *> &tb_checks();
 bool tb_register_check(TbCheck *check);
+
+// Cover counts that checks add to during a run, by cover point name
+std::map<std::string, unsigned> &tb_covers();
 
 #endif
