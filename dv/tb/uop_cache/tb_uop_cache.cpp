@@ -638,6 +638,37 @@ static void case_inval_race(Bench &bench) {
   }
 }
 
+// Groups read from a line before its eviction reach the fill buffer one to
+// six cycles after the notice, so their entry must not be filled
+static const unsigned kStaleGroupWindow = 6;
+
+static void case_evict_race(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.take_dec = 1.0;
+  bench.follower.stale_group_window = kStaleGroupWindow;
+  for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
+    // Look a new block up and hold its groups in decode
+    bench.knobs.group_gap = 1.0;
+    const uint64_t block = bench.random_block(32, 8) | (uint64_t(round + 9) << 17);
+    const unsigned start = bench.rng.below(8);
+    const FetchEntry entry = bench.fetch(block, start, bench.rng.range(start, 14));
+    for (unsigned k = 0; k < 3 && bench.error.empty(); k++) bench.step();
+
+    // Evict its line, then let the groups go
+    bench.invalidate(block);
+    bench.step();
+    const unsigned delay = bench.rng.range(1, kStaleGroupWindow);
+    for (unsigned k = 1; k < delay && bench.error.empty(); k++) bench.step();
+    bench.knobs.group_gap = 0;
+    bench.drain();
+
+    // The entry must miss
+    bench.refetch(entry, entry.end_off);
+    bench.drain();
+  }
+  bench.follower.stale_group_window = 0;
+}
+
 // FENCE.I or a translation change while fills wait
 static void case_clear_race(Bench &bench) {
   bench.knobs.exc = 0;
@@ -852,6 +883,11 @@ int main(int argc, char **argv) {
          return need(n.dropped_inval, "no waiting fill dropped by a notice") +
                 need(n.inval_ways, "no entry invalidated by a notice");
        }},
+      {"evict_race", "groups of an evicted line after its notice", case_evict_race,
+       [](const UcFollower::Counts &n) {
+         return need(n.stale_groups, "no group of an evicted line after its notice") +
+                need(n.rejected, "no fill rejected");
+       }},
       {"clear", "clear racing a fill", case_clear_race,
        [](const UcFollower::Counts &n) {
          return need(n.clears, "no clear") + need(n.dropped_restart, "no fill dropped by a clear");
@@ -903,6 +939,7 @@ int main(int argc, char **argv) {
     bench.uc_dis = bench.coarse_dis = bench.hold_take = false;
     bench.event = Bench::Event();
     bench.follower.reset();
+    bench.follower.stale_group_window = 0;
     bench.reset(bench.rng.range(2, 5));
     item.body(bench);
     const std::string missing = bench.error.empty() ? item.cover(bench.follower.counts) : "";
