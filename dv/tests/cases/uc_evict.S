@@ -5,11 +5,15 @@
 // calls one of nine functions whose lines map to the same instruction cache
 // set, which keeps evicting lines of that set, the loop's own among them,
 // while its entries are being read. The loop then drops to the decode path,
-// refills its line and fills the micro-op cache again.
+// refills its line and fills the micro-op cache again. While it runs on the
+// decode path, a refill of a function line that chose the loop's way before
+// the loop read its line can evict it with the loop's groups still in
+// predecode or decode. Those groups must not fill an entry of the evicted
+// line, and 600 passes give that race a few chances in each run.
 
 #include "common.h"
 
-#define ITERS 200
+#define ITERS 600
 #define FUNCS 9
 
 // A function at the start of its own page, so that its line maps to set 0
@@ -22,9 +26,11 @@
 TEST_BEGIN
 
   .text
-  // Ask the testbench for the cover point of this program
+  // Ask the testbench for the cover points of this program
   .globl af_cover_evict_read
   .set af_cover_evict_read, 1
+  .globl af_cover_evict_race
+  .set af_cover_evict_race, 1
 main:
   li s1, ITERS
   li s3, 0
