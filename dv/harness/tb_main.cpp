@@ -46,6 +46,11 @@ bool tb_register_check(TbCheck *check) {
   return true;
 }
 
+std::map<std::string, unsigned> &tb_covers() {
+  static std::map<std::string, unsigned> covers;
+  return covers;
+}
+
 PerfSample &perf_sample() {
   static PerfSample sample;
   return sample;
@@ -81,6 +86,28 @@ extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, 
   sample.uc_uops = unsigned(uops);
   sample.uc_spill = unsigned(spill);
   sample.ic_inv = unsigned(inv);
+}
+
+// Called by the performance monitor at every clock edge out of reset. The
+// internal restart is registered, so the failing entry was offered in the
+// cycle before it.
+extern "C" void af_perf_bnd(int bnd_valid, int bnd_idx, int dec_valid, int dec_idx, int uc_valid, int uc_idx) {
+  PerfSample &sample = perf_sample();
+  sample.bnd_seen = true;
+  if (bnd_valid) {
+    const unsigned entry = unsigned(bnd_idx) & 31;
+    if (sample.prev_dec_valid && (sample.prev_dec_idx & 31) == entry)
+      sample.bnd_decode++;
+    else if (((sample.prev_uc_valid & 1) && (sample.prev_uc_idx & 31) == entry) ||
+             ((sample.prev_uc_valid & 2) && ((sample.prev_uc_idx >> 6) & 31) == entry))
+      sample.bnd_uc++;
+    else
+      sample.bnd_unmatched++;
+  }
+  sample.prev_dec_valid = unsigned(dec_valid);
+  sample.prev_dec_idx = unsigned(dec_idx);
+  sample.prev_uc_valid = unsigned(uc_valid);
+  sample.prev_uc_idx = unsigned(uc_idx);
 }
 
 struct RunResult {
@@ -270,6 +297,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   bool mid_reset_done = !config.mid_reset;
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
+  tb_covers().clear();
   for (TbCheck *check : tb_checks()) check->begin(config, memory, itlb);
 
   while (true) {
@@ -371,6 +399,11 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
            backend.overrides, backend.first_overrides_uc + backend.first_overrides_decode, backend.first_overrides_uc,
            backend.first_overrides_decode);
   if (sample.ovr_seen) result.message += overrides;
+  if (sample.bnd_decode + sample.bnd_uc + sample.bnd_unmatched)
+    result.message += "; " + std::to_string(sample.bnd_decode + sample.bnd_uc + sample.bnd_unmatched) +
+                      " entry boundary restarts (" + std::to_string(sample.bnd_decode) + " decode path, " +
+                      std::to_string(sample.bnd_uc) + " micro-op cache path, " +
+                      std::to_string(sample.bnd_unmatched) + " with no offer of the entry)";
 
   // A program that is meant to cause overrides fails a run without one
   if (program.symbols.count("af_expect_override") && (!sample.ovr_seen || backend.overrides == 0)) {
@@ -380,11 +413,14 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   }
 
   // Cover points that the program asks for through af_cover_NAME symbols
-  const std::map<std::string, unsigned> counts = {{"spill_hit", backend.cover_spill_hits},
-                                                   {"evict_read", backend.cover_inv_reads},
-                                                   {"fencei_hits", backend.cover_fencei_hits},
-                                                   {"first_ovr_uc", backend.first_overrides_uc},
-                                                   {"first_ovr_dec", backend.first_overrides_decode}};
+  std::map<std::string, unsigned> counts = {{"spill_hit", backend.cover_spill_hits},
+                                             {"evict_read", backend.cover_inv_reads},
+                                             {"fencei_hits", backend.cover_fencei_hits},
+                                             {"first_ovr_uc", backend.first_overrides_uc},
+                                             {"first_ovr_dec", backend.first_overrides_decode},
+                                             {"bnd_dec", sample.bnd_decode},
+                                             {"bnd_uc", sample.bnd_uc}};
+  for (const auto &cover : tb_covers()) counts[cover.first] += cover.second;
   for (const auto &count : counts)
     if (program.symbols.count("af_cover_" + count.first)) result.covers[count.first] = count.second;
   for (const auto &symbol : program.symbols)
@@ -635,10 +671,11 @@ int main(int argc, char **argv) {
   }
 
   // Cover points, summed over the runs of the programs that ask for them. All
-  // but first_ovr_dec and first_ovr_at_NAME need the micro-op cache.
+  // but first_ovr_dec, bnd_dec and first_ovr_at_NAME need the micro-op cache.
   for (const auto &cover : covers) {
     printf("cover %s: %u\n", cover.first.c_str(), cover.second);
-    if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec" && cover.first.compare(0, 13, "first_ovr_at_") != 0)
+    if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec" && cover.first != "bnd_dec" &&
+        cover.first.compare(0, 13, "first_ovr_at_") != 0)
       continue;
     if (cover.second) {
       passed++;

@@ -24,7 +24,12 @@ module af_ifu_perf_mon (
     input wire        ic_uc_inv_valid,
     input wire [1:0]  uc_uq_valid,
     input wire        uq_uc_take,
-    input wire [15:0] uc_uq_uop_valid
+    input wire [15:0] uc_uq_uop_valid,
+    input wire [2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input wire        dec_uq_valid,
+    input wire [`AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input wire        uq_bnd_valid,
+    input wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx
 );
 
   import "DPI-C" function void af_perf_bpu(
@@ -52,6 +57,15 @@ module af_ifu_perf_mon (
     input int inv
   );
 
+  import "DPI-C" function void af_perf_bnd(
+    input int bnd_valid,
+    input int bnd_idx,
+    input int dec_valid,
+    input int dec_idx,
+    input int uc_valid,
+    input int uc_idx
+  );
+
   // Report every cycle out of reset
   always @(posedge clk) begin
     if (rst_n) begin
@@ -62,6 +76,9 @@ module af_ifu_perf_mon (
       af_perf_uc({30'd0, fetch_uc_valid & {2{uc_fetch_ready}}}, {31'd0, fetch_uc_first}, {30'd0, uc_fetch_hit},
                  {30'd0, uc_uq_valid}, {31'd0, uq_uc_take}, {16'd0, uc_uq_uop_valid},
                  {30'd0, uc_fetch_hit & uc_fetch_spill}, {31'd0, ic_uc_inv_valid});
+      af_perf_bnd({31'd0, uq_bnd_valid}, {{(32-`AF_FTQ_IDX_W){1'b0}}, uq_bnd_ftq_idx}, {31'd0, dec_uq_valid},
+                  {{(32-`AF_FTQ_PTR_W){1'b0}}, dec_uq_ftq_idx}, {30'd0, uc_uq_valid},
+                  {{(32-2*`AF_FTQ_PTR_W){1'b0}}, uc_uq_ftq_idx});
     end
   end
 
@@ -86,7 +103,12 @@ bind af_ifu af_ifu_perf_mon perf_mon (
     .ic_uc_inv_valid(ic_uc_inv_valid),
     .uc_uq_valid    (uc_uq_valid),
     .uq_uc_take     (uq_uc_take),
-    .uc_uq_uop_valid(uc_uq_uop_valid)
+    .uc_uq_uop_valid(uc_uq_uop_valid),
+    .uc_uq_ftq_idx  (uc_uq_ftq_idx),
+    .dec_uq_valid   (dec_uq_valid),
+    .dec_uq_ftq_idx (dec_uq_ftq_idx),
+    .uq_bnd_valid   (uq_bnd_valid),
+    .uq_bnd_ftq_idx (uq_bnd_ftq_idx)
 );
 
 `default_nettype wire
