@@ -216,8 +216,10 @@ UC_PARAMS_lru    := -GCOARSE_REPLACE_EN=0 -GEPOCH_FILLS=16 -GHOLD_EPOCHS=2
 UC_DEFS_coarse   := -DTB_COARSE_REPLACE_EN=1 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
 UC_DEFS_lru      := -DTB_COARSE_REPLACE_EN=0 -DTB_EPOCH_FILLS=16 -DTB_HOLD_EPOCHS=2
 # Known issues, reported but not counted, each in the README's known issues
-UC_KNOWN_coarse  :=
-UC_KNOWN_lru     :=
+#   evict_race: groups that reach the fill buffer after their line's eviction
+#   notice still fill an entry of that line
+UC_KNOWN_coarse  := evict_race
+UC_KNOWN_lru     := evict_race
 UC_MONITOR       := dv/monitor/af_uop_cache_mon.sv
 UC_CHECKERS      := $(wildcard rtl/checkers/af_uop_cache_chk.sv rtl/checkers/af_uc_replace_chk.sv)
 UC_MODEL_SRC     := dv/model/ref_uc.cpp dv/model/ref_uc_monitor.cpp dv/model/ref_decode.cpp

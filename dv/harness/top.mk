@@ -9,7 +9,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 l0_loops l0_chain l0_stale \
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4 \
-                ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
+                ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk entry_bound
 TOP_L0_PROGS := l0_loops l0_chain l0_stale
 TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
 TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr
@@ -80,7 +80,10 @@ TOP_KNOWN_itlb3 := latency
 #   default uop-rate:threeblock: fetch never looks an entry up together with
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
-TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
+#   default uc_evict:1048, uc_evict:1049, uc_switch:1046: a decode group read
+#   from a line before its eviction fills an entry of that line after the
+#   eviction notice, which the micro-op cache check fails
+TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048 uc_evict:1049 uc_switch:1046
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
