@@ -73,7 +73,9 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   one cycle later, also when the tail shares its entry's translation
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
-TOP_KNOWN_itlb2 := latency
+#   itlb2 uc_evict:1042, uc_switch:1041: a fill of an evicted line, as in the
+#   default build below
+TOP_KNOWN_itlb2 := latency uc_evict:1042 uc_switch:1041
 TOP_KNOWN_itlb3 := latency
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
