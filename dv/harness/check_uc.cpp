@@ -206,7 +206,10 @@ class UopCacheCheck : public TbCheck {
         return;
       }
     }
-    if (cycle.rs_valid && cycle.rs_flush && (cycle.rs_flush_kind == 1 || cycle.rs_flush_kind == 2)) evicted_.clear();
+    if (cycle.rs_valid && cycle.rs_flush && (cycle.rs_flush_kind == 1 || cycle.rs_flush_kind == 2)) {
+      evicted_.clear();
+      line_of_.clear();
+    }
     if (cycle.inv_valid) {
       const unsigned key = cycle.inv_set * 8 + cycle.inv_way;
       const auto known = line_of_.find(key);

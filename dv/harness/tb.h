@@ -203,6 +203,7 @@ struct PerfSample {
   bool bnd_seen = false;
   unsigned bnd_decode = 0, bnd_uc = 0, bnd_unmatched = 0;
   unsigned prev_dec_valid = 0, prev_dec_idx = 0, prev_uc_valid = 0, prev_uc_idx = 0;
+  std::map<uint64_t, unsigned> bnd_targets;
   void clear_cycle() {
     ovr_valid = ovr_idx = restart = restart_flush = restart_idx = 0;
     wr_valid = wr_taken = wr_l0_hit = uc_lookup = uc_first = uc_hit = uc_offer = uc_take = uc_uops = 0;

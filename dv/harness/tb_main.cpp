@@ -91,10 +91,12 @@ extern "C" void af_perf_uc(int lookup, int first, int hit, int offer, int take, 
 // Called by the performance monitor at every clock edge out of reset. The
 // internal restart is registered, so the failing entry was offered in the
 // cycle before it.
-extern "C" void af_perf_bnd(int bnd_valid, int bnd_idx, int dec_valid, int dec_idx, int uc_valid, int uc_idx) {
+extern "C" void af_perf_bnd(int bnd_valid, int bnd_idx, int dec_valid, int dec_idx, int uc_valid, int uc_idx,
+                            long long bnd_target) {
   PerfSample &sample = perf_sample();
   sample.bnd_seen = true;
   if (bnd_valid) {
+    sample.bnd_targets[uint64_t(bnd_target) & PC_MASK]++;
     const unsigned entry = unsigned(bnd_idx) & 31;
     if (sample.prev_dec_valid && (sample.prev_dec_idx & 31) == entry)
       sample.bnd_decode++;
@@ -421,11 +423,16 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                                              {"bnd_dec", sample.bnd_decode},
                                              {"bnd_uc", sample.bnd_uc}};
   for (const auto &cover : tb_covers()) counts[cover.first] += cover.second;
-  for (const auto &count : counts)
-    if (program.symbols.count("af_cover_" + count.first)) result.covers[count.first] = count.second;
   for (const auto &symbol : program.symbols)
+    if (symbol.first.compare(0, 9, "af_cover_") == 0) result.covers[symbol.first.substr(9)] = counts[symbol.first.substr(9)];
+  for (const auto &symbol : program.symbols) {
     if (symbol.first.compare(0, 16, "af_first_ovr_at_") == 0)
       result.covers[symbol.first.substr(3)] = backend.first_override_targets[symbol.second & PC_MASK];
+    if (symbol.first.compare(0, 10, "af_bnd_at_") == 0) {
+      const auto found = sample.bnd_targets.find(symbol.second & PC_MASK);
+      result.covers[symbol.first.substr(3)] = found == sample.bnd_targets.end() ? 0 : found->second;
+    }
+  }
   if (config.measure) measure_figures(config, perf, sample, result.figures);
   for (TbCheck *check : tb_checks()) {
     const std::string line = check->summary();
@@ -671,11 +678,12 @@ int main(int argc, char **argv) {
   }
 
   // Cover points, summed over the runs of the programs that ask for them. All
-  // but first_ovr_dec, bnd_dec and first_ovr_at_NAME need the micro-op cache.
+  // but first_ovr_dec, bnd_dec, first_ovr_at_NAME and bnd_at_NAME need the
+  // micro-op cache.
   for (const auto &cover : covers) {
     printf("cover %s: %u\n", cover.first.c_str(), cover.second);
     if (!TB_UOP_CACHE_EN && cover.first != "first_ovr_dec" && cover.first != "bnd_dec" &&
-        cover.first.compare(0, 13, "first_ovr_at_") != 0)
+        cover.first.compare(0, 13, "first_ovr_at_") != 0 && cover.first.compare(0, 7, "bnd_at_") != 0)
       continue;
     if (cover.second) {
       passed++;

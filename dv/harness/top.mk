@@ -76,7 +76,9 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   itlb2 uc_evict:1042, uc_switch:1041: a fill of an evicted line, as in the
 #   default build below
 TOP_KNOWN_itlb2 := latency uc_evict:1042 uc_switch:1041
-TOP_KNOWN_itlb3 := latency
+#   itlb3 uc_evict:1043 and cover:evict_race: a fill of an evicted line, as in
+#   the default build below, and the other uc_evict run reaches no racing group
+TOP_KNOWN_itlb3 := latency uc_evict:1043 cover:evict_race
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
 #   default uop-rate:threeblock: fetch never looks an entry up together with
@@ -85,7 +87,9 @@ TOP_KNOWN_itlb3 := latency
 #   default uc_evict:1048, uc_evict:1049, uc_switch:1046: a decode group read
 #   from a line before its eviction fills an entry of that line after the
 #   eviction notice, which the micro-op cache check fails
-TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048 uc_evict:1049 uc_switch:1046
+#   default cover:evict_race: the runs that reach the race are those that fail
+TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048 uc_evict:1049 uc_switch:1046 \
+                       cover:evict_race
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \

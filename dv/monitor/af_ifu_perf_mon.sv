@@ -29,7 +29,8 @@ module af_ifu_perf_mon (
     input wire        dec_uq_valid,
     input wire [`AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
     input wire        uq_bnd_valid,
-    input wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx
+    input wire [`AF_FTQ_IDX_W-1:0] uq_bnd_ftq_idx,
+    input wire [`AF_PC_W-1:0] uq_bnd_target
 );
 
   import "DPI-C" function void af_perf_bpu(
@@ -63,7 +64,8 @@ module af_ifu_perf_mon (
     input int dec_valid,
     input int dec_idx,
     input int uc_valid,
-    input int uc_idx
+    input int uc_idx,
+    input longint bnd_target
   );
 
   // Report every cycle out of reset
@@ -78,7 +80,7 @@ module af_ifu_perf_mon (
                  {30'd0, uc_fetch_hit & uc_fetch_spill}, {31'd0, ic_uc_inv_valid});
       af_perf_bnd({31'd0, uq_bnd_valid}, {{(32-`AF_FTQ_IDX_W){1'b0}}, uq_bnd_ftq_idx}, {31'd0, dec_uq_valid},
                   {{(32-`AF_FTQ_PTR_W){1'b0}}, dec_uq_ftq_idx}, {30'd0, uc_uq_valid},
-                  {{(32-2*`AF_FTQ_PTR_W){1'b0}}, uc_uq_ftq_idx});
+                  {{(32-2*`AF_FTQ_PTR_W){1'b0}}, uc_uq_ftq_idx}, {{(64-`AF_PC_W){1'b0}}, uq_bnd_target});
     end
   end
 
@@ -108,7 +110,8 @@ bind af_ifu af_ifu_perf_mon perf_mon (
     .dec_uq_valid   (dec_uq_valid),
     .dec_uq_ftq_idx (dec_uq_ftq_idx),
     .uq_bnd_valid   (uq_bnd_valid),
-    .uq_bnd_ftq_idx (uq_bnd_ftq_idx)
+    .uq_bnd_ftq_idx (uq_bnd_ftq_idx),
+    .uq_bnd_target  (uq_bnd_target)
 );
 
 `default_nettype wire

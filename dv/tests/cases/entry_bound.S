@@ -12,11 +12,28 @@
 // check fails on the micro-op cache path. Block pair B starts in the odd
 // half of a line, so its straddler crosses into the next line, its entry is
 // never filled, and the check fails on the decode path.
+//
+// The second part makes an entry that starts inside an instruction. Block Y
+// first holds a taken c.beqz at halfword 4, which the L0 and the BTB learn.
+// Eight blocks 32 KB apart then take the BTB set of block Y, so only the L0
+// keeps the exit. The c.beqz is then rewritten behind FENCE.I into the low
+// half of a 4-byte addi at halfwords 4 and 5. P2 finds no exit in block Y
+// and keeps the L0's end at offset 4 without the taken bit, so the next
+// entry starts at halfword 5, inside the addi, and the check restarts it at
+// halfword 6. This part runs on the decode path only, because the FENCE.I
+// clears the micro-op cache. Block Y and the evictors share one instruction
+// cache set, so FENCE.I is also run among the evictors to keep that set from
+// evicting valid lines. Block Y is called through a register, because the
+// BTB learns no direct call, and an override of the call would make block Y
+// the first entry after a restart, whose successor is not checked.
 
 #include "common.h"
 
 #define WARM 3
 #define ITERS 60
+#define ROUNDS 16
+#define EVICTORS 8
+#define BTB_STRIDE 0x8000
 
 // Low half of addi t3, rs1, imm, whose upper half is the c.j that follows
 #define STRADDLE_LOW 0x0e13
@@ -50,6 +67,8 @@ TEST_BEGIN
   .set af_cover_bnd_dec, 1
   .globl af_cover_bnd_uc
   .set af_cover_bnd_uc, 1
+  .globl af_bnd_at_inside
+  .set af_bnd_at_inside, inside_block + 12
 main:
   // Run pair A before its c.j is known, so that both of its entries fill
   li s1, WARM
@@ -82,6 +101,49 @@ a_back:
 b_back:
   addi s1, s1, -1
   bnez s1, loop
+
+  // Keep both halfwords that are rewritten at halfword 4 of block Y
+  la s3, inside_block
+  lhu s4, 8(s3)
+  li s5, STRADDLE_LOW
+  li s0, 0
+  li s1, ROUNDS
+round:
+  // Run the taken c.beqz of block Y
+  sh s4, 8(s3)
+  fence.i
+  nop
+  jalr s3
+
+  // Take the BTB set of block Y with the evictors' taken branches. Their
+  // lines share the instruction cache set of block Y, so a FENCE.I halfway
+  // keeps the set from evicting valid lines.
+  li s2, EVICTORS
+  li t1, BTB_STRIDE
+  add t2, s3, t1
+1:
+  jalr t2
+  add t2, t2, t1
+  addi s2, s2, -1
+  li t0, EVICTORS / 2
+  bne s2, t0, 3f
+  fence.i
+3:
+  bnez s2, 1b
+
+  // Let the evictions commit and train the BTB
+  li t0, 200
+2:
+  addi t0, t0, -1
+  bnez t0, 2b
+
+  // Rewrite the c.beqz into the low half of the addi and run block Y
+  sh s5, 8(s3)
+  fence.i
+  nop
+  jalr s3
+  addi s1, s1, -1
+  bnez s1, round
   TEST_PASS
 
   // Pair A in one line, at its start
@@ -97,5 +159,34 @@ b_back:
 a_back_select:
   beqz s2, warm_back
   j a_back
+
+  // Block Y and its evictors share the BTB set and bank, PC bits 14:5
+  .balign BTB_STRIDE
+inside_block:
+  .option push
+  .option norvc
+  addi a1, a1, 1
+  addi a2, a2, 2
+  .option pop
+  c.beqz s0, inside_taken
+  c.nop
+  .option push
+  .option norvc
+  addi a3, a3, 3
+  .option pop
+  ret
+
+  // The taken target sits in the next block, so that no later exit of block
+  // Y trains the L0 over the c.beqz
+  .balign 32
+inside_taken:
+  ret
+
+  .rept EVICTORS
+  .balign BTB_STRIDE
+  beqz s0, 3f
+3:
+  ret
+  .endr
 
 TEST_END
