@@ -236,7 +236,8 @@ test-uc:
 	  case $$build in coarse) params="$(UC_PARAMS_coarse)"; defs="$(UC_DEFS_coarse)"; known="$(UC_KNOWN_coarse)";; \
 	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
 	  $(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_uop_cache --assert --x-assign unique --x-initial unique \
-	    -Wno-fatal -f $(RTL_F) $(UC_CHECKERS) $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
+	    -Wno-fatal -f $(RTL_F) $(UC_CHECKERS) $(UC_MONITOR) $(UC_MARK_VFLAGS) $$params \
+	    -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs $(UC_MARK_CFLAGS)" \
 	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
 	    --Mdir $(UC_DIR)/$$build -o tb_uop_cache > $(UC_DIR)/$$build.build.log 2>&1 \
 	    || { tail -30 $(UC_DIR)/$$build.build.log; echo "micro-op cache unit build $$build failed"; status=1; continue; }; \
@@ -261,7 +262,7 @@ coverage-uc:
 	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
 	  mkdir -p $(COV_UC)/$$build; rm -f $(COV_UC)/$$build/seed*.dat; \
 	  $(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) $(INC) --top-module af_uop_cache -f $(RTL_F) $(UC_CHECKERS) \
-	    $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
+	    $(UC_MONITOR) $(UC_MARK_VFLAGS) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs $(UC_MARK_CFLAGS)" \
 	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
 	    --Mdir $(COV_UC)/$$build/obj -o tb_uop_cache > $(COV_UC)/$$build/build.log 2>&1 \
 	    || { tail -30 $(COV_UC)/$$build/build.log; exit 1; }; \

@@ -137,7 +137,7 @@ $(COV_TOP)/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h \
 	@echo "== coverage build top (default)"
 	@mkdir -p $(dir $@)
 	@md5sum $(filter rtl/%,$^) > $(dir $@)rtl.md5
-	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) \
+	$(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) $(UC_MARK_VFLAGS) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_default)" \
 	  $(addprefix $(CURDIR)/,$(TOP_SOURCES)) \
 	  --Mdir $(dir $@) -o Vaf_ifu > $(COV_TOP)/build.log 2>&1 || { tail -30 $(COV_TOP)/build.log; exit 1; }

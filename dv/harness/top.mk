@@ -96,6 +96,12 @@ TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_m
                 $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
 # Reference-model monitors, bound into the design through DPI
 TOP_MONITORS := $(wildcard dv/monitor/*.sv)
+
+# The micro-op cache monitor takes the eviction mark of decode groups
+# (dec_uq_evicted) when the port list of af_uop_cache has it
+UC_EVICTED_MARK := $(shell sed -n '/^module/,/^.;$$/p' rtl/af_uop_cache.v 2>/dev/null | grep -c dec_uq_evicted)
+UC_MARK_VFLAGS  := $(if $(filter-out 0,$(UC_EVICTED_MARK)),+define+AF_UC_EVICTED_MARK)
+UC_MARK_CFLAGS  := $(if $(filter-out 0,$(UC_EVICTED_MARK)),-DTB_UC_EVICTED_MARK=1)
 TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS) $(TOP_MEASURE))
 TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS) $(TOP_MEASURE))
 TOP_MODELS   := $(patsubst %,$(TOP_DIR)/%/obj/Vaf_ifu,$(TOP_BUILDS))
@@ -138,7 +144,7 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 	@echo "== verilate $*"
 	@mkdir -p $(dir $@)
 	$(VERILATE) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) $(TOP_PARAMS_$*) \
+	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) $(UC_MARK_VFLAGS) $(TOP_PARAMS_$*) \
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*)" \
 	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu
 

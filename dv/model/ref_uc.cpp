@@ -394,7 +394,6 @@ void UcFollower::reset() {
   builder_.abort();
   builder_.forget_override();
   offers_.clear();
-  notices_.clear();
   prev_valid_ = false;
   prev_offer_ = false;
   staged_valid_ = false;
@@ -709,17 +708,15 @@ bool UcFollower::step(const UcCycle &c) {
       if (c.dec_uop_valid >> lane & 1) group.uops.push_back(c.dec_uop[lane]);
     UcFill fill;
     std::string reason;
-    const unsigned group_set = unsigned(UcKey::block(c.dec_pc) >> 6) & 63;
-    bool notice_hits = c.inv_valid && builder_.starts_new(c.dec_idx) && group_set == c.inv_set &&
-                       c.dec_way == c.inv_way;
+    bool notice_hits = c.inv_valid && builder_.starts_new(c.dec_idx) &&
+                       ((UcKey::block(c.dec_pc) >> 6) & 63) == c.inv_set && c.dec_way == c.inv_way;
 
-    // A group of a line evicted in the last few cycles was read before the eviction
-    for (const Notice &notice : notices_)
-      if (notice.set == group_set && notice.way == c.dec_way) {
-        notice_hits = true;
-        counts.stale_groups++;
-        break;
-      }
+    // A group marked as read before its line's eviction counts as a group of
+    // a notice's line
+    if (c.dec_evicted) {
+      notice_hits = true;
+      counts.evicted_groups++;
+    }
     if (notice_hits) drop_allowed = true;
     const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis && !notice_hits, fill, reason);
     if (outcome == UcFillBuilder::REJECTED) {
@@ -784,10 +781,6 @@ bool UcFollower::step(const UcCycle &c) {
     if (cycle - pending.done_cycle > fill_wait_limit)
       return fail("fill of " + uc_hex(pending.fill.pc) + " complete in cycle " + std::to_string(pending.done_cycle) +
                   " still waits after " + std::to_string(fill_wait_limit) + " cycles");
-
-  // Keep this cycle's notice for the groups of the next cycles
-  while (!notices_.empty() && cycle - notices_.front().cycle >= stale_group_window) notices_.pop_front();
-  if (c.inv_valid && stale_group_window) notices_.push_back(Notice{cycle, c.inv_set, c.inv_way});
 
   prev_ = c;
   prev_valid_ = true;

@@ -218,6 +218,7 @@ struct UcCycle {
   UcWord uq_uop[16];
 
   bool dec_valid = false, dec_take = false, dec_done = false, dec_entry_done = false, dec_first = false;
+  bool dec_evicted = false;
   unsigned dec_uop_valid = 0, dec_idx = 0, dec_way = 0, align_end = 0;
   uint64_t dec_pc = 0;
   UcWord dec_uop[8];
@@ -272,12 +273,6 @@ class UcFollower {
   // escape point changes (Replacement)
   unsigned fill_wait_limit = 21;
 
-  // Cycles after an eviction notice in which a decode-path group of the
-  // notice's set and way is treated as read before the eviction: it starts
-  // no fill and its entry's fill is dropped. Zero keeps only the rule for a
-  // group in the notice's own cycle.
-  unsigned stale_group_window = 0;
-
   struct Counts {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
     uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0, spill_keys = 0;
@@ -287,7 +282,7 @@ class UcFollower {
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0;
-    uint64_t stale_groups = 0;
+    uint64_t evicted_groups = 0;
   } counts;
 
  private:
@@ -305,11 +300,6 @@ class UcFollower {
     return ((fill.pc >> 6) & 63) == ic_set && fill.ic_way == ic_way;
   }
   std::deque<Expected> offers_;
-  struct Notice {
-    uint64_t cycle;
-    unsigned set, way;
-  };
-  std::deque<Notice> notices_;
   bool prev_valid_ = false;
   UcCycle prev_;
   bool prev_offer_ = false;

@@ -100,7 +100,7 @@ void af_uc_mon_queue(const svBitVecVal *valid, svBit take, const svBitVecVal *ft
 
 void af_uc_mon_decode(svBit valid, svBit take, const svBitVecVal *uop_valid, const svBitVecVal *uop,
                       const svBitVecVal *ftq_idx, const svBitVecVal *pc, svBit done, svBit entry_done,
-                      const svBitVecVal *way, svBit first, const svBitVecVal *end_off) {
+                      const svBitVecVal *way, svBit first, const svBitVecVal *end_off, svBit evicted) {
   UcCycle &c = uc_monitor_link().cycle;
   c.dec_valid = valid;
   c.dec_take = take;
@@ -113,6 +113,7 @@ void af_uc_mon_decode(svBit valid, svBit take, const svBitVecVal *uop_valid, con
   c.dec_way = unsigned(field(way, 0, 3));
   c.dec_first = first;
   c.align_end = unsigned(field(end_off, 0, 4));
+  c.dec_evicted = evicted;
 }
 
 void af_uc_mon_trace(const svBitVecVal *lk_valid, const svBitVecVal *lk_pc, const svBitVecVal *lk_end_off,

@@ -41,6 +41,9 @@ module af_uop_cache_mon #(
     input wire                          dec_uq_entry_done,
     input wire [2:0]                    dec_uq_way,
     input wire                          dec_uq_first,
+`ifdef AF_UC_EVICTED_MARK
+    input wire                          dec_uq_evicted,
+`endif
     input wire                          uq_dec_take,
     input wire [11:0]                   ftq_align_end_off,
     input wire                          ic_uc_inv_valid,
@@ -117,7 +120,8 @@ module af_uop_cache_mon #(
     input bit         entry_done,
     input bit [2:0]   way,
     input bit         first,
-    input bit [3:0]   end_off
+    input bit [3:0]   end_off,
+    input bit         evicted
   );
   import "DPI-C" function void af_uc_mon_trace(
     input bit [1:0]  lk_valid,
@@ -139,6 +143,13 @@ module af_uop_cache_mon #(
 
   initial af_uc_mon_config(COARSE_REPLACE_EN, EPOCH_FILLS, HOLD_EPOCHS);
 
+  // Take the eviction mark of a decode group where the design carries one
+`ifdef AF_UC_EVICTED_MARK
+  wire dec_evicted = dec_uq_evicted;
+`else
+  wire dec_evicted = 1'b0;
+`endif
+
   // Hand the cycle's values over at the clock edge, before any register updates
   always @(posedge clk) begin
     af_uc_mon_control(rst_n, rs_valid, rs_flush, rs_flush_kind, bpu_ovr_valid, bpu_ovr_idx, cur_priv,
@@ -148,7 +159,8 @@ module af_uop_cache_mon #(
                     fetch_uc_first, uc_fetch_hit, uc_fetch_spill);
     af_uc_mon_queue(uc_uq_valid, uq_uc_take, uc_uq_ftq_idx, uc_uq_pc, uc_uq_uop_valid, uc_uq_uop_ent, uc_uq_uop);
     af_uc_mon_decode(dec_uq_valid, uq_dec_take, dec_uq_uop_valid, dec_uq_uop, dec_uq_ftq_idx, dec_uq_pc,
-                     dec_uq_done, dec_uq_entry_done, dec_uq_way, dec_uq_first, ftq_align_end_off[3:0]);
+                     dec_uq_done, dec_uq_entry_done, dec_uq_way, dec_uq_first, ftq_align_end_off[3:0],
+                     dec_evicted);
     af_uc_mon_trace(uc_lk_valid, uc_lk_pc, uc_lk_end_off, uc_lk_priv, uc_lk_hit, uc_lk_way, uc_fill_valid,
                     uc_fill_pc, uc_fill_end_off, uc_fill_count, uc_fill_priv, uc_fill_ic_way, uc_fill_way,
                     uc_fill_drop);

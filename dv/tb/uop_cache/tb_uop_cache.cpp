@@ -20,6 +20,9 @@ using namespace afref;
 #ifndef TB_COARSE_REPLACE_EN
 #define TB_COARSE_REPLACE_EN 1
 #endif
+#ifndef TB_UC_EVICTED_MARK
+#define TB_UC_EVICTED_MARK 0
+#endif
 #ifndef TB_EPOCH_FILLS
 #define TB_EPOCH_FILLS 256
 #endif
@@ -66,6 +69,7 @@ struct GroupReq {
   uint64_t pc = 0;
   std::vector<UcWord> uops;
   bool done = false, entry_done = false, first = false;
+  bool evicted = false;
   unsigned way = 0, end_off = 0;
 };
 
@@ -123,6 +127,7 @@ class Bench {
   bool hold_take = false;
   bool group_held_ = false;
   bool trace_ = std::getenv("UC_TRACE") != nullptr;
+  bool presented_evicted_ = false;
   uint64_t line_moves = 0;
 
   // One-cycle events for the next cycle
@@ -145,7 +150,11 @@ class Bench {
                   cycle.dec_valid, cycle.dec_take, cycle.dec_idx, cycle.dec_entry_done, cycle.fill_valid,
                   cycle.fill_drop, bench->expected, cycle.st_escape, cycle.st_train, cycle.st_epoch,
                   bench->follower.waiting(), cycle.inv_valid);
-    if (!bench->follower.step(cycle) && bench->error.empty()) bench->error = bench->follower.message();
+    // The follower takes the eviction mark that this testbench drove, also
+    // from a design without the mark
+    UcCycle marked = cycle;
+    marked.dec_evicted = cycle.dec_evicted || bench->presented_evicted_;
+    if (!bench->follower.step(marked) && bench->error.empty()) bench->error = bench->follower.message();
   }
 
   // Instruction cache way of a block's line, moved by an eviction notice
@@ -234,6 +243,10 @@ class Bench {
         put_uop(dut->dec_uq_uop.data(), lane, junk);
       }
       unsigned align = rng.below(4096);
+      presented_evicted_ = group_now && groups.front().evicted;
+#if TB_UC_EVICTED_MARK
+      dut->dec_uq_evicted = presented_evicted_;
+#endif
       if (group_now) {
         const GroupReq &group = groups.front();
         dut->dec_uq_valid = 1;
@@ -485,6 +498,18 @@ class Bench {
     line_moves++;
   }
 
+  // Mark the groups still held of a line whose notice was just presented,
+  // as the stages before the cache do
+  unsigned mark_evicted(unsigned set, unsigned way) {
+    unsigned marked = 0;
+    for (GroupReq &group : groups)
+      if ((unsigned(group.pc >> 6) & 63) == set && group.way == way) {
+        group.evicted = true;
+        marked++;
+      }
+    return marked;
+  }
+
   uint64_t random_block(unsigned sets = 32, unsigned tags = 64) {
     const uint64_t tag = rng.below(tags) + 1;
     return (tag << 11) | (uint64_t(rng.below(sets)) << 6) | (uint64_t(rng.below(2)) << 5);
@@ -639,13 +664,10 @@ static void case_inval_race(Bench &bench) {
 }
 
 // Groups read from a line before its eviction reach the fill buffer one to
-// six cycles after the notice, so their entry must not be filled
-static const unsigned kStaleGroupWindow = 6;
-
+// six cycles after the notice, marked, so their entry must not be filled
 static void case_evict_race(Bench &bench) {
   bench.knobs.exc = 0;
   bench.knobs.take_dec = 1.0;
-  bench.follower.stale_group_window = kStaleGroupWindow;
   for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
     // Look a new block up and hold its groups in decode
     bench.knobs.group_gap = 1.0;
@@ -654,10 +676,12 @@ static void case_evict_race(Bench &bench) {
     const FetchEntry entry = bench.fetch(block, start, bench.rng.range(start, 14));
     for (unsigned k = 0; k < 3 && bench.error.empty(); k++) bench.step();
 
-    // Evict its line, then let the groups go
+    // Evict its line, mark the held groups, then let them go
+    const unsigned way = bench.way_of(block);
     bench.invalidate(block);
     bench.step();
-    const unsigned delay = bench.rng.range(1, kStaleGroupWindow);
+    bench.mark_evicted(unsigned(block >> 6) & 63, way);
+    const unsigned delay = bench.rng.range(1, 6);
     for (unsigned k = 1; k < delay && bench.error.empty(); k++) bench.step();
     bench.knobs.group_gap = 0;
     bench.drain();
@@ -666,7 +690,6 @@ static void case_evict_race(Bench &bench) {
     bench.refetch(entry, entry.end_off);
     bench.drain();
   }
-  bench.follower.stale_group_window = 0;
 }
 
 // FENCE.I or a translation change while fills wait
@@ -883,9 +906,9 @@ int main(int argc, char **argv) {
          return need(n.dropped_inval, "no waiting fill dropped by a notice") +
                 need(n.inval_ways, "no entry invalidated by a notice");
        }},
-      {"evict_race", "groups of an evicted line after its notice", case_evict_race,
+      {"evict_race", "marked groups of an evicted line after its notice", case_evict_race,
        [](const UcFollower::Counts &n) {
-         return need(n.stale_groups, "no group of an evicted line after its notice") +
+         return need(n.evicted_groups, "no group marked as read before its line's eviction") +
                 need(n.rejected, "no fill rejected");
        }},
       {"clear", "clear racing a fill", case_clear_race,
@@ -939,7 +962,6 @@ int main(int argc, char **argv) {
     bench.uc_dis = bench.coarse_dis = bench.hold_take = false;
     bench.event = Bench::Event();
     bench.follower.reset();
-    bench.follower.stale_group_window = 0;
     bench.reset(bench.rng.range(2, 5));
     item.body(bench);
     const std::string missing = bench.error.empty() ? item.cover(bench.follower.counts) : "";
