@@ -87,9 +87,7 @@ TOP_KNOWN_itlb3 := latency uc_evict:1043 cover:evict_race
 #   default uc_evict:1048, uc_evict:1049, uc_switch:1046: a decode group read
 #   from a line before its eviction fills an entry of that line after the
 #   eviction notice, which the micro-op cache check fails
-#   default cover:evict_race: the runs that reach the race are those that fail
-TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048 uc_evict:1049 uc_switch:1046 \
-                       cover:evict_race
+TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock uc_evict:1048 uc_evict:1049 uc_switch:1046
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
