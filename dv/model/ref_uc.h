@@ -218,6 +218,7 @@ struct UcCycle {
   UcWord uq_uop[16];
 
   bool dec_valid = false, dec_take = false, dec_done = false, dec_entry_done = false, dec_first = false;
+  bool dec_evicted = false;
   unsigned dec_uop_valid = 0, dec_idx = 0, dec_way = 0, align_end = 0;
   uint64_t dec_pc = 0;
   UcWord dec_uop[8];
@@ -281,6 +282,7 @@ class UcFollower {
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     uint64_t max_fill_wait = 0, forced_fills = 0, resets = 0, ambiguous_full = 0;
+    uint64_t evicted_groups = 0;
   } counts;
 
  private:
