@@ -333,15 +333,32 @@ end_off. P1's PC, history and link state advance only when P1 writes its
 pair into the FTQ. Port 1 reads the entry named by the link of the last entry
 that P1 wrote, and applies the same compare to it, when that entry came from
 an L0 hit with link_valid set and nothing has been written into the L0 since.
-In every other case (after a restart, after an L0 write, or when the last
-entry had no link) port 1 compares all 64 blocks. The result always equals the
-all-tags compare.
+In every other case (after a restart, after an override, after an L0 write,
+or when the last entry had no link) port 1 compares all 64 blocks. The result
+always equals the all-tags compare.
 
-Port 2 reads the entry named by port 1's link. It hits when port 1 hit with a
+Port 2 reads the entry named by port 1's link. It hits when port 1 read its
+entry through the link (not by the all-tags compare), port 1 hit with a
 taken exit or a fall-through exit (taken clear and end_off 15), port 1's
-link_valid is set, the linked entry is
-valid, its block equals the block of port 1's target, and the target's
-offset is at or below its end_off. A link alone never names the block.
+link_valid is set, the linked entry is valid, its block equals the block of
+port 1's target, and the target's offset is at or below its end_off. A link
+alone never names the block. A cycle that compares all blocks therefore
+writes one entry at most, and the next cycle follows that entry's link.
+
+P1 loop
+~~~~~~~
+
+P1 is a single-cycle loop. In steady state it holds only registered state
+(PC, history, the link to follow and the return-stack tops), the port-1 read
+at the registered link, the port-2 read at that entry's link with its block
+compare, and the select of the next state. The all-tags compare never feeds
+port 2 in the same cycle, because it is used only in a cycle that writes one
+entry. A restart, an override or an L0 write therefore costs one
+single-block cycle at most before pairs resume.
+
+Every FTQ entry field that P1 writes (start_pc, end_off, taken, kind,
+target, meta, hist and ras) is written at the end of the P1 cycle, as
+``bpu_wr_*``.
 
 Pair formation
 ~~~~~~~~~~~~~~
@@ -352,6 +369,8 @@ Case                                         Entries written by P1
 Port 1 misses                                One fall-through entry from the PC to
                                              offset 15, target the next block.
 Port 1 hits, port 2 misses or is disabled    One entry from the port-1 entry.
+Port 1 compared all blocks                   One entry from the port-1 entry, or a
+                                             fall-through entry on a miss.
 Both hit, blocks of different parity         Two entries, the second starting at
                                              port 1's target.
 Both hit, the same block twice               Two entries (a one-block loop).
@@ -400,15 +419,35 @@ else the entry at a round-robin pointer, which then advances by one (modulo
 link is searched among the entries as they were before the write, and is
 none when the entry found is the victim itself.
 
-The L0 evaluates the two records at the update queue head in each cycle. A
-record's write takes effect at the end of the cycle in which the BPU takes
-it (``bpu_upd_take``). At most one update write is made per cycle, so the
-BPU always takes record 0 and takes record 1 in the same cycle only when
-record 0 would change nothing (``l0_upd_change`` bit 0 clear). A lookup in the cycle of a write sees the entries
-as they were before it.
+Every write request, from an update record or from P2, takes two cycles. In
+the request cycle the L0 compares the request's block and its target's
+block with every tag and registers the results. In the next cycle, the write
+cycle, it decides whether the request changes the L0, chooses the victim and
+writes. A request is judged and written in its write cycle exactly as if it
+had been made in that cycle with the entries as they are then. The compares
+of the request cycle are corrected for the entries that the writes at the
+end of the request cycle made or replaced, so the following cases hold:
+
+* A record whose entry is replaced between its two cycles misses and
+  allocates a victim of its own, and one whose block was allocated in
+  between hits that new entry.
+* A record whose entry was rewritten in between is judged against the new
+  contents.
+* A new link to an entry that was replaced in between is none, and one to an
+  entry allocated in between for the target's block names that entry.
+
+A record's write therefore takes effect at the end of the cycle after the one
+in which the BPU takes it (``bpu_upd_take``), and P2's write at the end of
+the cycle after the one in which its override is presented. At most one
+update write is made per cycle. The BPU always takes record 0 and takes
+record 1 in the same cycle only when record 0 would change nothing as judged
+in the take cycle (``l0_upd_change`` bit 0 clear). When record 0 does change
+the L0 in the write cycle, because of a write in between, record 1 is not
+written. A lookup in the cycle of a write sees the entries as they were
+before it, and the next lookup compares all blocks.
 
 The second write port is reserved for P2's decisions. It wins over an update
-write to the same block in the same cycle; both are applied when their
+write to the same block in the same write cycle; both are applied when their
 blocks differ. P2's victim is then chosen first, and when it would come from
 the round-robin pointer it skips the entry that the update write hits. The
 update write's victim skips P2's entry: it is the lowest invalid entry other
@@ -416,8 +455,8 @@ than P2's, else the pointer, or the pointer plus one when the pointer names
 P2's entry, or P2's victim plus one when P2 took the pointer. The pointer
 ends one past the last victim that it supplied. Links that name either
 victim are cleared, and a new link that names either victim is none.
-Whether a request changes the L0 is judged on the entries as they are,
-before the cycle's victims, as ``l0_upd_change`` reports it. A write whose
+Whether a request changes the L0 is judged on the entries as they are in
+the write cycle, before that cycle's victims. A write whose
 only change was a link to the other port's victim is therefore still made,
 and leaves its entry as it was.
 
@@ -562,7 +601,7 @@ at offset o (1 for a decision without exit). This is the exit's length cut at
 the block end, as under Training, so that the exit PC of the new L0 entry is
 the exit's first halfword also for a straddling exit. The request is made in
 the cycle in which the override is presented, also when a restart comes in
-that cycle. P1 takes a return entry's target from the
+that cycle, and is written at the end of the next cycle (see Training). P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
 made for the stored target. For the same reason the next lookup compares
@@ -1360,15 +1399,20 @@ l0_hit2             1       l0     Port 2 hit (same cycle). With
 l0_hit2_idx         6       l0     Its entry.
 l0_wr_req           3       bpu    Write requests.
 l0_upd_change       2       l0     Update request 0 or 1 would change the L0 if
-                                   applied to the entries as they are.
-l0_wr_valid         2       l0     A write takes effect at the end of this cycle:
-                                   bit 0 from an update request, bit 1 from P2.
+                                   applied to the entries as they are (request
+                                   cycle).
+l0_wr_valid         2       l0     A write takes effect at the end of this cycle,
+                                   the write cycle of its request: bit 0 from an
+                                   update request, bit 1 from P2.
 l0_wr_idx           2 x 6   l0     The entries written.
 l0_wr_alloc         2       l0     The write allocates a victim.
 =================== ======= ====== =================================================
 
-Update request 1 is written only when request 0 makes no change. A
-lookup on either port sees the entries as they were before the cycle's write.
+``l0_wr_req`` and the request fields are those of the request cycle, and
+``l0_wr_valid``, ``l0_wr_idx`` and ``l0_wr_alloc`` report the write one
+cycle later. Update request 1 is written only when request 0 makes no
+change in the write cycle. A lookup on either port sees the entries as they
+were before the cycle's write.
 
 Main tables
 ~~~~~~~~~~~
