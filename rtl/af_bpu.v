@@ -144,6 +144,8 @@ module af_bpu #(
   wire [PC_W-1:0] l0_e2_target;
   wire l0_e2_link_valid;
   wire [IDX_W-1:0] l0_e2_link;
+  wire [PC_W-1:0] l0_e2_start;
+  wire l0_e2_after_ret;
   wire [2:0] l0_wr_req;
   wire [3*BLOCK_W-1:0] l0_wr_block;
   wire [3*OFF_W-1:0] l0_wr_end_off;
@@ -189,6 +191,8 @@ module af_bpu #(
       .l0_e2_target    (l0_e2_target),
       .l0_e2_link_valid(l0_e2_link_valid),
       .l0_e2_link      (l0_e2_link),
+      .l0_e2_start     (l0_e2_start),
+      .l0_e2_after_ret (l0_e2_after_ret),
       .l0_wr_req       (l0_wr_req),
       .l0_wr_block     (l0_wr_block),
       .l0_wr_end_off   (l0_wr_end_off),
@@ -325,8 +329,10 @@ module af_bpu #(
   wire call1 = l0_e2_taken && l0_e2_kind == `AF_KIND_CALL;
   wire ret1 = l0_e2_taken && l0_e2_kind == `AF_KIND_RET;
 
-  // Push the address after the exit, which is halfword end_off + 1 of the block
-  wire [BLOCK_W-1:0] target1_block = l0_e1_target[PC_W-1:BLOCK_LSB];
+  // Push the address after the exit, which is halfword end_off + 1 of the block.
+  // Entry 1 takes its start from port 2, which never waits for the compare
+  // of all blocks.
+  wire [BLOCK_W-1:0] target1_block = l0_e2_start[PC_W-1:BLOCK_LSB];
   wire [OFF_W:0] after0 = {1'b0, l0_e1_end_off} + 1'b1;
   wire [OFF_W:0] after1 = {1'b0, l0_e2_end_off} + 1'b1;
   wire [PC_W-1:0] push0 = after0[OFF_W] ? {pc_block + 1'b1, {BLOCK_LSB{1'b0}}} :
@@ -337,10 +343,11 @@ module af_bpu #(
   // Use port 2 after a return only when the L0 target is the stack top,
   // because the link was made for the stored target
   wire ret_link_ok = !ret0 || l0_e1_target == ras_top;
+  wire pair_ret_ok = !l0_e2_after_ret || l0_e2_start == ras_top;
 
   // Form the pair
   wire same_block = target1_block == pc_block;
-  wire pair = l0_hit2 && ret_link_ok && (target1_block[0] != pc_block[0] || same_block);
+  wire pair = l0_hit2 && pair_ret_ok && (target1_block[0] != pc_block[0] || same_block);
 
   wire [PC_W-1:0] start0 = pc_reg;
   wire [OFF_W-1:0] end0 = l0_hit1 ? l0_e1_end_off : LAST_OFF;
@@ -353,7 +360,7 @@ module af_bpu #(
   // A return in entry 1 pops what entry 0 left on the stack
   wire [PC_W-1:0] ras_top1 = call0 ? push0 : ret0 ? ras_second : ras_top;
 
-  wire [PC_W-1:0] start1 = l0_e1_target;
+  wire [PC_W-1:0] start1 = l0_e2_start;
   wire [OFF_W-1:0] end1 = l0_e2_end_off;
   wire taken1 = l0_e2_taken;
   wire [KIND_W-1:0] kind1 = l0_e2_kind;
@@ -383,6 +390,7 @@ module af_bpu #(
   // so that every select of the table addresses is early and the second
   // block's address is the L0 target through the index hash alone.
   wire bank0 = pc_block[0];
+  wire [BLOCK_W-1:1] read_block = l0_e1_target[PC_W-1:BLOCK_LSB+1];
 
   assign p1_reads = {2{p1_try}};
 
@@ -392,7 +400,7 @@ module af_bpu #(
       wire p1_here = bank0 == b[0];
       assign tbl_rd_en[b] = p1_reads[b] || trn_rd_en[b];
       assign tbl_rd_block[b*BLOCK_W+:BLOCK_W] = !p1_reads[b] ? trn_rd_block :
-          p1_here ? pc_block : {target1_block[BLOCK_W-1:1], b[0]};
+          p1_here ? pc_block : {read_block[BLOCK_W-1:1], b[0]};
       assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_reg : trn_rd_hist;
     end
   endgenerate

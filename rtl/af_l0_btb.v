@@ -35,6 +35,8 @@ module af_l0_btb #(
     output wire [`AF_PC_W-1:0] l0_e2_target,
     output wire l0_e2_link_valid,
     output wire [`AF_L0_IDX_W-1:0] l0_e2_link,
+    output wire [`AF_PC_W-1:0] l0_e2_start,
+    output wire l0_e2_after_ret,
 
     // Write requests: 0 and 1 from the update queue head, 2 from P2
     input wire [2:0] l0_wr_req,
@@ -75,18 +77,6 @@ module af_l0_btb #(
   reg [IDX_W-1:0] rr_ptr_reg;
   reg [IDX_W-1:0] rr_ptr_next;
 
-  // Find the lowest set bit of an entry vector
-  function [IDX_W-1:0] lowest;
-    input [ENTRIES-1:0] vec;
-    integer i;
-    begin
-      lowest = {IDX_W{1'b0}};
-      for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-        if (vec[i]) lowest = i[IDX_W-1:0];
-      end
-    end
-  endfunction
-
   // Encode a vector with at most one bit set
   function [IDX_W-1:0] encode;
     input [ENTRIES-1:0] vec;
@@ -102,8 +92,8 @@ module af_l0_btb #(
   // Compare every entry with the port-1 block and every request's block and
   // target block
   wire [ENTRIES-1:0] rd1_match;
-  wire [REQS*ENTRIES-1:0] req_hit_vec;
-  wire [REQS*ENTRIES-1:0] req_link_vec;
+  wire [REQS*ENTRIES-1:0] look_hit_vec;
+  wire [REQS*ENTRIES-1:0] look_link_vec;
 
   genvar e;
   genvar r;
@@ -112,9 +102,9 @@ module af_l0_btb #(
       assign rd1_match[e] = valid_reg[e] && block_reg[e] == l0_rd1_block &&
           l0_rd1_off <= end_off_reg[e];
       for (r = 0; r < REQS; r = r + 1) begin : g_req
-        assign req_hit_vec[r*ENTRIES+e] = valid_reg[e] &&
+        assign look_hit_vec[r*ENTRIES+e] = valid_reg[e] &&
             block_reg[e] == l0_wr_block[r*BLOCK_W+:BLOCK_W];
-        assign req_link_vec[r*ENTRIES+e] = valid_reg[e] &&
+        assign look_link_vec[r*ENTRIES+e] = valid_reg[e] &&
             block_reg[e] == l0_wr_target[r*PC_W+BLOCK_LSB+:BLOCK_W];
       end
     end
@@ -169,17 +159,23 @@ module af_l0_btb #(
   assign l0_e1_link_valid = l0_rd1_cam ? cam_link_valid : link_valid_reg[l0_rd1_idx];
   assign l0_e1_link = l0_rd1_cam ? cam_link : link_reg[l0_rd1_idx];
 
-  // Read port 2 at port 1's link
+  // Read port 2 at the link of port 1's indexed entry. A cycle that compares
+  // all blocks takes no second entry, so that the compare never feeds the
+  // port-2 read.
   generate
     if (DUAL_TAKEN_EN != 0) begin : g_port2
-      wire [IDX_W-1:0] idx2 = l0_e1_link;
-      wire exit_ok = l0_e1_taken || l0_e1_end_off == LAST_OFF;
-      wire [BLOCK_W-1:0] target_block = l0_e1_target[PC_W-1:BLOCK_LSB];
-      wire [OFF_W-1:0] target_off = l0_e1_target[BLOCK_LSB-1:1];
+      wire [IDX_W-1:0] idx2 = link_reg[l0_rd1_idx];
+      wire [PC_W-1:0] idx_target = target_reg[l0_rd1_idx];
+      wire exit_ok = taken_reg[l0_rd1_idx] || end_off_reg[l0_rd1_idx] == LAST_OFF;
+      wire [BLOCK_W-1:0] target_block = idx_target[PC_W-1:BLOCK_LSB];
+      wire [OFF_W-1:0] target_off = idx_target[BLOCK_LSB-1:1];
 
-      assign l0_hit2 = l0_rd2_en && l0_hit1 && exit_ok && l0_e1_link_valid && valid_reg[idx2] &&
-          block_reg[idx2] == target_block && target_off <= end_off_reg[idx2];
+      assign l0_hit2 = l0_rd2_en && l0_rd1_valid && !l0_rd1_cam && idx_hit && exit_ok &&
+          link_valid_reg[l0_rd1_idx] && valid_reg[idx2] && block_reg[idx2] == target_block &&
+          target_off <= end_off_reg[idx2];
       assign l0_hit2_idx = idx2;
+      assign l0_e2_start = idx_target;
+      assign l0_e2_after_ret = taken_reg[l0_rd1_idx] && kind_reg[l0_rd1_idx] == `AF_KIND_RET;
       assign l0_e2_end_off = end_off_reg[idx2];
       assign l0_e2_hw_len = hw_len_reg[idx2];
       assign l0_e2_kind = kind_reg[idx2];
@@ -200,6 +196,145 @@ module af_l0_btb #(
       assign l0_e2_target = {PC_W{1'b0}};
       assign l0_e2_link_valid = 1'b0;
       assign l0_e2_link = {IDX_W{1'b0}};
+      assign l0_e2_start = {PC_W{1'b0}};
+      assign l0_e2_after_ret = 1'b0;
+    end
+  endgenerate
+
+  // Compare every entry's fields with every request in the request cycle. A
+  // valid link always names the entry of its target's block (asserted), so an
+  // entry whose target stays the same keeps its link, and only a link that is
+  // missing can change.
+  wire [REQS*ENTRIES-1:0] look_same_vec;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_look_same
+      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+        assign look_same_vec[r*ENTRIES+e] = look_hit_vec[r*ENTRIES+e] &&
+            end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
+            hw_len_reg[e] == l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] &&
+            kind_reg[e] == l0_wr_kind[r*KIND_W+:KIND_W] && taken_reg[e] == l0_wr_taken[r] &&
+            target_reg[e] == l0_wr_target[r*PC_W+:PC_W];
+      end
+    end
+  endgenerate
+
+  // Report the change of the update requests as the entries are now
+  wire [1:0] look_change;
+
+  generate
+    for (r = 0; r < 2; r = r + 1) begin : g_look_change
+      wire same_linked = |(look_same_vec[r*ENTRIES+:ENTRIES] & link_valid_reg);
+      wire same_any = |look_same_vec[r*ENTRIES+:ENTRIES];
+      wire link_found = |look_link_vec[r*ENTRIES+:ENTRIES];
+
+      assign look_change[r] = l0_wr_req[r] && !same_linked && !(same_any && !link_found);
+    end
+  endgenerate
+
+  wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+
+  // Hold the requests and their compares for the write cycle
+  reg [REQS-1:0] held_req_reg;
+  reg [REQS*BLOCK_W-1:0] held_block_reg;
+  reg [REQS*OFF_W-1:0] held_end_off_reg;
+  reg [REQS*HW_LEN_W-1:0] held_hw_len_reg;
+  reg [REQS*KIND_W-1:0] held_kind_reg;
+  reg [REQS-1:0] held_taken_reg;
+  reg [REQS*PC_W-1:0] held_target_reg;
+  reg [REQS*ENTRIES-1:0] held_hit_vec_reg;
+  reg [REQS*ENTRIES-1:0] held_link_vec_reg;
+  reg [REQS*ENTRIES-1:0] held_same_vec_reg;
+  reg [1:0] wrote_valid_reg;
+  reg [2*IDX_W-1:0] wrote_idx_reg;
+  reg wrote_source_reg;
+
+  always @(posedge clk) begin
+    held_block_reg <= l0_wr_block;
+    held_end_off_reg <= l0_wr_end_off;
+    held_hw_len_reg <= l0_wr_hw_len;
+    held_kind_reg <= l0_wr_kind;
+    held_taken_reg <= l0_wr_taken;
+    held_target_reg <= l0_wr_target;
+    held_hit_vec_reg <= look_hit_vec;
+    held_link_vec_reg <= look_link_vec;
+    held_same_vec_reg <= look_same_vec;
+    wrote_idx_reg <= l0_wr_idx;
+  end
+
+  // Compare each request with the requests written at the end of this
+  // cycle, the entries that they leave being its only stale compares
+  localparam FIELDS_W = OFF_W + HW_LEN_W + KIND_W + 1 + PC_W;
+
+  wire [REQS*REQS-1:0] look_block_eq;
+  wire [REQS*REQS-1:0] look_target_eq;
+  wire [REQS*REQS-1:0] look_fields_eq;
+
+  genvar p;
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_look_eq
+      wire [FIELDS_W-1:0] fields = {
+        l0_wr_end_off[r*OFF_W+:OFF_W],
+        l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W],
+        l0_wr_kind[r*KIND_W+:KIND_W],
+        l0_wr_taken[r],
+        l0_wr_target[r*PC_W+:PC_W]
+      };
+
+      for (p = 0; p < REQS; p = p + 1) begin : g_source
+        wire [BLOCK_W-1:0] source_block = held_block_reg[p*BLOCK_W+:BLOCK_W];
+        wire [FIELDS_W-1:0] source_fields = {
+          held_end_off_reg[p*OFF_W+:OFF_W],
+          held_hw_len_reg[p*HW_LEN_W+:HW_LEN_W],
+          held_kind_reg[p*KIND_W+:KIND_W],
+          held_taken_reg[p],
+          held_target_reg[p*PC_W+:PC_W]
+        };
+
+        assign look_block_eq[r*REQS+p]  = l0_wr_block[r*BLOCK_W+:BLOCK_W] == source_block;
+        assign look_target_eq[r*REQS+p] = l0_wr_target[r*PC_W+BLOCK_LSB+:BLOCK_W] == source_block;
+        assign look_fields_eq[r*REQS+p] = fields == source_fields;
+      end
+    end
+  endgenerate
+
+  reg [REQS*REQS-1:0] held_block_eq_reg;
+  reg [REQS*REQS-1:0] held_target_eq_reg;
+  reg [REQS*REQS-1:0] held_fields_eq_reg;
+
+  always @(posedge clk) begin
+    held_block_eq_reg  <= look_block_eq;
+    held_target_eq_reg <= look_target_eq;
+    held_fields_eq_reg <= look_fields_eq;
+  end
+
+  // Correct the held compares at the entries written at the end of the
+  // request cycle, so that a request is judged on the entries as they are now
+  wire [REQS*ENTRIES-1:0] req_hit_vec;
+  wire [REQS*ENTRIES-1:0] req_link_vec;
+  wire [REQS*ENTRIES-1:0] req_same_vec;
+
+  generate
+    for (r = 0; r < REQS; r = r + 1) begin : g_fresh
+      wire [IDX_W-1:0] upd_written = wrote_idx_reg[0+:IDX_W];
+      wire [IDX_W-1:0] p2_written = wrote_idx_reg[IDX_W+:IDX_W];
+      wire [ENTRIES-1:0] upd_mask = {ENTRIES{wrote_valid_reg[0]}} & (one << upd_written);
+      wire [ENTRIES-1:0] p2_mask = {ENTRIES{wrote_valid_reg[1]}} & (one << p2_written);
+      wire [ENTRIES-1:0] kept = ~(upd_mask | p2_mask);
+      wire [1:0] upd_source = {1'b0, wrote_source_reg};
+      wire upd_hit = held_block_eq_reg[r*REQS+upd_source];
+      wire upd_link = held_target_eq_reg[r*REQS+upd_source];
+      wire upd_same = upd_hit && held_fields_eq_reg[r*REQS+upd_source];
+      wire p2_hit = held_block_eq_reg[r*REQS+P2_REQ];
+      wire p2_link = held_target_eq_reg[r*REQS+P2_REQ];
+      wire p2_same = p2_hit && held_fields_eq_reg[r*REQS+P2_REQ];
+
+      assign req_hit_vec[r*ENTRIES+:ENTRIES] = (held_hit_vec_reg[r*ENTRIES+:ENTRIES] & kept) |
+          (upd_mask & {ENTRIES{upd_hit}}) | (p2_mask & {ENTRIES{p2_hit}});
+      assign req_link_vec[r*ENTRIES+:ENTRIES] = (held_link_vec_reg[r*ENTRIES+:ENTRIES] & kept) |
+          (upd_mask & {ENTRIES{upd_link}}) | (p2_mask & {ENTRIES{p2_link}});
+      assign req_same_vec[r*ENTRIES+:ENTRIES] = (held_same_vec_reg[r*ENTRIES+:ENTRIES] & kept) |
+          (upd_mask & {ENTRIES{upd_same}}) | (p2_mask & {ENTRIES{p2_same}});
     end
   endgenerate
 
@@ -219,23 +354,6 @@ module af_l0_btb #(
     end
   end
 
-  // Compare every entry's fields with every request. A valid link always
-  // names the entry of its target's block (asserted), so an entry whose target
-  // stays the same keeps its link, and only a link that is missing can change.
-  wire [REQS*ENTRIES-1:0] req_same_vec;
-
-  generate
-    for (r = 0; r < REQS; r = r + 1) begin : g_same
-      for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
-        assign req_same_vec[r*ENTRIES+e] = req_hit_vec[r*ENTRIES+e] &&
-            end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
-            hw_len_reg[e] == l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] &&
-            kind_reg[e] == l0_wr_kind[r*KIND_W+:KIND_W] && taken_reg[e] == l0_wr_taken[r] &&
-            target_reg[e] == l0_wr_target[r*PC_W+:PC_W];
-      end
-    end
-  endgenerate
-
   // Decide which requests change the L0. The linked and unlinked matches are
   // reduced apart so that the link search only gates the last step.
   wire [REQS-1:0] req_change;
@@ -245,8 +363,7 @@ module af_l0_btb #(
       wire same_linked = |(req_same_vec[r*ENTRIES+:ENTRIES] & link_valid_reg);
       wire same_any = |req_same_vec[r*ENTRIES+:ENTRIES];
 
-      assign req_change[r] = l0_wr_req[r] && !same_linked &&
-          !(same_any && !req_link_found[r]);
+      assign req_change[r] = held_req_reg[r] && !same_linked && !(same_any && !req_link_found[r]);
     end
   endgenerate
 
@@ -258,13 +375,15 @@ module af_l0_btb #(
   localparam [IDX_W-1:0] RR_STEP1 = 1;
   localparam [IDX_W-1:0] RR_STEP2 = 2;
 
-  wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
-  wire [ENTRIES-1:0] invalid = ~valid_reg;
-  wire any_invalid = |invalid;
-  wire [IDX_W-1:0] lowest_invalid = lowest(invalid);
-  wire [ENTRIES-1:0] other_invalid = invalid & ~(one << lowest_invalid);
-  wire two_invalid = |other_invalid;
-  wire [IDX_W-1:0] second_invalid = lowest(other_invalid);
+  // Victims are taken from the invalid entries lowest first, and no entry is
+  // ever made invalid outside reset, so the valid entries are always 0 to
+  // fill_reg - 1 (asserted). The count stands in for a search of the valid
+  // bits, which is too slow in front of the write.
+  reg [IDX_W:0] fill_reg;
+  wire any_invalid = !fill_reg[IDX_W];
+  wire two_invalid = fill_reg < ENTRIES - 1;
+  wire [IDX_W-1:0] lowest_invalid = fill_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] second_invalid = lowest_invalid + 1'b1;
   wire [CANDS*IDX_W-1:0] cand_idx = {
     rr_ptr_reg + RR_STEP2, rr_ptr_reg + RR_STEP1, rr_ptr_reg, second_invalid, lowest_invalid
   };
@@ -301,12 +420,12 @@ module af_l0_btb #(
   endgenerate
 
   // Compare P2's block with each update block
-  wire [BLOCK_W-1:0] p2_block = l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W];
+  wire [BLOCK_W-1:0] p2_block = held_block_reg[P2_REQ*BLOCK_W+:BLOCK_W];
   wire [1:0] same_block;
 
   generate
     for (r = 0; r < 2; r = r + 1) begin : g_same_block
-      assign same_block[r] = p2_block == l0_wr_block[r*BLOCK_W+:BLOCK_W];
+      assign same_block[r] = p2_block == held_block_reg[r*BLOCK_W+:BLOCK_W];
     end
   endgenerate
 
@@ -366,7 +485,7 @@ module af_l0_btb #(
       reg [IDX_W-1:0] upd_victim;
       integer k;
       always @* begin
-        p2_victim = {IDX_W{1'b0}};
+        p2_victim  = {IDX_W{1'b0}};
         upd_victim = {IDX_W{1'b0}};
         for (k = 0; k < CANDS; k = k + 1) begin
           if (p2_cand[k]) p2_victim = p2_victim | cand_idx[k*IDX_W+:IDX_W];
@@ -388,10 +507,8 @@ module af_l0_btb #(
           !(p2_alloc && |(p2_link_at & p2_cand)) && !(upd_alloc && |(p2_link_at & upd_cand));
       assign scen_upd_apply[s] = upd_apply;
       assign scen_upd_alloc[s] = upd_alloc;
-      assign scen_upd_idx[s*IDX_W+:IDX_W] = upd_alloc ? upd_victim :
-          req_hit_idx[REQ*IDX_W+:IDX_W];
-      assign scen_p2_idx[s*IDX_W+:IDX_W] = p2_alloc ? p2_victim :
-          req_hit_idx[P2_REQ*IDX_W+:IDX_W];
+      assign scen_upd_idx[s*IDX_W+:IDX_W] = upd_alloc ? upd_victim : req_hit_idx[REQ*IDX_W+:IDX_W];
+      assign scen_p2_idx[s*IDX_W+:IDX_W] = p2_alloc ? p2_victim : req_hit_idx[P2_REQ*IDX_W+:IDX_W];
       assign scen_rr_next[s*IDX_W+:IDX_W] = rr_ptr_reg + {{(IDX_W - 2) {1'b0}}, rr_advance};
 
       // Resolve each entry's writes and next link bit
@@ -465,7 +582,7 @@ module af_l0_btb #(
       wire [SCENS-1:0] link_valid;
 
       for (s = 0; s < SCENS; s = s + 1) begin : g_scen
-        assign p2_write[s] = scen_p2_write[s*ENTRIES+e];
+        assign p2_write[s]   = scen_p2_write[s*ENTRIES+e];
         assign link_valid[s] = scen_link_valid_next[s*ENTRIES+e];
       end
 
@@ -481,13 +598,19 @@ module af_l0_btb #(
   endgenerate
 
   wire [ENTRIES-1:0] valid_next = valid_reg | p2_sel | upd0_sel | upd1_sel;
+
+  // Count the invalid entries taken. P2 takes the lowest one first.
+  wire p2_took_invalid = p2_alloc && any_invalid;
+  wire upd_took_invalid = upd_alloc && (p2_took_invalid ? two_invalid : any_invalid);
+  wire [IDX_W:0] fill_next = fill_reg + {{IDX_W{1'b0}}, p2_took_invalid} +
+      {{IDX_W{1'b0}}, upd_took_invalid};
   reg [ENTRIES-1:0] taken_next;
 
   integer b;
   always @* begin
     for (b = 0; b < ENTRIES; b = b + 1) begin
-      taken_next[b] = p2_sel[b] ? l0_wr_taken[P2_REQ] : upd0_sel[b] ? l0_wr_taken[0] :
-          upd1_sel[b] ? l0_wr_taken[1] : taken_reg[b];
+      taken_next[b] = p2_sel[b] ? held_taken_reg[P2_REQ] : upd0_sel[b] ? held_taken_reg[0] :
+          upd1_sel[b] ? held_taken_reg[1] : taken_reg[b];
     end
   end
 
@@ -497,24 +620,24 @@ module af_l0_btb #(
     for (w = 0; w < ENTRIES; w = w + 1) begin
       if (p2_sel[w]) begin
         block_reg[w] <= p2_block;
-        end_off_reg[w] <= l0_wr_end_off[P2_REQ*OFF_W+:OFF_W];
-        hw_len_reg[w] <= l0_wr_hw_len[P2_REQ*HW_LEN_W+:HW_LEN_W];
-        kind_reg[w] <= l0_wr_kind[P2_REQ*KIND_W+:KIND_W];
-        target_reg[w] <= l0_wr_target[P2_REQ*PC_W+:PC_W];
+        end_off_reg[w] <= held_end_off_reg[P2_REQ*OFF_W+:OFF_W];
+        hw_len_reg[w] <= held_hw_len_reg[P2_REQ*HW_LEN_W+:HW_LEN_W];
+        kind_reg[w] <= held_kind_reg[P2_REQ*KIND_W+:KIND_W];
+        target_reg[w] <= held_target_reg[P2_REQ*PC_W+:PC_W];
         link_reg[w] <= req_link_idx[P2_REQ*IDX_W+:IDX_W];
       end else if (upd0_sel[w]) begin
-        block_reg[w] <= l0_wr_block[0+:BLOCK_W];
-        end_off_reg[w] <= l0_wr_end_off[0+:OFF_W];
-        hw_len_reg[w] <= l0_wr_hw_len[0+:HW_LEN_W];
-        kind_reg[w] <= l0_wr_kind[0+:KIND_W];
-        target_reg[w] <= l0_wr_target[0+:PC_W];
+        block_reg[w] <= held_block_reg[0+:BLOCK_W];
+        end_off_reg[w] <= held_end_off_reg[0+:OFF_W];
+        hw_len_reg[w] <= held_hw_len_reg[0+:HW_LEN_W];
+        kind_reg[w] <= held_kind_reg[0+:KIND_W];
+        target_reg[w] <= held_target_reg[0+:PC_W];
         link_reg[w] <= req_link_idx[0+:IDX_W];
       end else if (upd1_sel[w]) begin
-        block_reg[w] <= l0_wr_block[BLOCK_W+:BLOCK_W];
-        end_off_reg[w] <= l0_wr_end_off[OFF_W+:OFF_W];
-        hw_len_reg[w] <= l0_wr_hw_len[HW_LEN_W+:HW_LEN_W];
-        kind_reg[w] <= l0_wr_kind[KIND_W+:KIND_W];
-        target_reg[w] <= l0_wr_target[PC_W+:PC_W];
+        block_reg[w] <= held_block_reg[BLOCK_W+:BLOCK_W];
+        end_off_reg[w] <= held_end_off_reg[OFF_W+:OFF_W];
+        hw_len_reg[w] <= held_hw_len_reg[HW_LEN_W+:HW_LEN_W];
+        kind_reg[w] <= held_kind_reg[KIND_W+:KIND_W];
+        target_reg[w] <= held_target_reg[PC_W+:PC_W];
         link_reg[w] <= req_link_idx[IDX_W+:IDX_W];
       end
     end
@@ -523,19 +646,26 @@ module af_l0_btb #(
   // Update the valid, taken and link bits
   always @(posedge clk) begin
     taken_reg <= taken_next;
+    wrote_source_reg <= !req_change[0];
     if (!rst_n) begin
       valid_reg <= {ENTRIES{1'b0}};
       link_valid_reg <= {ENTRIES{1'b0}};
       rr_ptr_reg <= {IDX_W{1'b0}};
+      held_req_reg <= {REQS{1'b0}};
+      wrote_valid_reg <= 2'b00;
+      fill_reg <= {(IDX_W + 1) {1'b0}};
     end else begin
+      fill_reg <= fill_next;
       valid_reg <= valid_next;
       link_valid_reg <= link_valid_next;
       rr_ptr_reg <= rr_ptr_next;
+      held_req_reg <= l0_wr_req;
+      wrote_valid_reg <= l0_wr_valid;
     end
   end
 
   // Report the writes
-  assign l0_upd_change = req_change[1:0];
+  assign l0_upd_change = look_change;
   assign l0_wr_valid = {p2_go, upd_apply};
   assign l0_wr_idx = {p2_idx, upd_idx};
   assign l0_wr_alloc = {p2_alloc, upd_alloc};

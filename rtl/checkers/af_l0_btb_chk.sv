@@ -106,7 +106,14 @@ module af_l0_btb_chk #(
   logic [ENTRIES-1:0] prev_invalid;
   logic live;
 
-  wire upd_sel = !l0_upd_change[0];
+  // Requests held for their write cycle
+  logic upd_sel;
+  logic [2:0] held_req;
+  entry_t held[3];
+  always_ff @(posedge clk) begin
+    held_req <= rst_n ? l0_wr_req : 3'b000;
+    for (int r = 0; r < 3; r++) held[r] <= request(r);
+  end
 
   always_ff @(posedge clk) begin
     live <= rst_n;
@@ -118,8 +125,8 @@ module af_l0_btb_chk #(
     wrote_idx[0] <= l0_wr_idx[IDX_W-1:0];
     wrote_idx[1] <= l0_wr_idx[2*IDX_W-1:IDX_W];
     wrote_alloc <= l0_wr_alloc;
-    wrote_entry[0] <= request(int'(upd_sel));
-    wrote_entry[1] <= request(P2_REQ);
+    wrote_entry[0] <= held[int'(upd_sel)];
+    wrote_entry[1] <= held[P2_REQ];
     changed <= l0_upd_change;
     prev_invalid <= ~valid;
   end
@@ -154,6 +161,12 @@ module af_l0_btb_chk #(
     a_one_per_block :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid[e] |-> !duplicate)
     else $error("af_l0_btb_chk: entry %0d shares its block with another entry", e);
+
+    if (e > 0) begin : g_prefix
+      a_valid_prefix :
+      assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid[e] |-> valid[e-1])
+      else $error("af_l0_btb_chk: entry %0d is valid above an invalid entry", e);
+    end
 
     a_link_target :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,16 +229,10 @@ module af_l0_btb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> (l0_upd_change & ~l0_wr_req[1:0]) == '0)
   else $error("af_l0_btb_chk: change reported for an idle request");
 
-  a_upd_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> l0_wr_valid[0] == (l0_upd_change != 2'b00 && !(l0_wr_valid[1] &&
-      l0_wr_block[P2_REQ*BLOCK_W+:BLOCK_W] == l0_wr_block[int'(upd_sel)*BLOCK_W+:BLOCK_W])))
-  else $error("af_l0_btb_chk: update write does not follow the change of its requests");
 
   // Whether a request finds its entry already as the write would leave it,
   // link included
-  function automatic logic unchanged(input int r);
-    entry_t want = request(r);
+  function automatic logic unchanged(input entry_t want);
     logic found = 1'b0;
     logic [IDX_W-1:0] found_idx = '0;
     logic same = 1'b0;
@@ -245,11 +252,21 @@ module af_l0_btb_chk #(
   endfunction
 
   logic [2:0] req_unchanged;
-  always_comb for (int r = 0; r < 3; r++) req_unchanged[r] = unchanged(r);
+  logic [2:0] held_unchanged;
+  logic [2:0] held_change;
+  always_comb begin
+    for (int r = 0; r < 3; r++) begin
+      req_unchanged[r] = unchanged(request(r));
+      held_unchanged[r] = unchanged(held[r]);
+      held_change[r] = held_req[r] && !held_unchanged[r];
+    end
+  end
 
-  // Writes happen exactly on a change, judged on the entries as they are
-  // before this cycle's victims. A write whose new link is dropped for naming
-  // the other port's victim may therefore leave its entry as it was.
+  // The update port writes request 0 when it changes the L0 in the write
+  // cycle, else request 1
+  assign upd_sel = !held_change[0];
+
+  // The change report of the request cycle is judged on the entries then
   for (genvar r = 0; r < 2; r++) begin : g_change
     a_change :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,15 +274,25 @@ module af_l0_btb_chk #(
     else $error("af_l0_btb_chk: request %0d change report differs from the entries", r);
   end
 
+  // Writes happen in the write cycle exactly on a change, judged on the
+  // entries as they are then, before that cycle's victims. A write whose new
+  // link is dropped for naming the other port's victim may therefore leave
+  // its entry as it was.
+  a_upd_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> l0_wr_valid[0] == (held_change[1:0] != 2'b00 && !(l0_wr_valid[1] &&
+      held[P2_REQ].block == held[int'(upd_sel)].block)))
+  else $error("af_l0_btb_chk: update write does not follow the change of its held requests");
+
   a_upd_hit_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && l0_wr_valid[0] && !l0_wr_alloc[0] |-> !req_unchanged[upd_sel])
+      rst_n && l0_wr_valid[0] && !l0_wr_alloc[0] |-> !held_unchanged[upd_sel])
   else $error("af_l0_btb_chk: update port overwrote an entry its request leaves unchanged");
 
   a_p2_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> l0_wr_valid[1] == (l0_wr_req[P2_REQ] && !req_unchanged[P2_REQ]))
-  else $error("af_l0_btb_chk: P2 write differs from its request's change");
+      rst_n |-> l0_wr_valid[1] == held_change[P2_REQ])
+  else $error("af_l0_btb_chk: P2 write differs from its held request's change");
 
   a_ports_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -297,7 +324,8 @@ module af_l0_btb_chk #(
       rst_n && l0_rd1_valid && l0_rd1_cam && !l0_hit1 |-> !cam_hit)
   else $error("af_l0_btb_chk: port 1 missed a valid entry of the block");
 
-  // Port 2 follows port 1's link, with its own compare
+  // Port 2 follows port 1's link, with its own compare, and is idle in a
+  // cycle that compares all blocks
   if (DUAL_TAKEN_EN != 0) begin : g_port2
     wire [IDX_W-1:0] linked = l0_e1_link;
     entry_t port2_entry;
@@ -309,7 +337,7 @@ module af_l0_btb_chk #(
             l0_e2_taken,
             l0_e2_target
         };
-    wire expect_hit2 = l0_rd2_en && l0_hit1 && (l0_e1_taken || l0_e1_end_off == '1) &&
+    wire expect_hit2 = l0_rd2_en && !l0_rd1_cam && l0_hit1 && (l0_e1_taken || l0_e1_end_off == '1) &&
         l0_e1_link_valid && valid[linked] && block[linked] == l0_e1_target[PC_W-1:BLOCK_LSB] &&
         l0_e1_target[BLOCK_LSB-1:1] <= end_off[linked];
 
