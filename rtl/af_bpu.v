@@ -135,6 +135,9 @@ module af_bpu #(
   wire l0_e1_link_valid;
   wire [IDX_W-1:0] l0_e1_link;
   wire l0_rd2_en;
+  wire [IDX_W-1:0] l0_rd2_idx;
+  wire [IDX_W-1:0] l0_e1_next_link;
+  wire [IDX_W-1:0] l0_e2_next_link;
   wire l0_hit2;
   wire [IDX_W-1:0] l0_hit2_idx;
   wire [OFF_W-1:0] l0_e2_end_off;
@@ -182,6 +185,9 @@ module af_bpu #(
       .l0_e1_link_valid(l0_e1_link_valid),
       .l0_e1_link      (l0_e1_link),
       .l0_rd2_en       (l0_rd2_en),
+      .l0_rd2_idx      (l0_rd2_idx),
+      .l0_e1_next_link (l0_e1_next_link),
+      .l0_e2_next_link (l0_e2_next_link),
       .l0_hit2         (l0_hit2),
       .l0_hit2_idx     (l0_hit2_idx),
       .l0_e2_end_off   (l0_e2_end_off),
@@ -221,6 +227,8 @@ module af_bpu #(
   reg cam_next;
   reg [IDX_W-1:0] link_reg;
   reg [IDX_W-1:0] link_next;
+  reg [IDX_W-1:0] link2_reg;
+  reg [IDX_W-1:0] link2_next;
 
   // Entries in P2, entry 1 in the upper half of each vector
   reg [1:0] p2_valid_reg;
@@ -322,6 +330,7 @@ module af_bpu #(
   assign l0_rd1_block = pc_block;
   assign l0_rd1_off = pc_reg[BLOCK_LSB-1:1];
   assign l0_rd2_en = dual_on;
+  assign l0_rd2_idx = link2_reg;
 
   // Name the return-stack operation of each port's entry
   wire call0 = l0_hit1 && l0_e1_taken && l0_e1_kind == `AF_KIND_CALL;
@@ -416,12 +425,14 @@ module af_bpu #(
   // Follow the last entry's link in the next lookup, else compare all blocks.
   // Any L0 write since that entry was read also falls back to the compare,
   // and so does a return whose stack target differs from the stored target,
-  // for which the link was made.
+  // for which the link was made. The link of that link is registered too, so
+  // that port 2 reads by a register and not through port 1.
   wire l0_written = |l0_wr_valid;
   wire ret1_link_ok = !ret1 || l0_e2_target == ras_top1;
   wire last_link_valid = pair ? l0_e2_link_valid && ret1_link_ok :
       l0_hit1 && l0_e1_link_valid && ret_link_ok;
   wire [IDX_W-1:0] last_link = pair ? l0_e2_link : l0_e1_link;
+  wire [IDX_W-1:0] last_next_link = pair ? l0_e2_next_link : l0_e1_next_link;
 
   // Restore the history. A redirect takes the checkpoint of its entry and, when
   // the resolving instruction was taken, shifts in the hash of its PC (block of
@@ -550,6 +561,7 @@ module af_bpu #(
     ckpt_live_next = ckpt_live_reg;
     cam_next = cam_reg || l0_written;
     link_next = link_reg;
+    link2_next = link2_reg;
 
     if (rs_valid) begin
       // Restart on the target. Before the first write after reset the FTQ holds
@@ -566,6 +578,7 @@ module af_bpu #(
       ckpt_live_next = 1'b1;
       cam_next = !last_link_valid || l0_written;
       link_next = last_link;
+      link2_next = last_next_link;
     end
   end
 
@@ -580,6 +593,7 @@ module af_bpu #(
       hist_reg <= {HIST_W{1'b0}};
       cam_reg <= 1'b1;
       link_reg <= {IDX_W{1'b0}};
+      link2_reg <= {IDX_W{1'b0}};
       p2_valid_reg <= 2'b00;
       verify_reg <= 2'd0;
       ovr_valid_reg <= 1'b0;
@@ -592,6 +606,7 @@ module af_bpu #(
       hist_reg <= hist_next;
       cam_reg <= cam_next;
       link_reg <= link_next;
+      link2_reg <= link2_next;
       p2_valid_reg <= p2_ovr ? 2'b00 : wr_valid;
       verify_reg <= rs_valid ? 2'd0 : pass_count;
       ovr_valid_reg <= p2_ovr;

@@ -23,9 +23,11 @@ module af_l0_btb #(
     output wire [`AF_PC_W-1:0] l0_e1_target,
     output wire l0_e1_link_valid,
     output wire [`AF_L0_IDX_W-1:0] l0_e1_link,
+    output wire [`AF_L0_IDX_W-1:0] l0_e1_next_link,
 
     // Port 2 lookup through port 1's link, tied low when not built
     input wire l0_rd2_en,
+    input wire [`AF_L0_IDX_W-1:0] l0_rd2_idx,
     output wire l0_hit2,
     output wire [`AF_L0_IDX_W-1:0] l0_hit2_idx,
     output wire [`AF_OFF_W-1:0] l0_e2_end_off,
@@ -37,6 +39,7 @@ module af_l0_btb #(
     output wire [`AF_L0_IDX_W-1:0] l0_e2_link,
     output wire [`AF_PC_W-1:0] l0_e2_start,
     output wire l0_e2_after_ret,
+    output wire [`AF_L0_IDX_W-1:0] l0_e2_next_link,
 
     // Write requests: 0 and 1 from the update queue head, 2 from P2
     input wire [2:0] l0_wr_req,
@@ -159,12 +162,16 @@ module af_l0_btb #(
   assign l0_e1_link_valid = l0_rd1_cam ? cam_link_valid : link_valid_reg[l0_rd1_idx];
   assign l0_e1_link = l0_rd1_cam ? cam_link : link_reg[l0_rd1_idx];
 
-  // Read port 2 at the link of port 1's indexed entry. A cycle that compares
-  // all blocks takes no second entry, so that the compare never feeds the
-  // port-2 read.
+  // Read the link of each port's link, which P1 registers as the next port-2
+  // index
+  assign l0_e1_next_link = link_reg[l0_e1_link];
+
+  // Read port 2 at the registered link of port 1's indexed entry, which P1
+  // keeps equal to that entry's link. A cycle that compares all blocks takes
+  // no second entry, so that the compare never feeds the port-2 read.
   generate
     if (DUAL_TAKEN_EN != 0) begin : g_port2
-      wire [IDX_W-1:0] idx2 = link_reg[l0_rd1_idx];
+      wire [IDX_W-1:0] idx2 = l0_rd2_idx;
       wire [PC_W-1:0] idx_target = target_reg[l0_rd1_idx];
       wire exit_ok = taken_reg[l0_rd1_idx] || end_off_reg[l0_rd1_idx] == LAST_OFF;
       wire [BLOCK_W-1:0] target_block = idx_target[PC_W-1:BLOCK_LSB];
@@ -183,9 +190,10 @@ module af_l0_btb #(
       assign l0_e2_target = target_reg[idx2];
       assign l0_e2_link_valid = link_valid_reg[idx2];
       assign l0_e2_link = link_reg[idx2];
+      assign l0_e2_next_link = link_reg[link_reg[idx2]];
     end else begin : g_no_port2
-      // Read the enable so that lint sees it used in this build too
-      wire unused_rd2_en = l0_rd2_en;
+      // Read the inputs so that lint sees them used in this build too
+      wire unused_rd2 = l0_rd2_en ^ (^l0_rd2_idx);
 
       assign l0_hit2 = 1'b0;
       assign l0_hit2_idx = {IDX_W{1'b0}};
@@ -196,6 +204,7 @@ module af_l0_btb #(
       assign l0_e2_target = {PC_W{1'b0}};
       assign l0_e2_link_valid = 1'b0;
       assign l0_e2_link = {IDX_W{1'b0}};
+      assign l0_e2_next_link = {IDX_W{1'b0}};
       assign l0_e2_start = {PC_W{1'b0}};
       assign l0_e2_after_ret = 1'b0;
     end

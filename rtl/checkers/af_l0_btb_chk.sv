@@ -9,6 +9,7 @@ module af_l0_btb_chk #(
     input logic                      rst_n,
     input logic                      l0_rd1_valid,
     input logic                      l0_rd1_cam,
+    input logic [  `AF_L0_IDX_W-1:0] l0_rd1_idx,
     input logic [   `AF_BLOCK_W-1:0] l0_rd1_block,
     input logic [     `AF_OFF_W-1:0] l0_rd1_off,
     input logic                      l0_hit1,
@@ -21,6 +22,7 @@ module af_l0_btb_chk #(
     input logic                      l0_e1_link_valid,
     input logic [  `AF_L0_IDX_W-1:0] l0_e1_link,
     input logic                      l0_rd2_en,
+    input logic [  `AF_L0_IDX_W-1:0] l0_rd2_idx,
     input logic                      l0_hit2,
     input logic [  `AF_L0_IDX_W-1:0] l0_hit2_idx,
     input logic [     `AF_OFF_W-1:0] l0_e2_end_off,
@@ -327,6 +329,12 @@ module af_l0_btb_chk #(
   // Port 2 follows port 1's link, with its own compare, and is idle in a
   // cycle that compares all blocks
   if (DUAL_TAKEN_EN != 0) begin : g_port2
+    a_rd2_idx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && l0_rd2_en && l0_rd1_valid && !l0_rd1_cam && link_valid[l0_rd1_idx] |->
+        l0_rd2_idx == link[l0_rd1_idx])
+    else $error("af_l0_btb_chk: port-2 index is not the link of port 1's entry");
+
     wire [IDX_W-1:0] linked = l0_e1_link;
     entry_t port2_entry;
     assign port2_entry = '{
@@ -367,6 +375,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .rst_n           (rst_n),
     .l0_rd1_valid    (l0_rd1_valid),
     .l0_rd1_cam      (l0_rd1_cam),
+    .l0_rd1_idx      (l0_rd1_idx),
     .l0_rd1_block    (l0_rd1_block),
     .l0_rd1_off      (l0_rd1_off),
     .l0_hit1         (l0_hit1),
@@ -379,6 +388,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .l0_e1_link_valid(l0_e1_link_valid),
     .l0_e1_link      (l0_e1_link),
     .l0_rd2_en       (l0_rd2_en),
+    .l0_rd2_idx      (l0_rd2_idx),
     .l0_hit2         (l0_hit2),
     .l0_hit2_idx     (l0_hit2_idx),
     .l0_e2_end_off   (l0_e2_end_off),
