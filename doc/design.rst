@@ -441,9 +441,9 @@ in which the BPU takes it (``bpu_upd_take``), and P2's write at the end of
 the cycle after the one in which its override is presented. At most one
 update write is made per cycle. The BPU always takes record 0 and takes
 record 1 in the same cycle only when record 0 would change nothing as judged
-in the take cycle (``l0_upd_change`` bit 0 clear). When record 0 does change
-the L0 in the write cycle, because of a write in between, record 1 is not
-written. A lookup in the cycle of a write sees the entries as they were
+in the take cycle (``l0_upd_change`` bit 0 clear), and the L0 drops request 1
+in its request cycle otherwise. When record 0 does change the L0 in the write
+cycle, because of a write in between, record 1 is not written. A lookup in the cycle of a write sees the entries as they were
 before it, and the next lookup compares all blocks.
 
 The second write port is reserved for P2's decisions. It wins over an update
@@ -1393,6 +1393,15 @@ l0_rd1_off          4       bpu    Start offset looked up.
 l0_hit1             1       l0     Port 1 hit (same cycle).
 l0_hit1_idx         6       l0     Its entry.
 l0_rd2_en           1       bpu    Port 2 is enabled this cycle.
+l0_rd2_idx          6       bpu    Entry that port 2 reads. When port 1 reads
+                                   entry l0_rd1_idx with link_valid set, it
+                                   equals that entry's link (asserted).
+l0_e1_next_link     6       l0     Link of the entry that port 1's link names.
+l0_e2_next_link     6       l0     Link of the entry that port 2's link names.
+l0_e2_start         P       l0     Target of port 1's indexed entry, the start
+                                   of port 2's entry.
+l0_e2_after_ret     1       l0     Port 1's indexed entry exits with a taken
+                                   return.
 l0_hit2             1       l0     Port 2 hit (same cycle). With
                                    ``DUAL_TAKEN_EN`` 0 the port-2 logic is not
                                    built and its outputs read zero.

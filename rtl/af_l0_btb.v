@@ -243,7 +243,11 @@ module af_l0_btb #(
 
   wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
-  // Hold the requests and their compares for the write cycle
+  // Hold the requests and their compares for the write cycle. Request 1 is
+  // held only when the BPU takes its record, which is when request 0 changes
+  // nothing as the entries are now.
+  wire [REQS-1:0] held_req_next = {l0_wr_req[2], l0_wr_req[1] && !look_change[0], l0_wr_req[0]};
+
   reg [REQS-1:0] held_req_reg;
   reg [REQS*BLOCK_W-1:0] held_block_reg;
   reg [REQS*OFF_W-1:0] held_end_off_reg;
@@ -668,7 +672,7 @@ module af_l0_btb #(
       valid_reg <= valid_next;
       link_valid_reg <= link_valid_next;
       rr_ptr_reg <= rr_ptr_next;
-      held_req_reg <= l0_wr_req;
+      held_req_reg <= held_req_next;
       wrote_valid_reg <= l0_wr_valid;
     end
   end

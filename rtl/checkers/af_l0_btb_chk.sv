@@ -113,7 +113,7 @@ module af_l0_btb_chk #(
   logic [2:0] held_req;
   entry_t held[3];
   always_ff @(posedge clk) begin
-    held_req <= rst_n ? l0_wr_req : 3'b000;
+    held_req <= rst_n ? {l0_wr_req[2], l0_wr_req[1] && !l0_upd_change[0], l0_wr_req[0]} : 3'b000;
     for (int r = 0; r < 3; r++) held[r] <= request(r);
   end
 
