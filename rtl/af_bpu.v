@@ -293,8 +293,13 @@ module af_bpu #(
 
   // Return stack
   wire [PC_W-1:0] ras_top;
+  // The address below the top after a restore is read by the checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PC_W-1:0] ras_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RAS_W-1:0] ras_ckpt;
+  wire [PC_W-1:0] ras_pair_top;
+  wire [PC_W-1:0] ras_pair_second;
   wire [RAS_W-1:0] ras_ckpt1;
   wire ras_p1_valid;
   wire [2*2-1:0] ras_p1_op;
@@ -352,7 +357,7 @@ module af_bpu #(
   // Use port 2 after a return only when the L0 target is the stack top,
   // because the link was made for the stored target
   wire ret_link_ok = !ret0 || l0_e1_target == ras_top;
-  wire pair_ret_ok = !l0_e2_after_ret || l0_e2_start == ras_top;
+  wire pair_ret_ok = !l0_e2_after_ret || l0_e2_start == ras_pair_top;
 
   // Form the pair
   wire same_block = target1_block == pc_block;
@@ -366,8 +371,9 @@ module af_bpu #(
       ret0 ? ras_top : l0_e1_target;
   wire [META_W-1:0] meta0 = l0_meta(l0_hit1, l0_hit1_idx);
 
-  // A return in entry 1 pops what entry 0 left on the stack
-  wire [PC_W-1:0] ras_top1 = call0 ? push0 : ret0 ? ras_second : ras_top;
+  // A return in entry 1 pops what entry 0 left on the stack. A pair never
+  // follows a restore, so the stack registers alone give these addresses.
+  wire [PC_W-1:0] ras_top1 = call0 ? push0 : ret0 ? ras_pair_second : ras_pair_top;
 
   wire [PC_W-1:0] start1 = l0_e2_start;
   wire [OFF_W-1:0] end1 = l0_e2_end_off;
@@ -849,21 +855,23 @@ module af_bpu #(
   );
 
   af_ras u_ras (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ras_top      (ras_top),
-      .ras_second   (ras_second),
-      .ras_ckpt     (ras_ckpt),
-      .ras_ckpt1    (ras_ckpt1),
-      .ras_p1_valid (ras_p1_valid),
-      .ras_p1_op    (ras_p1_op),
-      .ras_p1_addr  (ras_p1_addr),
-      .ras_fix_valid(ras_fix_valid),
-      .ras_fix_ckpt (ras_fix_ckpt),
-      .ras_fix_op   (ras_fix_op),
-      .ras_fix_addr (ras_fix_addr),
-      .ras_cmt_op   (ras_cmt_op),
-      .ras_cmt_addr (ras_cmt_addr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ras_top        (ras_top),
+      .ras_second     (ras_second),
+      .ras_ckpt       (ras_ckpt),
+      .ras_pair_top   (ras_pair_top),
+      .ras_pair_second(ras_pair_second),
+      .ras_ckpt1      (ras_ckpt1),
+      .ras_p1_valid   (ras_p1_valid),
+      .ras_p1_op      (ras_p1_op),
+      .ras_p1_addr    (ras_p1_addr),
+      .ras_fix_valid  (ras_fix_valid),
+      .ras_fix_ckpt   (ras_fix_ckpt),
+      .ras_fix_op     (ras_fix_op),
+      .ras_fix_addr   (ras_fix_addr),
+      .ras_cmt_op     (ras_cmt_op),
+      .ras_cmt_addr   (ras_cmt_addr)
   );
 
 

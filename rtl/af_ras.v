@@ -10,6 +10,8 @@ module af_ras (
     output wire [`AF_PC_W-1:0] ras_top,
     output wire [`AF_PC_W-1:0] ras_second,
     output wire [`AF_RAS_CKPT_W-1:0] ras_ckpt,
+    output wire [`AF_PC_W-1:0] ras_pair_top,
+    output wire [`AF_PC_W-1:0] ras_pair_second,
 
     // P1 operations of entries 0 and 1
     input wire ras_p1_valid,
@@ -61,29 +63,162 @@ module af_ras (
   wire addr_unused = ^{ras_p1_addr[PC_W], ras_p1_addr[0], ras_fix_addr[0], ras_cmt_addr[PC_W],
                        ras_cmt_addr[0]};
 
-  // Follow the links below the top. The top's live test and the top that a
-  // pop leaves (below_reg) are kept in registers, so that ras_top and
-  // ras_second each take one slot read.
-  wire top_live = top_live_reg;
-  wire [SLOT_W-1:0] top_slot = top_reg[SLOT_W-1:0];
-  wire pop_live = below_live_reg;
-  wire [PTR_W-1:0] pop_top = below_reg;
-  wire [SLOT_W-1:0] link_slot = below_reg[SLOT_W-1:0];
-  wire [PTR_W-1:0] link2 = slot_link_reg[link_slot];
-  wire pop2_live = pop_live && slot_link_valid_reg[link_slot];
-  wire [PTR_W-1:0] pop2_top = pop2_live ? link2 : wptr_reg;
-  wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
-  wire [PTR_W-1:0] link3 = slot_link_reg[pop2_slot];
-  wire pop3_live = pop2_live && slot_link_valid_reg[pop2_slot];
+  // Hold a restore for the next cycle. It is applied there ahead of P1's
+  // operation, because the checkpoint of a restart comes too late in its own
+  // cycle for the link reads that a restore needs. The slots freed in the
+  // restore's cycle are kept with it, as a top that names one of them is
+  // moved to wptr as if the restore had come first.
+  reg fix_valid_reg;
+  reg [CKPT_W-1:0] fix_ckpt_reg;
+  reg [1:0] fix_op_reg;
+  reg [ADDR_W-1:0] fix_addr_reg;
+  reg fix_free_first_reg;
+  reg fix_free_second_reg;
+  reg [PTR_W-1:0] fix_bos_reg;
 
-  // Read the top and the address below it
-  wire [SP_W-1:0] sp_below = sp_reg - 1'b1;
-  wire [ADDR_W-1:0] top_addr = top_live ? slot_addr_reg[top_slot] : stack_addr_reg[sp_reg];
-  wire [ADDR_W-1:0] second_addr = pop_live ? slot_addr_reg[link_slot] : stack_addr_reg[sp_below];
+  wire [1:0] cmt_op0 = ras_cmt_op[1:0];
+  wire [1:0] cmt_op1 = ras_cmt_op[3:2];
+  wire cmt_push0 = cmt_op0 == OP_PUSH;
+  wire cmt_pop0 = cmt_op0 == OP_POP;
+  wire cmt_push1 = cmt_op1 == OP_PUSH;
+  wire cmt_pop1 = cmt_op1 == OP_POP;
+  wire free_first = cmt_push0 || cmt_push1;
+  wire free_second = cmt_push0 && cmt_push1;
+
+  always @(posedge clk) begin
+    fix_ckpt_reg <= ras_fix_ckpt;
+    fix_op_reg <= ras_fix_op;
+    fix_addr_reg <= ras_fix_addr[PC_W-1:1];
+    fix_free_first_reg <= free_first;
+    fix_free_second_reg <= free_second;
+    fix_bos_reg <= bos_reg;
+    if (!rst_n) fix_valid_reg <= 1'b0;
+    else fix_valid_reg <= ras_fix_valid;
+  end
+
+  // Restore the held checkpoint and apply its operation. The live tests use
+  // bos as it is now, after the frees of the restore's cycle.
+  wire [PTR_W-1:0] fix_top = fix_ckpt_reg[`AF_RAS_TOP];
+  wire [PTR_W-1:0] fix_wptr = fix_ckpt_reg[`AF_RAS_WPTR];
+  wire [SP_W-1:0] fix_sp = fix_ckpt_reg[`AF_RAS_SP];
+  wire [PTR_W-1:0] fix_dist = fix_top - bos_reg;
+  wire [PTR_W-1:0] fix_count = fix_wptr - bos_reg;
+  wire fix_top_live = fix_dist < fix_count;
+  wire [SLOT_W-1:0] fix_slot = fix_top[SLOT_W-1:0];
+  wire fix_push = fix_op_reg == OP_PUSH;
+  wire fix_pop = fix_op_reg == OP_POP;
+  wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
+  wire fix_link_live = fix_top_live && slot_link_valid_reg[fix_slot];
+  wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
+  wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
+  wire fix_link2_live = fix_link_live && slot_link_valid_reg[fix_link_slot];
+  wire [SLOT_W-1:0] fix_link2_slot = fix_link2[SLOT_W-1:0];
+  wire [PTR_W-1:0] fix_link3 = slot_link_reg[fix_link2_slot];
+  wire fix_link3_live = fix_link2_live && slot_link_valid_reg[fix_link2_slot];
+  wire fix_top_freed = (fix_free_first_reg && fix_top == fix_bos_reg) ||
+      (fix_free_second_reg && fix_top == fix_bos_reg + 1'b1);
+  wire [PTR_W-1:0] fix_wptr_inc = fix_wptr + 1'b1;
+
+  // Form the state that P1 works on this cycle: the registers, or the
+  // restored state with the top and the two links below it
+  reg [PTR_W-1:0] base_top;
+  reg base_top_live;
+  reg [PTR_W-1:0] base_wptr;
+  reg [SP_W-1:0] base_sp;
+  reg [PTR_W-1:0] base_below;
+  reg base_below_live;
+  reg [PTR_W-1:0] base_link2;
+  reg base_link2_live;
+
+  // Follow the links below the registered top. The top's live test and the
+  // top that a pop leaves (below_reg) are kept in registers, so that ras_top
+  // and ras_second each take one slot read.
+  wire [SLOT_W-1:0] below_slot = below_reg[SLOT_W-1:0];
+  wire [PTR_W-1:0] reg_link2 = slot_link_reg[below_slot];
+  wire reg_link2_live = below_live_reg && slot_link_valid_reg[below_slot];
+
+  always @* begin
+    if (!fix_valid_reg) begin
+      base_top = top_reg;
+      base_top_live = top_live_reg;
+      base_wptr = wptr_reg;
+      base_sp = sp_reg;
+      base_below = below_reg;
+      base_below_live = below_live_reg;
+      base_link2 = reg_link2;
+      base_link2_live = reg_link2_live;
+    end else if (fix_push) begin
+      base_top = fix_wptr;
+      base_top_live = 1'b1;
+      base_wptr = fix_wptr_inc;
+      base_sp = fix_sp + 1'b1;
+      base_below = fix_top_live ? fix_top : fix_wptr_inc;
+      base_below_live = fix_top_live;
+      base_link2 = fix_link;
+      base_link2_live = fix_link_live;
+    end else if (fix_pop) begin
+      base_top = fix_link_live ? fix_link : fix_wptr;
+      base_top_live = fix_link_live;
+      base_wptr = fix_wptr;
+      base_sp = fix_sp - 1'b1;
+      base_below = fix_link2_live ? fix_link2 : fix_wptr;
+      base_below_live = fix_link2_live;
+      base_link2 = fix_link3;
+      base_link2_live = fix_link3_live;
+    end else begin
+      base_top = fix_top_freed ? fix_wptr : fix_top;
+      base_top_live = fix_top_live;
+      base_wptr = fix_wptr;
+      base_sp = fix_sp;
+      base_below = fix_link_live ? fix_link : fix_wptr;
+      base_below_live = fix_link_live;
+      base_link2 = fix_link2;
+      base_link2_live = fix_link2_live;
+    end
+  end
+
+  // Read the top and the address below it from the registers alone. A pair
+  // never follows a restore, so these serve it and keep the restore's link
+  // reads off the pair decision.
+  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? slot_addr_reg[top_reg[SLOT_W-1:0]] :
+      stack_addr_reg[sp_reg];
+  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? slot_addr_reg[below_slot] :
+      stack_addr_reg[sp_reg-1'b1];
+
+  // Read a held restore's top. Both candidates are read before the live test,
+  // which waits for bos, and the slot of a restore's push is written only at
+  // the end of this cycle, so its address is taken from the held restore.
+  wire [SLOT_W-1:0] fix_read_slot = fix_pop ? fix_link_slot : fix_slot;
+  wire [SP_W-1:0] fix_read_sp = fix_pop ? fix_sp - 1'b1 : fix_sp;
+  wire fix_read_live = fix_pop ? fix_link_live : fix_top_live;
+  wire [ADDR_W-1:0] fix_slot_addr = slot_addr_reg[fix_read_slot];
+  wire [ADDR_W-1:0] fix_stack_addr = stack_addr_reg[fix_read_sp];
+  wire [ADDR_W-1:0] fix_top_addr = fix_push ? fix_addr_reg :
+      fix_read_live ? fix_slot_addr : fix_stack_addr;
+
+  // Read the top and the address below it as P1 sees them
+  wire [SLOT_W-1:0] link_slot = base_below[SLOT_W-1:0];
+  wire [SP_W-1:0] sp_below = base_sp - 1'b1;
+  wire [ADDR_W-1:0] top_addr = fix_valid_reg ? fix_top_addr : pair_top_addr;
+  wire [ADDR_W-1:0] second_addr = base_below_live ? slot_addr_reg[link_slot] :
+      stack_addr_reg[sp_below];
 
   assign ras_top = {top_addr, 1'b0};
   assign ras_second = {second_addr, 1'b0};
-  assign ras_ckpt = {sp_reg, wptr_reg, top_reg};
+
+  assign ras_pair_top = {pair_top_addr, 1'b0};
+  assign ras_pair_second = {pair_second_addr, 1'b0};
+  assign ras_ckpt = {base_sp, base_wptr, base_top};
+
+  // Follow one more link for a pop after a pop
+  wire top_live = base_top_live;
+  wire pop_live = base_below_live;
+  wire [PTR_W-1:0] pop_top = base_below;
+  wire pop2_live = base_link2_live;
+  wire [PTR_W-1:0] pop2_top = pop2_live ? base_link2 : base_wptr;
+  wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
+  wire [PTR_W-1:0] link3 = slot_link_reg[pop2_slot];
+  wire pop3_live = pop2_live && slot_link_valid_reg[pop2_slot];
 
   // Apply entry 0's operation
   wire [1:0] op0 = ras_p1_op[1:0];
@@ -92,9 +227,9 @@ module af_ras (
   wire pop0 = op0 == OP_POP;
   wire push1 = op1 == OP_PUSH;
   wire pop1 = op1 == OP_POP;
-  wire [PTR_W-1:0] wptr_inc = wptr_reg + 1'b1;
-  wire [CKPT_W-1:0] push_ckpt = {sp_reg + 1'b1, wptr_inc, wptr_reg};
-  wire [CKPT_W-1:0] pop_ckpt = {sp_below, wptr_reg, pop_top};
+  wire [PTR_W-1:0] wptr_inc = base_wptr + 1'b1;
+  wire [CKPT_W-1:0] push_ckpt = {base_sp + 1'b1, wptr_inc, base_wptr};
+  wire [CKPT_W-1:0] pop_ckpt = {sp_below, base_wptr, pop_top};
 
   assign ras_ckpt1 = push0 ? push_ckpt : pop0 ? pop_ckpt : ras_ckpt;
 
@@ -105,104 +240,41 @@ module af_ras (
 
   // Apply entry 1's operation. A pop after a push follows the link that the
   // push writes in this cycle, which is the old top.
-  wire [PTR_W-1:0] pop1_top = push0 ? (top_live ? top_reg : wptr_inc) : pop0 ? pop2_top : pop_top;
+  wire [PTR_W-1:0] pop1_top = push0 ? (top_live ? base_top : wptr_inc) : pop0 ? pop2_top : pop_top;
   wire pop1_live = push0 ? top_live : pop0 ? pop2_live : pop_live;
   wire p1_top_live = push1 || (pop1 ? pop1_live : top1_live);
   wire [PTR_W-1:0] p1_top = push1 ? wptr1 : pop1 ? pop1_top : top1;
   wire [PTR_W-1:0] p1_wptr = push1 ? wptr1 + 1'b1 : wptr1;
   wire [SP_W-1:0] p1_sp = push1 ? sp1 + 1'b1 : pop1 ? sp1 - 1'b1 : sp1;
 
-  // Restore a checkpoint and apply the fix operation
-  wire [PTR_W-1:0] fix_top = ras_fix_ckpt[`AF_RAS_TOP];
-  wire [PTR_W-1:0] fix_wptr = ras_fix_ckpt[`AF_RAS_WPTR];
-  wire [SP_W-1:0] fix_sp = ras_fix_ckpt[`AF_RAS_SP];
-  wire [PTR_W-1:0] fix_dist = fix_top - bos_reg;
-  wire [PTR_W-1:0] fix_count = fix_wptr - bos_reg;
-  wire fix_top_live = fix_dist < fix_count;
-  wire [SLOT_W-1:0] fix_slot = fix_top[SLOT_W-1:0];
-  wire fix_pop_live = fix_top_live && slot_link_valid_reg[fix_slot];
-  wire fix_push = ras_fix_op == OP_PUSH;
-  wire fix_pop = ras_fix_op == OP_POP;
-  wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
-  wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
-  wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
-  wire fix_pop2_live = fix_pop_live && slot_link_valid_reg[fix_link_slot];
-  wire [PTR_W-1:0] fix_pop_top = fix_pop_live ? fix_link : fix_wptr;
-  wire [PTR_W-1:0] fixed_top = fix_push ? fix_wptr : fix_pop ? fix_pop_top : fix_top;
-  wire [PTR_W-1:0] fixed_wptr = fix_push ? fix_wptr + 1'b1 : fix_wptr;
-  wire [SP_W-1:0] fixed_sp = fix_push ? fix_sp + 1'b1 : fix_pop ? fix_sp - 1'b1 : fix_sp;
-  wire fixed_top_live = fix_push || (fix_pop ? fix_pop_live : fix_top_live);
+  // Select the new state before the frees. A restore presented in this cycle
+  // drops P1's operations.
+  wire p1_go = ras_p1_valid && !ras_fix_valid;
+  wire [PTR_W-1:0] spec_top = p1_go ? p1_top : base_top;
+  wire [PTR_W-1:0] spec_wptr = p1_go ? p1_wptr : base_wptr;
+  wire [SP_W-1:0] spec_sp = p1_go ? p1_sp : base_sp;
+  wire spec_top_live = p1_go ? p1_top_live : top_live;
 
-  // Select the new state before the frees
-  reg [PTR_W-1:0] spec_top;
-  reg [PTR_W-1:0] spec_wptr;
-  reg [SP_W-1:0] spec_sp;
-  reg spec_top_live;
+  // Pick the slot writes: port 0 for the held restore or else entry 0, port
+  // 1 for entry 1 or, after a restore, entry 0
+  wire p1_push0 = p1_go && push0;
+  wire wr0_en = fix_valid_reg ? fix_push : p1_push0;
+  wire [SLOT_W-1:0] wr0_slot = fix_valid_reg ? fix_wptr[SLOT_W-1:0] : base_wptr[SLOT_W-1:0];
+  wire [ADDR_W-1:0] wr0_addr = fix_valid_reg ? fix_addr_reg : ras_p1_addr[PC_W-1:1];
+  wire [PTR_W-1:0] wr0_link = fix_valid_reg ? fix_top : base_top;
+  wire wr0_link_valid = fix_valid_reg ? fix_top_live : top_live;
 
-  always @* begin
-    if (ras_fix_valid) begin
-      spec_top = fixed_top;
-      spec_wptr = fixed_wptr;
-      spec_sp = fixed_sp;
-      spec_top_live = fixed_top_live;
-    end else if (ras_p1_valid) begin
-      spec_top = p1_top;
-      spec_wptr = p1_wptr;
-      spec_sp = p1_sp;
-      spec_top_live = p1_top_live;
-    end else begin
-      spec_top = top_reg;
-      spec_wptr = wptr_reg;
-      spec_sp = sp_reg;
-      spec_top_live = top_live;
-    end
-  end
-
-  // Pick the slot writes: port 0 for entry 0 or the restore, port 1 for
-  // entry 1
-  wire wr0_en = ras_fix_valid ? fix_push : ras_p1_valid && push0;
-  wire [SLOT_W-1:0] wr0_slot = ras_fix_valid ? fix_wptr[SLOT_W-1:0] : wptr_reg[SLOT_W-1:0];
-  wire [ADDR_W-1:0] wr0_addr = ras_fix_valid ? ras_fix_addr[PC_W-1:1] : ras_p1_addr[PC_W-1:1];
-  wire [PTR_W-1:0] wr0_link = ras_fix_valid ? fix_top : top_reg;
-  wire wr0_link_valid = ras_fix_valid ? fix_top_live : top_live;
-
-  wire wr1_en = !ras_fix_valid && ras_p1_valid && push1;
-  wire [SLOT_W-1:0] wr1_slot = wptr1[SLOT_W-1:0];
-  wire [ADDR_W-1:0] wr1_addr = ras_p1_addr[2*PC_W-1:PC_W+1];
+  wire wr1_en = fix_valid_reg ? p1_push0 : p1_go && push1;
+  wire [SLOT_W-1:0] wr1_slot = fix_valid_reg ? base_wptr[SLOT_W-1:0] : wptr1[SLOT_W-1:0];
+  wire [ADDR_W-1:0] wr1_addr = fix_valid_reg ? ras_p1_addr[PC_W-1:1] : ras_p1_addr[2*PC_W-1:PC_W+1];
+  wire [PTR_W-1:0] wr1_link = fix_valid_reg ? base_top : top1;
+  wire wr1_link_valid = fix_valid_reg ? top_live : top1_live;
 
   // Free one slot for each committed call
-  wire [1:0] cmt_op0 = ras_cmt_op[1:0];
-  wire [1:0] cmt_op1 = ras_cmt_op[3:2];
-  wire cmt_push0 = cmt_op0 == OP_PUSH;
-  wire cmt_pop0 = cmt_op0 == OP_POP;
-  wire cmt_push1 = cmt_op1 == OP_PUSH;
-  wire cmt_pop1 = cmt_op1 == OP_POP;
-  wire free_first = cmt_push0 || cmt_push1;
-  wire free_second = cmt_push0 && cmt_push1;
   wire [PTR_W-1:0] bos_inc = bos_reg + 1'b1;
 
-  // Find whether the new top names a freed slot. The restore's candidates are
-  // compared before its late checkpoint selects one, to keep the slot read
-  // off the compare.
-  reg [SLOTS-1:0] link_first;
-  reg [SLOTS-1:0] link_second;
-
-  integer f;
-  always @* begin
-    for (f = 0; f < SLOTS; f = f + 1) begin
-      link_first[f]  = slot_link_reg[f] == bos_reg;
-      link_second[f] = slot_link_reg[f] == bos_inc;
-    end
-  end
-
-  wire fix_link_freed = (free_first && link_first[fix_slot]) ||
-      (free_second && link_second[fix_slot]);
-  wire fix_wptr_freed = (free_first && fix_wptr == bos_reg) || (free_second && fix_wptr == bos_inc);
-  wire fix_top_freed = (free_first && fix_top == bos_reg) || (free_second && fix_top == bos_inc);
-  wire fixed_top_freed = fix_push ? fix_wptr_freed :
-      fix_pop ? (fix_pop_live ? fix_link_freed : fix_wptr_freed) : fix_top_freed;
-  wire spec_top_freed = (free_first && spec_top == bos_reg) || (free_second && spec_top == bos_inc);
-  wire top_freed = ras_fix_valid ? fixed_top_freed : spec_top_freed;
+  // Find whether the new top names a freed slot
+  wire top_freed = (free_first && spec_top == bos_reg) || (free_second && spec_top == bos_inc);
   wire [PTR_W-1:0] top_next = top_freed ? spec_wptr : spec_top;
   wire top_live_next = spec_top_live && !top_freed;
 
@@ -215,38 +287,18 @@ module af_ras (
       p1_below = top1;
       p1_below_live = top1_live;
     end else if (pop1) begin
-      p1_below = pop0 ? link3 : push0 ? below_reg : link2;
-      p1_below_live = pop0 ? pop3_live : push0 ? below_live_reg : pop2_live;
+      p1_below = pop0 ? link3 : push0 ? pop_top : base_link2;
+      p1_below_live = pop0 ? pop3_live : push0 ? pop_live : pop2_live;
     end else begin
-      p1_below = pop0 ? link2 : push0 ? top_reg : below_reg;
-      p1_below_live = pop0 ? pop2_live : push0 ? top_live : below_live_reg;
+      p1_below = pop0 ? base_link2 : push0 ? base_top : pop_top;
+      p1_below_live = pop0 ? pop2_live : push0 ? top_live : pop_live;
     end
   end
 
-  wire p1_below_freed = (free_first && p1_below == bos_reg) || (free_second && p1_below == bos_inc);
-  wire fix_link2_freed = (free_first && link_first[fix_link_slot]) ||
-      (free_second && link_second[fix_link_slot]);
-  wire [PTR_W-1:0] fixed_below = fix_push ? fix_top : fix_pop ? fix_link2 : fix_link;
-  wire fixed_below_live = fix_push ? fix_top_live && !fix_top_freed :
-      fix_pop ? fix_pop2_live && !fix_link2_freed : fix_pop_live && !fix_link_freed;
-  wire idle_below_freed = (free_first && below_reg == bos_reg) ||
-      (free_second && below_reg == bos_inc);
-
-  reg [PTR_W-1:0] spec_below;
-  reg spec_below_live;
-
-  always @* begin
-    if (ras_fix_valid) begin
-      spec_below = fixed_below;
-      spec_below_live = fixed_below_live;
-    end else if (ras_p1_valid) begin
-      spec_below = p1_below;
-      spec_below_live = p1_below_live && !p1_below_freed;
-    end else begin
-      spec_below = below_reg;
-      spec_below_live = below_live_reg && !idle_below_freed;
-    end
-  end
+  wire [PTR_W-1:0] spec_below = p1_go ? p1_below : pop_top;
+  wire spec_below_live_raw = p1_go ? p1_below_live : pop_live;
+  wire below_freed = (free_first && spec_below == bos_reg) || (free_second && spec_below == bos_inc);
+  wire spec_below_live = spec_below_live_raw && !below_freed;
 
   wire below_live_next = spec_below_live && !top_freed;
   wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
@@ -261,8 +313,8 @@ module af_ras (
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (wr1_en && wr1_slot == s[SLOT_W-1:0]) begin
-        link_new = top1;
-        link_valid_new = top1_live;
+        link_new = wr1_link;
+        link_valid_new = wr1_link_valid;
       end else if (wr0_en && wr0_slot == s[SLOT_W-1:0]) begin
         link_new = wr0_link;
         link_valid_new = wr0_link_valid;
@@ -287,7 +339,7 @@ module af_ras (
       for (w = 0; w < SLOTS; w = w + 1) begin
         if (wr1_en && wr1_slot == w[SLOT_W-1:0]) begin
           slot_addr_reg[w] <= wr1_addr;
-          slot_link_reg[w] <= top1;
+          slot_link_reg[w] <= wr1_link;
         end else if (wr0_en && wr0_slot == w[SLOT_W-1:0]) begin
           slot_addr_reg[w] <= wr0_addr;
           slot_link_reg[w] <= wr0_link;

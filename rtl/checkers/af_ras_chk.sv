@@ -16,6 +16,7 @@ module af_ras_chk (
     input logic [`AF_RAS_CKPT_W-1:0] ras_fix_ckpt,
     input logic [               1:0] ras_fix_op,
     input logic [      `AF_PC_W-1:0] ras_fix_addr,
+    input logic                      fix_held,
     input logic [               3:0] ras_cmt_op,
     input logic [    2*`AF_PC_W-1:0] ras_cmt_addr,
     input logic [ `AF_RAS_PTR_W-1:0] top,
@@ -142,10 +143,12 @@ module af_ras_chk (
         bos
     );
 
+  // A held restore frees from the restored state, which ras_ckpt shows
   a_call_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && calls != 2'd0 |->
-      PTR_W'(calls) <= live_count && (!ras_fix_valid || PTR_W'(calls) <= fix_count))
+      (fix_held || PTR_W'(calls) <= live_count) && PTR_W'(calls) <= PTR_W'(ckpt_wptr - bos) &&
+      (!ras_fix_valid || PTR_W'(calls) <= fix_count))
   else $error("af_ras_chk: committed call with no live slot to free");
 
   // Links name older slots that are not freed
@@ -175,7 +178,7 @@ module af_ras_chk (
   // Checkpoint ports
   a_ckpt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> ckpt_top == top && ckpt_wptr == wptr && ckpt_sp == sp)
+      rst_n && !fix_held |-> ckpt_top == top && ckpt_wptr == wptr && ckpt_sp == sp)
   else $error("af_ras_chk: ras_ckpt differs from the state");
 
   a_ckpt1_none :
@@ -186,12 +189,13 @@ module af_ras_chk (
   a_ckpt1_push :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && op0 == OP_PUSH |->
-      ckpt1_top == wptr && ckpt1_wptr == wptr + 1'b1 && ckpt1_sp == sp + 1'b1)
+      ckpt1_top == ckpt_wptr && ckpt1_wptr == ckpt_wptr + 1'b1 && ckpt1_sp == ckpt_sp + 1'b1)
   else $error("af_ras_chk: ras_ckpt1 is not the state after a push");
 
   a_ckpt1_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && op0 == OP_POP |-> ckpt1_top == pop_top && ckpt1_wptr == wptr && ckpt1_sp == sp - 1'b1)
+      rst_n && op0 == OP_POP |->
+      (fix_held || ckpt1_top == pop_top) && ckpt1_wptr == ckpt_wptr && ckpt1_sp == ckpt_sp - 1'b1)
   else $error("af_ras_chk: ras_ckpt1 is not the state after a pop");
 
   // Entry 1 continues from ras_ckpt1
@@ -207,11 +211,13 @@ module af_ras_chk (
   ) || top == wptr))
   else $error("af_ras_chk: the state after P1 differs from ras_ckpt1");
 
-  // A restore loads the checkpoint and applies its operation
+  // A restore is held for one cycle, in which P1 sees its checkpoint loaded
+  // and its operation applied
   a_fix_load :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ras_fix_valid |=> wptr == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ras_fix_valid |=> fix_held && ckpt_wptr == $past(
       fix_wptr + PTR_W'(ras_fix_op == OP_PUSH)
-  ) && sp == $past(
+  ) && ckpt_sp == $past(
       fix_sp + SP_W'(ras_fix_op == OP_PUSH) - SP_W'(ras_fix_op == OP_POP)
   ))
   else $error("af_ras_chk: restore did not load its checkpoint");
@@ -302,6 +308,7 @@ bind af_ras af_ras_chk u_ras_chk (
     .ras_fix_ckpt (ras_fix_ckpt),
     .ras_fix_op   (ras_fix_op),
     .ras_fix_addr (ras_fix_addr),
+    .fix_held     (fix_valid_reg),
     .ras_cmt_op   (ras_cmt_op),
     .ras_cmt_addr (ras_cmt_addr),
     .top          (top_reg),
