@@ -348,13 +348,16 @@ writes one entry at most, and the next cycle follows that entry's link.
 P1 loop
 ~~~~~~~
 
-P1 is a single-cycle loop. In steady state it holds only registered state
-(PC, history, the link to follow and the return-stack tops), the port-1 read
-at the registered link, the port-2 read at that entry's link with its block
-compare, and the select of the next state. The all-tags compare never feeds
-port 2 in the same cycle, because it is used only in a cycle that writes one
-entry. A restart, an override or an L0 write therefore costs one
-single-block cycle at most before pairs resume.
+P1 is a single-cycle loop. In steady state it holds only registered state,
+the port-1 read at the registered link, the port-2 read at the registered
+link of that link with its block compare, and the select of the next state.
+The registered state is the PC, the history, the link to follow, the link of
+that link (``l0_rd2_idx``) and the return-stack registers, from which a pair
+reads its top addresses (``ras_pair_top``, ``ras_pair_second``). The
+all-tags compare never feeds port 2 in the same cycle, because it is used
+only in a cycle that writes one entry. A restart, an override or an L0 write
+therefore costs one single-block cycle at most before pairs resume. A held
+return-stack restore (see Return stack) falls only in such a cycle.
 
 Every FTQ entry field that P1 writes (start_pc, end_off, taken, kind,
 target, meta, hist and ras) is written at the end of the P1 cycle, as
@@ -750,6 +753,17 @@ override that removes a taken exit (d above e) leaves the entry not taken,
 so it applies no operation and shifts no history. A restore wins over
 P1's operations of the same cycle. Operation code 3 is never used
 (asserted).
+
+A restore is registered in the cycle in which it is presented and applied in
+the next one, ahead of P1's operation of that cycle, because the checkpoint
+of a restart arrives too late in its own cycle for the link reads that a
+restore needs. P1 sees the restored stack in that next cycle (``ras_top``
+and ``ras_ckpt``) exactly as if the restore had been applied at once. That
+cycle compares all L0 blocks, so P1 applies one operation at most in it
+(asserted). The slots freed in the restore's own cycle are freed before the
+restore, and a restored top that names one of them is set to wptr, as it
+would be if the restore came first. The stack's contents therefore evolve as
+described here, and only the registers lag by a cycle.
 
 Within a cycle the P1 operations or the restore are applied first, and the
 slots of the cycle's committed calls are freed after them. A link written in
@@ -1522,16 +1536,23 @@ These signals connect ``af_bpu`` and ``af_ras``. Operations are 0 none,
 =================== ======= ====== ==================================================
 Signal              Width   From   Meaning
 =================== ======= ====== ==================================================
-ras_top             P       ras    Top address of the current state.
+ras_top             P       ras    Top address of the current state, a held
+                                   restore applied.
 ras_second          P       ras    The address below it.
-ras_ckpt            R       ras    Current state (checkpoint of P1's entry 0).
+ras_pair_top        P       ras    Top and second address from the registers
+ras_pair_second     P       ras    alone, equal to ras_top and ras_second when
+                                   no restore is held. P1 uses them for a pair.
+ras_ckpt            R       ras    Current state (checkpoint of P1's entry 0), a
+                                   held restore applied.
 ras_p1_valid        1       bpu    Apply ras_p1_op at the end of the cycle.
 ras_p1_op           2 x 2   bpu    Operations of P1's entries 0 and 1, in order.
 ras_p1_addr         2 x P   bpu    Addresses pushed.
 ras_ckpt1           R       ras    State after ras_p1_op of entry 0 (checkpoint
                                    of entry 1).
-ras_fix_valid       1       bpu    Restore: load ras_fix_ckpt, apply ras_fix_op,
-ras_fix_ckpt        R       bpu    and ignore P1's operations this cycle.
+ras_fix_valid       1       bpu    Restore: load ras_fix_ckpt and apply ras_fix_op
+ras_fix_ckpt        R       bpu    at the end of the next cycle, ahead of that
+                                   cycle's P1 operation, and ignore P1's
+                                   operations this cycle.
 ras_fix_op          2       bpu
 ras_fix_addr        P       bpu
 ras_cmt_op          2 x 2   bpu    Committed operations of the records taken this
