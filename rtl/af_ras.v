@@ -274,7 +274,30 @@ module af_ras (
   wire [PTR_W-1:0] bos_inc = bos_reg + 1'b1;
 
   // Find whether the new top names a freed slot
-  wire top_freed = (free_first && spec_top == bos_reg) || (free_second && spec_top == bos_inc);
+  // Test every candidate pointer against the frees before P1's operations
+  // pick one, so that the compares stay off the end of the P1 loop
+  function freed;
+    input [PTR_W-1:0] ptr;
+    input first;
+    input second;
+    input [PTR_W-1:0] bos;
+    begin
+      freed = (first && ptr == bos) || (second && ptr == bos + 1'b1);
+    end
+  endfunction
+
+  wire freed_top = freed(base_top, free_first, free_second, bos_reg);
+  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg);
+  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg);
+  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg);
+  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg);
+  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg);
+  wire freed_link3 = freed(link3, free_first, free_second, bos_reg);
+  wire freed_top1 = push0 ? freed_wptr : pop0 ? freed_pop : freed_top;
+  wire freed_pop1 = push0 ? (top_live ? freed_top : freed_wptr_inc) : pop0 ? freed_pop2 : freed_pop;
+  wire freed_p1_top = push1 ? (push0 ? freed_wptr_inc : freed_wptr) : pop1 ? freed_pop1 :
+      freed_top1;
+  wire top_freed = p1_go ? freed_p1_top : freed_top;
   wire [PTR_W-1:0] top_next = top_freed ? spec_wptr : spec_top;
   wire top_live_next = spec_top_live && !top_freed;
 
@@ -297,33 +320,42 @@ module af_ras (
 
   wire [PTR_W-1:0] spec_below = p1_go ? p1_below : pop_top;
   wire spec_below_live_raw = p1_go ? p1_below_live : pop_live;
-  wire below_freed = (free_first && spec_below == bos_reg) || (free_second && spec_below == bos_inc);
+  reg freed_p1_below;
+
+  always @* begin
+    if (push1) freed_p1_below = freed_top1;
+    else if (pop1) freed_p1_below = pop0 ? freed_link3 : push0 ? freed_pop : freed_link2;
+    else freed_p1_below = pop0 ? freed_link2 : push0 ? freed_top : freed_pop;
+  end
+
+  wire below_freed = p1_go ? freed_p1_below : freed_pop;
   wire spec_below_live = spec_below_live_raw && !below_freed;
 
   wire below_live_next = spec_below_live && !top_freed;
   wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc + 1'b1 : free_first ? bos_inc : bos_reg;
 
-  // Write the slots and clear every link that names a freed slot
+  // Write the slots and clear every link that names a freed slot. Each
+  // source of a link is tested before the slot writes pick one.
+  wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg);
+  wire wr0_keep = wr0_link_valid && !(fix_valid_reg ? freed_fix_top : freed_top);
+  wire wr1_keep = wr1_link_valid && !(fix_valid_reg ? freed_top : freed_top1);
   reg [SLOTS-1:0] link_valid_next;
-  reg [PTR_W-1:0] link_new;
-  reg link_valid_new;
+  reg [SLOTS-1:0] slot_freed;
+
+  integer f;
+  always @* begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      slot_freed[f] = freed(slot_link_reg[f], free_first, free_second, bos_reg);
+    end
+  end
 
   integer s;
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (wr1_en && wr1_slot == s[SLOT_W-1:0]) begin
-        link_new = wr1_link;
-        link_valid_new = wr1_link_valid;
-      end else if (wr0_en && wr0_slot == s[SLOT_W-1:0]) begin
-        link_new = wr0_link;
-        link_valid_new = wr0_link_valid;
-      end else begin
-        link_new = slot_link_reg[s];
-        link_valid_new = slot_link_valid_reg[s];
-      end
-      link_valid_next[s] = link_valid_new && !(free_first && link_new == bos_reg) &&
-          !(free_second && link_new == bos_inc);
+      if (wr1_en && wr1_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr1_keep;
+      else if (wr0_en && wr0_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr0_keep;
+      else link_valid_next[s] = slot_link_valid_reg[s] && !slot_freed[s];
     end
   end
 
