@@ -211,6 +211,13 @@ module af_ras_chk (
   ) || top == wptr))
   else $error("af_ras_chk: the state after P1 differs from ras_ckpt1");
 
+  // A held restore meets one P1 operation at most, as its cycle compares all
+  // L0 blocks and writes one entry
+  a_fix_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fix_held && ras_p1_valid && !ras_fix_valid |-> op1 == OP_NONE)
+  else $error("af_ras_chk: two P1 operations in the cycle of a held restore");
+
   // A restore is held for one cycle, in which P1 sees its checkpoint loaded
   // and its operation applied
   a_fix_load :
