@@ -333,15 +333,35 @@ end_off. P1's PC, history and link state advance only when P1 writes its
 pair into the FTQ. Port 1 reads the entry named by the link of the last entry
 that P1 wrote, and applies the same compare to it, when that entry came from
 an L0 hit with link_valid set and nothing has been written into the L0 since.
-In every other case (after a restart, after an L0 write, or when the last
-entry had no link) port 1 compares all 64 blocks. The result always equals the
-all-tags compare.
+In every other case (after a restart, after an override, after an L0 write,
+or when the last entry had no link) port 1 compares all 64 blocks. The result
+always equals the all-tags compare.
 
-Port 2 reads the entry named by port 1's link. It hits when port 1 hit with a
+Port 2 reads the entry named by port 1's link. It hits when port 1 read its
+entry through the link (not by the all-tags compare), port 1 hit with a
 taken exit or a fall-through exit (taken clear and end_off 15), port 1's
-link_valid is set, the linked entry is
-valid, its block equals the block of port 1's target, and the target's
-offset is at or below its end_off. A link alone never names the block.
+link_valid is set, the linked entry is valid, its block equals the block of
+port 1's target, and the target's offset is at or below its end_off. A link
+alone never names the block. A cycle that compares all blocks therefore
+writes one entry at most, and the next cycle follows that entry's link.
+
+P1 loop
+~~~~~~~
+
+P1 is a single-cycle loop. In steady state it holds only registered state,
+the port-1 read at the registered link, the port-2 read at the registered
+link of that link with its block compare, and the select of the next state.
+The registered state is the PC, the history, the link to follow, the link of
+that link (``l0_rd2_idx``) and the return-stack registers, from which a pair
+reads its top addresses (``ras_pair_top``, ``ras_pair_second``). The
+all-tags compare never feeds port 2 in the same cycle, because it is used
+only in a cycle that writes one entry. A restart, an override or an L0 write
+therefore costs one single-block cycle at most before pairs resume. A held
+return-stack restore (see Return stack) falls only in such a cycle.
+
+Every FTQ entry field that P1 writes (start_pc, end_off, taken, kind,
+target, meta, hist and ras) is written at the end of the P1 cycle, as
+``bpu_wr_*``.
 
 Pair formation
 ~~~~~~~~~~~~~~
@@ -352,6 +372,8 @@ Case                                         Entries written by P1
 Port 1 misses                                One fall-through entry from the PC to
                                              offset 15, target the next block.
 Port 1 hits, port 2 misses or is disabled    One entry from the port-1 entry.
+Port 1 compared all blocks                   One entry from the port-1 entry, or a
+                                             fall-through entry on a miss.
 Both hit, blocks of different parity         Two entries, the second starting at
                                              port 1's target.
 Both hit, the same block twice               Two entries (a one-block loop).
@@ -400,15 +422,35 @@ else the entry at a round-robin pointer, which then advances by one (modulo
 link is searched among the entries as they were before the write, and is
 none when the entry found is the victim itself.
 
-The L0 evaluates the two records at the update queue head in each cycle. A
-record's write takes effect at the end of the cycle in which the BPU takes
-it (``bpu_upd_take``). At most one update write is made per cycle, so the
-BPU always takes record 0 and takes record 1 in the same cycle only when
-record 0 would change nothing (``l0_upd_change`` bit 0 clear). A lookup in the cycle of a write sees the entries
-as they were before it.
+Every write request, from an update record or from P2, takes two cycles. In
+the request cycle the L0 compares the request's block and its target's
+block with every tag and registers the results. In the next cycle, the write
+cycle, it decides whether the request changes the L0, chooses the victim and
+writes. A request is judged and written in its write cycle exactly as if it
+had been made in that cycle with the entries as they are then. The compares
+of the request cycle are corrected for the entries that the writes at the
+end of the request cycle made or replaced, so the following cases hold:
+
+* A record whose entry is replaced between its two cycles misses and
+  allocates a victim of its own, and one whose block was allocated in
+  between hits that new entry.
+* A record whose entry was rewritten in between is judged against the new
+  contents.
+* A new link to an entry that was replaced in between is none, and one to an
+  entry allocated in between for the target's block names that entry.
+
+A record's write therefore takes effect at the end of the cycle after the one
+in which the BPU takes it (``bpu_upd_take``), and P2's write at the end of
+the cycle after the one in which its override is presented. At most one
+update write is made per cycle. The BPU always takes record 0 and takes
+record 1 in the same cycle only when record 0 would change nothing as judged
+in the take cycle (``l0_upd_change`` bit 0 clear), and the L0 drops request 1
+in its request cycle otherwise. When record 0 does change the L0 in the write
+cycle, because of a write in between, record 1 is not written. A lookup in the cycle of a write sees the entries as they were
+before it, and the next lookup compares all blocks.
 
 The second write port is reserved for P2's decisions. It wins over an update
-write to the same block in the same cycle; both are applied when their
+write to the same block in the same write cycle; both are applied when their
 blocks differ. P2's victim is then chosen first, and when it would come from
 the round-robin pointer it skips the entry that the update write hits. The
 update write's victim skips P2's entry: it is the lowest invalid entry other
@@ -416,8 +458,8 @@ than P2's, else the pointer, or the pointer plus one when the pointer names
 P2's entry, or P2's victim plus one when P2 took the pointer. The pointer
 ends one past the last victim that it supplied. Links that name either
 victim are cleared, and a new link that names either victim is none.
-Whether a request changes the L0 is judged on the entries as they are,
-before the cycle's victims, as ``l0_upd_change`` reports it. A write whose
+Whether a request changes the L0 is judged on the entries as they are in
+the write cycle, before that cycle's victims. A write whose
 only change was a link to the other port's victim is therefore still made,
 and leaves its entry as it was.
 
@@ -562,7 +604,7 @@ at offset o (1 for a decision without exit). This is the exit's length cut at
 the block end, as under Training, so that the exit PC of the new L0 entry is
 the exit's first halfword also for a straddling exit. The request is made in
 the cycle in which the override is presented, also when a restart comes in
-that cycle. P1 takes a return entry's target from the
+that cycle, and is written at the end of the next cycle (see Training). P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
 made for the stored target. For the same reason the next lookup compares
@@ -711,6 +753,17 @@ override that removes a taken exit (d above e) leaves the entry not taken,
 so it applies no operation and shifts no history. A restore wins over
 P1's operations of the same cycle. Operation code 3 is never used
 (asserted).
+
+A restore is registered in the cycle in which it is presented and applied in
+the next one, ahead of P1's operation of that cycle, because the checkpoint
+of a restart arrives too late in its own cycle for the link reads that a
+restore needs. P1 sees the restored stack in that next cycle (``ras_top``
+and ``ras_ckpt``) exactly as if the restore had been applied at once. That
+cycle compares all L0 blocks, so P1 applies one operation at most in it
+(asserted). The slots freed in the restore's own cycle are freed before the
+restore, and a restored top that names one of them is set to wptr, as it
+would be if the restore came first. The stack's contents therefore evolve as
+described here, and only the registers lag by a cycle.
 
 Within a cycle the P1 operations or the restore are applied first, and the
 slots of the cycle's committed calls are freed after them. A link written in
@@ -1361,21 +1414,35 @@ l0_rd1_off          4       bpu    Start offset looked up.
 l0_hit1             1       l0     Port 1 hit (same cycle).
 l0_hit1_idx         6       l0     Its entry.
 l0_rd2_en           1       bpu    Port 2 is enabled this cycle.
+l0_rd2_idx          6       bpu    Entry that port 2 reads. When port 1 reads
+                                   entry l0_rd1_idx with link_valid set, it
+                                   equals that entry's link (asserted).
+l0_e1_next_link     6       l0     Link of the entry that port 1's link names.
+l0_e2_next_link     6       l0     Link of the entry that port 2's link names.
+l0_e2_start         P       l0     Target of port 1's indexed entry, the start
+                                   of port 2's entry.
+l0_e2_after_ret     1       l0     Port 1's indexed entry exits with a taken
+                                   return.
 l0_hit2             1       l0     Port 2 hit (same cycle). With
                                    ``DUAL_TAKEN_EN`` 0 the port-2 logic is not
                                    built and its outputs read zero.
 l0_hit2_idx         6       l0     Its entry.
 l0_wr_req           3       bpu    Write requests.
 l0_upd_change       2       l0     Update request 0 or 1 would change the L0 if
-                                   applied to the entries as they are.
-l0_wr_valid         2       l0     A write takes effect at the end of this cycle:
-                                   bit 0 from an update request, bit 1 from P2.
+                                   applied to the entries as they are (request
+                                   cycle).
+l0_wr_valid         2       l0     A write takes effect at the end of this cycle,
+                                   the write cycle of its request: bit 0 from an
+                                   update request, bit 1 from P2.
 l0_wr_idx           2 x 6   l0     The entries written.
 l0_wr_alloc         2       l0     The write allocates a victim.
 =================== ======= ====== =================================================
 
-Update request 1 is written only when request 0 makes no change. A
-lookup on either port sees the entries as they were before the cycle's write.
+``l0_wr_req`` and the request fields are those of the request cycle, and
+``l0_wr_valid``, ``l0_wr_idx`` and ``l0_wr_alloc`` report the write one
+cycle later. Update request 1 is written only when request 0 makes no
+change in the write cycle. A lookup on either port sees the entries as they
+were before the cycle's write.
 
 Main tables
 ~~~~~~~~~~~
@@ -1476,16 +1543,23 @@ These signals connect ``af_bpu`` and ``af_ras``. Operations are 0 none,
 =================== ======= ====== ==================================================
 Signal              Width   From   Meaning
 =================== ======= ====== ==================================================
-ras_top             P       ras    Top address of the current state.
+ras_top             P       ras    Top address of the current state, a held
+                                   restore applied.
 ras_second          P       ras    The address below it.
-ras_ckpt            R       ras    Current state (checkpoint of P1's entry 0).
+ras_pair_top        P       ras    Top and second address from the registers
+ras_pair_second     P       ras    alone, equal to ras_top and ras_second when
+                                   no restore is held. P1 uses them for a pair.
+ras_ckpt            R       ras    Current state (checkpoint of P1's entry 0), a
+                                   held restore applied.
 ras_p1_valid        1       bpu    Apply ras_p1_op at the end of the cycle.
 ras_p1_op           2 x 2   bpu    Operations of P1's entries 0 and 1, in order.
 ras_p1_addr         2 x P   bpu    Addresses pushed.
 ras_ckpt1           R       ras    State after ras_p1_op of entry 0 (checkpoint
                                    of entry 1).
-ras_fix_valid       1       bpu    Restore: load ras_fix_ckpt, apply ras_fix_op,
-ras_fix_ckpt        R       bpu    and ignore P1's operations this cycle.
+ras_fix_valid       1       bpu    Restore: load ras_fix_ckpt and apply ras_fix_op
+ras_fix_ckpt        R       bpu    at the end of the next cycle, ahead of that
+                                   cycle's P1 operation, and ignore P1's
+                                   operations this cycle.
 ras_fix_op          2       bpu
 ras_fix_addr        P       bpu
 ras_cmt_op          2 x 2   bpu    Committed operations of the records taken this

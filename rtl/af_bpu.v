@@ -135,6 +135,9 @@ module af_bpu #(
   wire l0_e1_link_valid;
   wire [IDX_W-1:0] l0_e1_link;
   wire l0_rd2_en;
+  wire [IDX_W-1:0] l0_rd2_idx;
+  wire [IDX_W-1:0] l0_e1_next_link;
+  wire [IDX_W-1:0] l0_e2_next_link;
   wire l0_hit2;
   wire [IDX_W-1:0] l0_hit2_idx;
   wire [OFF_W-1:0] l0_e2_end_off;
@@ -144,6 +147,8 @@ module af_bpu #(
   wire [PC_W-1:0] l0_e2_target;
   wire l0_e2_link_valid;
   wire [IDX_W-1:0] l0_e2_link;
+  wire [PC_W-1:0] l0_e2_start;
+  wire l0_e2_after_ret;
   wire [2:0] l0_wr_req;
   wire [3*BLOCK_W-1:0] l0_wr_block;
   wire [3*OFF_W-1:0] l0_wr_end_off;
@@ -180,6 +185,9 @@ module af_bpu #(
       .l0_e1_link_valid(l0_e1_link_valid),
       .l0_e1_link      (l0_e1_link),
       .l0_rd2_en       (l0_rd2_en),
+      .l0_rd2_idx      (l0_rd2_idx),
+      .l0_e1_next_link (l0_e1_next_link),
+      .l0_e2_next_link (l0_e2_next_link),
       .l0_hit2         (l0_hit2),
       .l0_hit2_idx     (l0_hit2_idx),
       .l0_e2_end_off   (l0_e2_end_off),
@@ -189,6 +197,8 @@ module af_bpu #(
       .l0_e2_target    (l0_e2_target),
       .l0_e2_link_valid(l0_e2_link_valid),
       .l0_e2_link      (l0_e2_link),
+      .l0_e2_start     (l0_e2_start),
+      .l0_e2_after_ret (l0_e2_after_ret),
       .l0_wr_req       (l0_wr_req),
       .l0_wr_block     (l0_wr_block),
       .l0_wr_end_off   (l0_wr_end_off),
@@ -217,6 +227,8 @@ module af_bpu #(
   reg cam_next;
   reg [IDX_W-1:0] link_reg;
   reg [IDX_W-1:0] link_next;
+  reg [IDX_W-1:0] link2_reg;
+  reg [IDX_W-1:0] link2_next;
 
   // Entries in P2, entry 1 in the upper half of each vector
   reg [1:0] p2_valid_reg;
@@ -281,8 +293,13 @@ module af_bpu #(
 
   // Return stack
   wire [PC_W-1:0] ras_top;
+  // The address below the top after a restore is read by the checker alone
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PC_W-1:0] ras_second;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RAS_W-1:0] ras_ckpt;
+  wire [PC_W-1:0] ras_pair_top;
+  wire [PC_W-1:0] ras_pair_second;
   wire [RAS_W-1:0] ras_ckpt1;
   wire ras_p1_valid;
   wire [2*2-1:0] ras_p1_op;
@@ -318,6 +335,7 @@ module af_bpu #(
   assign l0_rd1_block = pc_block;
   assign l0_rd1_off = pc_reg[BLOCK_LSB-1:1];
   assign l0_rd2_en = dual_on;
+  assign l0_rd2_idx = link2_reg;
 
   // Name the return-stack operation of each port's entry
   wire call0 = l0_hit1 && l0_e1_taken && l0_e1_kind == `AF_KIND_CALL;
@@ -325,8 +343,10 @@ module af_bpu #(
   wire call1 = l0_e2_taken && l0_e2_kind == `AF_KIND_CALL;
   wire ret1 = l0_e2_taken && l0_e2_kind == `AF_KIND_RET;
 
-  // Push the address after the exit, which is halfword end_off + 1 of the block
-  wire [BLOCK_W-1:0] target1_block = l0_e1_target[PC_W-1:BLOCK_LSB];
+  // Push the address after the exit, which is halfword end_off + 1 of the block.
+  // Entry 1 takes its start from port 2, which never waits for the compare
+  // of all blocks.
+  wire [BLOCK_W-1:0] target1_block = l0_e2_start[PC_W-1:BLOCK_LSB];
   wire [OFF_W:0] after0 = {1'b0, l0_e1_end_off} + 1'b1;
   wire [OFF_W:0] after1 = {1'b0, l0_e2_end_off} + 1'b1;
   wire [PC_W-1:0] push0 = after0[OFF_W] ? {pc_block + 1'b1, {BLOCK_LSB{1'b0}}} :
@@ -337,10 +357,11 @@ module af_bpu #(
   // Use port 2 after a return only when the L0 target is the stack top,
   // because the link was made for the stored target
   wire ret_link_ok = !ret0 || l0_e1_target == ras_top;
+  wire pair_ret_ok = !l0_e2_after_ret || l0_e2_start == ras_pair_top;
 
   // Form the pair
   wire same_block = target1_block == pc_block;
-  wire pair = l0_hit2 && ret_link_ok && (target1_block[0] != pc_block[0] || same_block);
+  wire pair = l0_hit2 && pair_ret_ok && (target1_block[0] != pc_block[0] || same_block);
 
   wire [PC_W-1:0] start0 = pc_reg;
   wire [OFF_W-1:0] end0 = l0_hit1 ? l0_e1_end_off : LAST_OFF;
@@ -350,10 +371,11 @@ module af_bpu #(
       ret0 ? ras_top : l0_e1_target;
   wire [META_W-1:0] meta0 = l0_meta(l0_hit1, l0_hit1_idx);
 
-  // A return in entry 1 pops what entry 0 left on the stack
-  wire [PC_W-1:0] ras_top1 = call0 ? push0 : ret0 ? ras_second : ras_top;
+  // A return in entry 1 pops what entry 0 left on the stack. A pair never
+  // follows a restore, so the stack registers alone give these addresses.
+  wire [PC_W-1:0] ras_top1 = call0 ? push0 : ret0 ? ras_pair_second : ras_pair_top;
 
-  wire [PC_W-1:0] start1 = l0_e1_target;
+  wire [PC_W-1:0] start1 = l0_e2_start;
   wire [OFF_W-1:0] end1 = l0_e2_end_off;
   wire taken1 = l0_e2_taken;
   wire [KIND_W-1:0] kind1 = l0_e2_kind;
@@ -383,6 +405,7 @@ module af_bpu #(
   // so that every select of the table addresses is early and the second
   // block's address is the L0 target through the index hash alone.
   wire bank0 = pc_block[0];
+  wire [BLOCK_W-1:1] read_block = l0_e1_target[PC_W-1:BLOCK_LSB+1];
 
   assign p1_reads = {2{p1_try}};
 
@@ -392,7 +415,7 @@ module af_bpu #(
       wire p1_here = bank0 == b[0];
       assign tbl_rd_en[b] = p1_reads[b] || trn_rd_en[b];
       assign tbl_rd_block[b*BLOCK_W+:BLOCK_W] = !p1_reads[b] ? trn_rd_block :
-          p1_here ? pc_block : {target1_block[BLOCK_W-1:1], b[0]};
+          p1_here ? pc_block : {read_block[BLOCK_W-1:1], b[0]};
       assign tbl_rd_hist[b*HIST_W+:HIST_W] = p1_reads[b] ? hist_reg : trn_rd_hist;
     end
   endgenerate
@@ -408,12 +431,14 @@ module af_bpu #(
   // Follow the last entry's link in the next lookup, else compare all blocks.
   // Any L0 write since that entry was read also falls back to the compare,
   // and so does a return whose stack target differs from the stored target,
-  // for which the link was made.
+  // for which the link was made. The link of that link is registered too, so
+  // that port 2 reads by a register and not through port 1.
   wire l0_written = |l0_wr_valid;
   wire ret1_link_ok = !ret1 || l0_e2_target == ras_top1;
   wire last_link_valid = pair ? l0_e2_link_valid && ret1_link_ok :
       l0_hit1 && l0_e1_link_valid && ret_link_ok;
   wire [IDX_W-1:0] last_link = pair ? l0_e2_link : l0_e1_link;
+  wire [IDX_W-1:0] last_next_link = pair ? l0_e2_next_link : l0_e1_next_link;
 
   // Restore the history. A redirect takes the checkpoint of its entry and, when
   // the resolving instruction was taken, shifts in the hash of its PC (block of
@@ -542,6 +567,7 @@ module af_bpu #(
     ckpt_live_next = ckpt_live_reg;
     cam_next = cam_reg || l0_written;
     link_next = link_reg;
+    link2_next = link2_reg;
 
     if (rs_valid) begin
       // Restart on the target. Before the first write after reset the FTQ holds
@@ -558,6 +584,7 @@ module af_bpu #(
       ckpt_live_next = 1'b1;
       cam_next = !last_link_valid || l0_written;
       link_next = last_link;
+      link2_next = last_next_link;
     end
   end
 
@@ -572,6 +599,7 @@ module af_bpu #(
       hist_reg <= {HIST_W{1'b0}};
       cam_reg <= 1'b1;
       link_reg <= {IDX_W{1'b0}};
+      link2_reg <= {IDX_W{1'b0}};
       p2_valid_reg <= 2'b00;
       verify_reg <= 2'd0;
       ovr_valid_reg <= 1'b0;
@@ -584,6 +612,7 @@ module af_bpu #(
       hist_reg <= hist_next;
       cam_reg <= cam_next;
       link_reg <= link_next;
+      link2_reg <= link2_next;
       p2_valid_reg <= p2_ovr ? 2'b00 : wr_valid;
       verify_reg <= rs_valid ? 2'd0 : pass_count;
       ovr_valid_reg <= p2_ovr;
@@ -826,21 +855,23 @@ module af_bpu #(
   );
 
   af_ras u_ras (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ras_top      (ras_top),
-      .ras_second   (ras_second),
-      .ras_ckpt     (ras_ckpt),
-      .ras_ckpt1    (ras_ckpt1),
-      .ras_p1_valid (ras_p1_valid),
-      .ras_p1_op    (ras_p1_op),
-      .ras_p1_addr  (ras_p1_addr),
-      .ras_fix_valid(ras_fix_valid),
-      .ras_fix_ckpt (ras_fix_ckpt),
-      .ras_fix_op   (ras_fix_op),
-      .ras_fix_addr (ras_fix_addr),
-      .ras_cmt_op   (ras_cmt_op),
-      .ras_cmt_addr (ras_cmt_addr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ras_top        (ras_top),
+      .ras_second     (ras_second),
+      .ras_ckpt       (ras_ckpt),
+      .ras_pair_top   (ras_pair_top),
+      .ras_pair_second(ras_pair_second),
+      .ras_ckpt1      (ras_ckpt1),
+      .ras_p1_valid   (ras_p1_valid),
+      .ras_p1_op      (ras_p1_op),
+      .ras_p1_addr    (ras_p1_addr),
+      .ras_fix_valid  (ras_fix_valid),
+      .ras_fix_ckpt   (ras_fix_ckpt),
+      .ras_fix_op     (ras_fix_op),
+      .ras_fix_addr   (ras_fix_addr),
+      .ras_cmt_op     (ras_cmt_op),
+      .ras_cmt_addr   (ras_cmt_addr)
   );
 
 
