@@ -115,7 +115,11 @@ class PredCheck : public TbCheck {
  public:
   PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) { model_.tables = RefTables(TB_TAGE_U_RESET_LOG); }
 
-  void begin(const RunConfig &, Memory &) override {
+  void begin(const RunConfig &, Memory &memory) override {
+    memory_ = &memory;
+    short_pushes_ = 0;
+    straddling_calls_[0] = straddling_calls_[1] = 0;
+    first_short_push_.clear();
     error_.clear();
     cycle_ = 0;
     polls_ = 0;
@@ -128,6 +132,42 @@ class PredCheck : public TbCheck {
   }
 
   void reset() override { in_reset_ = true; }
+
+  // Taken exits at af_l0_exit_at_NAME symbols, which no later L0 write may hide
+  void program(const Program &program) override {
+    exit_checks_.clear();
+    cover_calls_ = program.symbols.count("af_cover_call15") != 0;
+    for (const auto &symbol : program.symbols) {
+      if (symbol.first.compare(0, 14, "af_l0_exit_at_") != 0) continue;
+      ExitCheck check;
+      check.name = symbol.first.substr(14);
+      check.pc = symbol.second & kPcMask;
+      exit_checks_.push_back(check);
+    }
+  }
+
+  void fault_checks(std::map<std::string, FaultCheck> &checks) override {
+    for (ExitCheck &check : exit_checks_) {
+      FaultCheck result = check.result;
+      result.note = "exit at " + hex(check.pc) + " held after " + num(check.kept) + " of the " +
+                    num(check.result.checked) + " later writes to its block, hidden from a start past it by " +
+                    num(check.hidden_p2) + " P2 and " + num(check.hidden_update) +
+                    " update writes, overwritten from a start at or before it " + num(check.overwritten) +
+                    " times, displaced by an earlier exit " +
+                    num(check.displaced) + " times, written back over the entry that hid it " +
+                    num(check.regained) + " times, block entry at the end: " + block_entry(check.pc);
+      checks["l0-exit:" + check.name] = result;
+    }
+
+    // P1 writes of straddling calls in each pair slot, the second only with the second port built
+    for (unsigned slot = 0; cover_calls_ && slot < (TB_DUAL_TAKEN_EN ? 2u : 1u); slot++) {
+      FaultCheck result;
+      result.checked = straddling_calls_[slot];
+      if (short_pushes_ && slot == 0)
+        result.note = num(short_pushes_) + " of both slots pushed short, first " + first_short_push_;
+      checks["cover-call15-slot" + num(slot)] = result;
+    }
+  }
 
   bool failed(std::string &message) override {
     polls_++;
@@ -149,6 +189,9 @@ class PredCheck : public TbCheck {
              compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, target_reads_, restarts_, checkpoints_,
              dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
              table_writes_);
+    if (short_pushes_)
+      return std::string(text) + ", " + num(short_pushes_) + " pushes of a 4-byte call at halfword 15 short of " +
+             "its end (first " + first_short_push_ + ")";
     return text;
   }
 
@@ -162,6 +205,7 @@ class PredCheck : public TbCheck {
     }
     if (in_reset_) {
       model_.reset(sample.reset_pc);
+      for (ExitCheck &check : exit_checks_) check.held = check.ever_held = false;
       pending_checkpoint_ = false;
       for (bool &slot : slot_written_) slot = false;
       pending_count_ = 0;
@@ -221,6 +265,80 @@ class PredCheck : public TbCheck {
 
   void fail(const std::string &what) {
     if (error_.empty()) error_ = "prediction check, monitor cycle " + num(cycle_) + ": " + what;
+  }
+
+  struct ExitCheck {
+    std::string name;
+    uint64_t pc = 0;
+    bool held = false, ever_held = false;
+    unsigned kept = 0, hidden_p2 = 0, hidden_update = 0, displaced = 0, overwritten = 0, regained = 0;
+    FaultCheck result;
+  };
+  std::vector<ExitCheck> exit_checks_;
+  Memory *memory_ = nullptr;
+  unsigned long short_pushes_ = 0;
+  unsigned straddling_calls_[2] = {0, 0};
+  bool cover_calls_ = false;
+  std::string first_short_push_;
+  uint64_t override_start_ = 0, pending_override_start_ = 0, update_start_[2] = {0, 0};
+
+  int block_index(uint64_t block) const {
+    for (unsigned i = 0; i < kL0Entries; i++)
+      if (model_.l0.entry(i).valid && model_.l0.entry(i).block == block) return int(i);
+    return -1;
+  }
+
+  std::string block_entry(uint64_t pc) const {
+    const int index = block_index(block_of(pc));
+    return index < 0 ? std::string("none") : "entry " + num(index) + " " + model_.l0.entry(unsigned(index)).str();
+  }
+
+  // Judge every L0 write to the block of a marked exit once the model has held the exit
+  void check_exits(const L0Cycle &cycle, const L0Request requests[3]) {
+    for (ExitCheck &check : exit_checks_) {
+      const uint64_t block = block_of(check.pc);
+      const int index = block_index(block);
+      int port = -1;
+      for (unsigned p = 0; p < 2; p++)
+        if (cycle.write[p].valid && int(cycle.write[p].index) == index) port = int(p);
+      const L0Entry *entry = index < 0 ? nullptr : &model_.l0.entry(unsigned(index));
+      const bool held = entry && entry->taken && exit_pc(*entry) == check.pc;
+      const int source = port == 0 ? (cycle.update_source < 0 ? 0 : cycle.update_source) : 2;
+      const uint64_t start = port == 1 ? override_start_ : port == 0 ? update_start_[source] : 0;
+      if (port >= 0 && check.ever_held) {
+        check.result.checked++;
+        if (held) {
+          check.kept++;
+        } else if (entry->end_off < offset_of(check.pc)) {
+          check.displaced++;
+        } else if (offset_of(start) <= offset_of(check.pc)) {
+          // A decision or record from a start at or before the exit may drop it, as when the BTB lacks it
+          check.overwritten++;
+        } else {
+          check.result.faults++;
+          (port ? check.hidden_p2 : check.hidden_update)++;
+          if (check.result.first.empty())
+            check.result.first =
+                "monitor cycle " + num(cycle_) + ": " +
+                (port ? "P2 override of the entry from " + hex(override_start_) + " wrote "
+                      : std::string("an update record wrote ")) +
+                (port ? requests[2] : requests[source]).str() +
+                " over the exit at " + hex(check.pc);
+        }
+      }
+      check.regained += held && !check.held && check.ever_held;
+      check.held = held;
+      check.ever_held |= held;
+    }
+  }
+
+  // Count 4-byte calls at halfword 15 by pair slot, and those whose push falls short of the call's end
+  void note_push(const FtqWrite &entry, unsigned slot) {
+    if (entry.op != kRasPush || offset_of(entry.exit) != 15 || !memory_ || !memory_->in_ram(entry.exit)) return;
+    if ((memory_->read(entry.exit, 2) & 3) != 3) return;
+    straddling_calls_[slot]++;
+    if (entry.push == ((entry.exit + 4) & kPcMask)) return;
+    if (short_pushes_++ == 0) first_short_push_ = "call at " + hex(entry.exit) + " pushed " + hex(entry.push);
   }
 
   bool any_table_write(const Sample &sample) const {
@@ -375,7 +493,10 @@ class PredCheck : public TbCheck {
       pending.rows = model_.tables.read(block_of(expected[i].start_pc), expected[0].hist);
     }
     written_tail_ = tail;
-    for (unsigned i = 0; i < count; i++) written_[i] = expected[i];
+    for (unsigned i = 0; i < count; i++) {
+      written_[i] = expected[i];
+      note_push(expected[i], i);
+    }
     compared_ += count;
     pairs_ += count == 2;
     dual_disabled_ += sample.ctrl_dual_dis;
@@ -391,6 +512,7 @@ class PredCheck : public TbCheck {
   void decide(const Sample &sample, unsigned count) {
     override_request_ = L0Request();
     if (sample.ovr_valid) override_request_ = pending_override_request_;
+    if (sample.ovr_valid) override_start_ = pending_override_start_;
     pending_override_request_ = L0Request();
 
     bool overridden = false;
@@ -428,6 +550,7 @@ class PredCheck : public TbCheck {
         expected.decision = decision.str();
         settle(expected.idx, (result.meta & kMetaQuiet) != 0);
         pending_override_request_ = verdict.l0;
+        pending_override_start_ = entry.start_pc;
 
         // P1 restarts from the entry's checkpoints and its new exit
         const uint64_t exit = block_pc(block_of(entry.start_pc), decision.off);
@@ -618,7 +741,10 @@ class PredCheck : public TbCheck {
 
     // L0 writes: the update port and P2's request 2
     L0Request requests[3];
-    for (unsigned i = 0; i < sample.upd_take && i < 2; i++) requests[i] = offered[i];
+    for (unsigned i = 0; i < sample.upd_take && i < 2; i++) {
+      requests[i] = offered[i];
+      update_start_[i] = sample.records[i].start_pc;
+    }
     requests[2] = override_request_;
     if (bool((sample.l0_req >> 2) & 1) != requests[2].valid) {
       fail("L0 write request 2: expected " + num(requests[2].valid) + ", seen " + num((sample.l0_req >> 2) & 1) +
@@ -647,6 +773,7 @@ class PredCheck : public TbCheck {
       }
     }
     model_.l0.step(requests);
+    check_exits(expected, requests);
     for (unsigned port = 0; port < 2; port++) {
       if (!expected.write[port].valid) continue;
       writes_++;

@@ -240,6 +240,13 @@ struct Figure {
   std::string note;
 };
 
+// A per-program prediction check: the events it judged and the faults among
+// them, with the first fault described
+struct FaultCheck {
+  unsigned checked = 0, faults = 0;
+  std::string first, note;
+};
+
 // Back end: rename, resolution, commit and the register port
 class BackEnd {
  public:
@@ -264,6 +271,16 @@ class BackEnd {
   // First-entry overrides after restarts to the addresses that a program names
   // through af_first_ovr_at_NAME symbols
   std::map<uint64_t, unsigned> first_override_targets;
+
+  // Returns at af_ret_at_NAME symbols, which must resolve as predicted once
+  // each has run RETURN_WARMUP times since the last reset
+  struct ReturnCheck {
+    std::string name;
+    unsigned since_reset = 0;
+    FaultCheck result;
+  };
+  static const unsigned RETURN_WARMUP = 4;
+  std::map<uint64_t, ReturnCheck> return_checks;
   uint64_t last_uc_offer = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);
@@ -380,9 +397,13 @@ class TbCheck {
     (void)itlb;
     begin(config, memory);
   }
+  // Symbols of the program, for checks that a program asks for by name
+  virtual void program(const Program &program) { (void)program; }
   virtual void reset() = 0;
   virtual bool failed(std::string &message) = 0;
   virtual std::string summary() = 0;
+  // Results of the checks that the program asked for, by key
+  virtual void fault_checks(std::map<std::string, FaultCheck> &checks) { (void)checks; }
 };
 
 std::vector<TbCheck *> &tb_checks();

@@ -93,6 +93,7 @@ void BackEnd::reset(uint64_t cycle) {
   reg_wait_ = false;
   ctrl_ = 0;
   last_progress = cycle;
+  for (auto &marked : return_checks) marked.second.since_reset = 0;
 
   // Access the register port in the first cycle after reset
   reg_queue_.push_back({false, 0xc, 0});
@@ -339,6 +340,21 @@ void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
   entry.target = actual;
   pos += consumed;
   sub_ = 0;
+
+  // Returns that a program marks must resolve as predicted after their warm-up
+  auto marked = return_checks.find(final.pc & PC_MASK);
+  if (marked != return_checks.end() && !got.exc && ++marked->second.since_reset > RETURN_WARMUP) {
+    FaultCheck &result = marked->second.result;
+    result.checked++;
+    if (predicted != actual) {
+      result.faults++;
+      if (result.first.empty())
+        result.first = "cycle " + std::to_string(cycle) + ", execution " +
+                       std::to_string(marked->second.since_reset) + " since reset: return at " + hex(pc) +
+                       " predicted " + (last && taken ? "taken to " + hex(predicted) : "not taken") +
+                       ", returns to " + hex(actual);
+    }
+  }
   if (done()) return;
 
   const unsigned delay = config_.fast ? 1 : rng_.range(1, 12);

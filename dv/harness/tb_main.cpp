@@ -89,6 +89,7 @@ struct RunResult {
   unsigned on_last_beat = 0;
   std::vector<Figure> figures;
   std::map<std::string, unsigned> covers;
+  std::map<std::string, FaultCheck> faults;
 };
 
 // Turn the measurement state of a run into figures against their limits
@@ -215,6 +216,8 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     }
     if (symbol.first.compare(0, 16, "af_first_ovr_at_") == 0)
       backend.first_override_targets[symbol.second & PC_MASK] = 0;
+    if (symbol.first.compare(0, 10, "af_ret_at_") == 0)
+      backend.return_checks[symbol.second & PC_MASK].name = symbol.first.substr(10);
     if (symbol.first.compare(0, 13, "af_perf_uops_") == 0) {
       Kernel kernel;
       kernel.name = symbol.first.substr(13);
@@ -270,7 +273,10 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   bool mid_reset_done = !config.mid_reset;
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
-  for (TbCheck *check : tb_checks()) check->begin(config, memory, itlb);
+  for (TbCheck *check : tb_checks()) {
+    check->begin(config, memory, itlb);
+    check->program(program);
+  }
 
   while (true) {
     const bool in_reset = cycle < reset_until;
@@ -391,9 +397,11 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     if (symbol.first.compare(0, 16, "af_first_ovr_at_") == 0)
       result.covers[symbol.first.substr(3)] = backend.first_override_targets[symbol.second & PC_MASK];
   if (config.measure) measure_figures(config, perf, sample, result.figures);
+  for (const auto &marked : backend.return_checks) result.faults["ret:" + marked.second.name] = marked.second.result;
   for (TbCheck *check : tb_checks()) {
     const std::string line = check->summary();
     if (!line.empty()) result.message += "; " + line;
+    check->fault_checks(result.faults);
   }
   result.pass = true;
   return result;
@@ -448,7 +456,7 @@ int main(int argc, char **argv) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
             "[--walk PROGRAM]... [--known PROGRAM:SEED|latency|uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|"
-            "cover:NAME]... [--only PROGRAM] [--seed N] "
+            "cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
             "[--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
@@ -523,6 +531,7 @@ int main(int argc, char **argv) {
   LatencyStats latency;
   std::vector<Figure> figures;
   std::map<std::string, unsigned> covers;
+  std::map<std::string, FaultCheck> faults;
   unsigned passed = 0, failed = 0, on_last_beat = 0, known_seen = 0;
   bool aligned_runs = false;
   const auto start = std::chrono::steady_clock::now();
@@ -551,6 +560,16 @@ int main(int argc, char **argv) {
     }
     figures.insert(figures.end(), result.figures.begin(), result.figures.end());
     for (const auto &cover : result.covers) covers[cover.first] += cover.second;
+    for (const auto &check : result.faults) {
+      FaultCheck &sum = faults[check.first];
+      sum.checked += check.second.checked;
+      sum.faults += check.second.faults;
+      if (sum.first.empty() && !check.second.first.empty())
+        sum.first = config.program + " seed " + std::to_string(config.seed) + ", " + check.second.first;
+      if (!check.second.note.empty())
+        sum.note += (sum.note.empty() ? "" : "; ") + config.program + " seed " + std::to_string(config.seed) + ": " +
+                    check.second.note;
+    }
   }
 
   // Restart latency against the instruction-cache hit limit
@@ -647,6 +666,30 @@ int main(int argc, char **argv) {
       known_seen++;
     } else {
       printf("FAIL cover: %s never seen\n", cover.first.c_str());
+      failed++;
+    }
+  }
+
+  // Prediction checks that programs ask for, summed over their passing runs.
+  // A check that judged nothing fails, as it showed nothing.
+  for (const auto &check : faults) {
+    const FaultCheck &sum = check.second;
+    printf("check %s: %u judged, %u faults%s%s\n", check.first.c_str(), sum.checked, sum.faults,
+           sum.first.empty() ? "" : ", first at ", sum.first.c_str());
+    if (!sum.note.empty()) printf("  %s\n", sum.note.c_str());
+    std::string problem;
+    if (sum.checked == 0)
+      problem = "nothing was judged";
+    else if (sum.faults)
+      problem = std::to_string(sum.faults) + " faults";
+    if (problem.empty()) {
+      printf("PASS check:%s\n", check.first.c_str());
+      passed++;
+    } else if (known.count("check:" + check.first)) {
+      printf("KNOWN ISSUE check:%s: %s (listed, not counted as a failure)\n", check.first.c_str(), problem.c_str());
+      known_seen++;
+    } else {
+      printf("FAIL check:%s: %s\n", check.first.c_str(), problem.c_str());
       failed++;
     }
   }

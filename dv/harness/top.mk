@@ -9,10 +9,11 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 l0_loops l0_chain l0_stale \
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4 \
-                ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
-TOP_L0_PROGS := l0_loops l0_chain l0_stale
-TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk
-TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr
+                ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk \
+                ret_straddle l0_hidden_exit
+TOP_L0_PROGS := l0_loops l0_chain l0_stale l0_hidden_exit
+TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk ret_straddle
+TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr ret_straddle
 TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1 ovr_first boot_walk
 TOP_MEASURE  ?= perf_taken perf_uops
@@ -81,6 +82,14 @@ TOP_KNOWN_itlb3 := latency
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
 TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
+#   ret checks: P1 pushes the next block's halfword 0 for a 4-byte call at
+#   halfword 15, because the L0 keeps the exit's length cut at the block end
+#   l0-exit:early: a P2 decision or an update record from a start past the
+#   block's taken exit writes an L0 entry over it that hides the exit
+TOP_KNOWN_RET := check:ret:slot0 check:ret:pair check:ret:slot1
+TOP_KNOWN_default   += $(TOP_KNOWN_RET) check:l0-exit:early
+TOP_KNOWN_no_uc     := $(TOP_KNOWN_RET)
+TOP_KNOWN_no_dual   := $(TOP_KNOWN_RET) check:l0-exit:early
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
