@@ -15,6 +15,10 @@
 #define TB_TAGE_U_RESET_LOG 14
 #endif
 
+#ifndef TB_L0_WRITE_CYCLES
+#define TB_L0_WRITE_CYCLES 1
+#endif
+
 namespace {
 
 using namespace afref;
@@ -113,7 +117,10 @@ struct Expected {
 
 class PredCheck : public TbCheck {
  public:
-  PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) { model_.tables = RefTables(TB_TAGE_U_RESET_LOG); }
+  PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) {
+    model_.tables = RefTables(TB_TAGE_U_RESET_LOG);
+    model_.set_l0_write_cycles(TB_L0_WRITE_CYCLES);
+  }
 
   void begin(const RunConfig &, Memory &memory) override {
     memory_ = &memory;
@@ -280,7 +287,9 @@ class PredCheck : public TbCheck {
   unsigned straddling_calls_[2] = {0, 0};
   bool cover_calls_ = false;
   std::string first_short_push_;
-  uint64_t override_start_ = 0, pending_override_start_ = 0, update_start_[2] = {0, 0};
+  uint64_t override_start_ = 0, pending_override_start_ = 0;
+  // Start PCs of the entries behind the L0 requests written in this cycle and registered for the next
+  uint64_t writing_start_[3] = {0, 0, 0}, pending_start_[3] = {0, 0, 0};
 
   int block_index(uint64_t block) const {
     for (unsigned i = 0; i < kL0Entries; i++)
@@ -304,7 +313,7 @@ class PredCheck : public TbCheck {
       const L0Entry *entry = index < 0 ? nullptr : &model_.l0.entry(unsigned(index));
       const bool held = entry && entry->taken && exit_pc(*entry) == check.pc;
       const int source = port == 0 ? (cycle.update_source < 0 ? 0 : cycle.update_source) : 2;
-      const uint64_t start = port == 1 ? override_start_ : port == 0 ? update_start_[source] : 0;
+      const uint64_t start = port == 1 ? writing_start_[2] : port == 0 ? writing_start_[source] : 0;
       if (port >= 0 && check.ever_held) {
         check.result.checked++;
         if (held) {
@@ -320,7 +329,7 @@ class PredCheck : public TbCheck {
           if (check.result.first.empty())
             check.result.first =
                 "monitor cycle " + num(cycle_) + ": " +
-                (port ? "P2 override of the entry from " + hex(override_start_) + " wrote "
+                (port ? "P2 override of the entry from " + hex(writing_start_[2]) + " wrote "
                       : std::string("an update record wrote ")) +
                 (port ? requests[2] : requests[source]).str() +
                 " over the exit at " + hex(check.pc);
@@ -741,9 +750,10 @@ class PredCheck : public TbCheck {
 
     // L0 writes: the update port and P2's request 2
     L0Request requests[3];
+    uint64_t starts[3] = {0, 0, override_start_};
     for (unsigned i = 0; i < sample.upd_take && i < 2; i++) {
       requests[i] = offered[i];
-      update_start_[i] = sample.records[i].start_pc;
+      starts[i] = sample.records[i].start_pc;
     }
     requests[2] = override_request_;
     if (bool((sample.l0_req >> 2) & 1) != requests[2].valid) {
@@ -760,7 +770,7 @@ class PredCheck : public TbCheck {
         return;
       }
     }
-    const L0Cycle expected = model_.l0.evaluate(requests);
+    const L0Cycle expected = model_.l0.outcome(requests);
     for (unsigned port = 0; port < 2; port++) {
       const bool valid = (sample.l0_valid >> port) & 1;
       const L0Write &write = expected.write[port];
@@ -772,8 +782,16 @@ class PredCheck : public TbCheck {
         return;
       }
     }
+    L0Request written[3];
+    for (unsigned i = 0; i < 3; i++) written[i] = model_.l0.writing(requests)[i];
+    const bool delayed = model_.l0.write_cycles() > 1;
+    for (unsigned i = 0; i < 3; i++) {
+      writing_start_[i] = delayed ? pending_start_[i] : starts[i];
+      pending_start_[i] = starts[i];
+    }
     model_.l0.step(requests);
-    check_exits(expected, requests);
+    if (expected.write[0].valid || expected.write[1].valid) model_.note_l0_write();
+    check_exits(expected, written);
     for (unsigned port = 0; port < 2; port++) {
       if (!expected.write[port].valid) continue;
       writes_++;

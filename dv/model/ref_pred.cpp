@@ -28,6 +28,7 @@ std::string L0Request::str() const {
 
 void RefL0::reset() {
   for (L0Entry &entry : entries_) entry = L0Entry();
+  for (L0Request &request : pending_) request = L0Request();
   pointer_ = 0;
 }
 
@@ -169,7 +170,24 @@ L0Cycle RefL0::evaluate(const L0Request requests[3]) const {
   return result;
 }
 
+L0Cycle RefL0::outcome(const L0Request requests[3]) const {
+  if (write_cycles_ < 2) return evaluate(requests);
+
+  // Writes of last cycle's requests, judged on the entries as they are now
+  L0Cycle result = evaluate(pending_);
+  for (int i = 0; i < 2; i++) result.change[i] = would_change(requests[i]);
+  return result;
+}
+
 L0Cycle RefL0::step(const L0Request requests[3]) {
+  if (write_cycles_ < 2) return apply(requests);
+  const L0Request presented[3] = {requests[0], requests[1], requests[2]};
+  L0Cycle result = apply(pending_);
+  for (int i = 0; i < 3; i++) pending_[i] = presented[i];
+  return result;
+}
+
+L0Cycle RefL0::apply(const L0Request requests[3]) {
   const L0Cycle result = evaluate(requests);
   const L0Request *sources[2] = {result.update_source >= 0 ? &requests[result.update_source] : nullptr,
                                  result.write[1].valid ? &requests[2] : nullptr};
@@ -813,6 +831,7 @@ void RefPredictor::reset(uint64_t reset_pc) {
   pc_ = reset_pc & kPcMask;
   history_ = 0;
   written_ = false;
+  follow_valid_ = false;
   for (uint64_t &checkpoint : checkpoints_) checkpoint = 0;
   for (unsigned &checkpoint : ras_checkpoints_) checkpoint = 0;
 }
@@ -823,6 +842,7 @@ void RefPredictor::flush(uint64_t target, uint64_t checkpoint, unsigned ras_chec
     ras.state = RasCheckpoint::unpack(ras_checkpoint);
   }
   pc_ = target & kPcMask;
+  follow_valid_ = false;
 }
 
 void RefPredictor::redirect(uint64_t target, uint64_t checkpoint, unsigned ras_checkpoint, uint64_t entry_start_pc,
@@ -836,6 +856,7 @@ void RefPredictor::restore(uint64_t target, uint64_t checkpoint, unsigned ras_ch
   history_ = taken ? history_shift(checkpoint, exit_pc) : checkpoint;
   ras.state = ras.apply(RasCheckpoint::unpack(ras_checkpoint), op, push);
   pc_ = target & kPcMask;
+  follow_valid_ = false;
 }
 
 FtqWrite RefPredictor::from_entry(uint64_t start_pc, const L0Lookup &lookup, uint64_t history) const {
@@ -874,9 +895,11 @@ unsigned RefPredictor::predict(bool dual_disabled, FtqWrite out[2]) const {
   const uint64_t stored_target = out[0].target;
   if (out[0].op == kRasPop) out[0].target = ras.top();
 
-  // A return's link was made for its stored target
+  // A return's link was made for its stored target. With the pipelined L0 a
+  // cycle that compares all blocks writes one entry.
   const bool link_usable = out[0].op != kRasPop || stored_target == out[0].target;
-  const L0Lookup second = l0.follow(first, dual_built_ && !dual_disabled && link_usable);
+  const bool port1_linked = l0.write_cycles() < 2 || follow_valid_;
+  const L0Lookup second = l0.follow(first, dual_built_ && !dual_disabled && link_usable && port1_linked);
   if (!second.hit) return 1;
   const uint64_t block1 = l0.entry(first.index).block;
   const uint64_t block2 = l0.entry(second.index).block;
@@ -919,6 +942,11 @@ void RefPredictor::advance(const FtqWrite *written, unsigned count, unsigned tai
   history_ = last.taken ? history_shift(last.hist, last.exit) : last.hist;
   pc_ = last.target & kPcMask;
   written_ = true;
+
+  // Follow the last entry's link next, unless it came from a miss, had no link
+  // or is a return that left for another target than the one stored
+  const L0Entry &source = l0.entry((last.meta >> 1) & 63);
+  follow_valid_ = (last.meta & 1) && source.link_valid && (last.op != kRasPop || last.target == source.target);
   entries += count;
   pairs += count == 2;
   for (unsigned i = 0; i < count; i++) {

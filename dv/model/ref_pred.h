@@ -77,6 +77,18 @@ class RefL0 {
 
   bool would_change(const L0Request &request) const;
   L0Cycle evaluate(const L0Request requests[3]) const;
+
+  // Cycles from a write request to its write: 1, or 2 when the L0 compares in
+  // the request cycle and writes in the next
+  void set_write_cycles(unsigned cycles) { write_cycles_ = cycles; }
+  unsigned write_cycles() const { return write_cycles_; }
+  // Change flags of the requests presented, and the writes made at the end of this cycle
+  L0Cycle outcome(const L0Request requests[3]) const;
+  // The requests whose writes take effect at the end of this cycle
+  const L0Request *writing(const L0Request requests[3]) const {
+    return write_cycles_ > 1 ? pending_ : requests;
+  }
+  // Make this cycle's writes and register the requests presented
   L0Cycle step(const L0Request requests[3]);
 
   // Every block at most once, links consistent with the pointer range
@@ -85,7 +97,10 @@ class RefL0 {
  private:
   L0Entry entries_[kL0Entries];
   unsigned pointer_ = 0;
+  unsigned write_cycles_ = 1;
+  L0Request pending_[3];
 
+  L0Cycle apply(const L0Request requests[3]);
   int find(uint64_t block) const;
   int lowest_invalid(int skip) const;
   L0Entry image(const L0Request &request) const;
@@ -341,6 +356,13 @@ class RefPredictor {
   RefRas ras;
   RefTables tables;
 
+  // With 2, the L0 writes one cycle after each request and port 2 follows
+  // only an entry that port 1 read through the last entry's link
+  void set_l0_write_cycles(unsigned cycles) { l0.set_write_cycles(cycles); }
+  // An L0 write at the end of this cycle, after which port 1 compares all blocks
+  void note_l0_write() { follow_valid_ = false; }
+  bool follows_link() const { return follow_valid_; }
+
   void reset(uint64_t reset_pc);
   void flush(uint64_t target, uint64_t checkpoint, unsigned ras_checkpoint);
   void redirect(uint64_t target, uint64_t checkpoint, unsigned ras_checkpoint, uint64_t entry_start_pc,
@@ -367,6 +389,7 @@ class RefPredictor {
   bool dual_built_;
   uint64_t pc_ = 0, history_ = 0;
   bool written_ = false;
+  bool follow_valid_ = false;
   uint64_t checkpoints_[kFtqSlots] = {};
   unsigned ras_checkpoints_[kFtqSlots] = {};
 

@@ -200,6 +200,133 @@ void pair_cases() {
   check(count == 1 && pair[0].meta == ((3u << 1) | 1), "target offset above the linked end misses port 2");
 }
 
+// L0 written one cycle after each request, as in the pipelined design
+void two_cycle_cases() {
+  printf("== two-cycle L0 writes\n");
+  RefL0 l0;
+  l0.reset();
+  l0.set_write_cycles(2);
+  const L0Request none[3];
+
+  // A request writes at the end of the next cycle, and a lookup in between sees the old entries
+  L0Request requests[3];
+  requests[0] = request(0x4000000, 3, true, 0x80000040);
+  L0Cycle cycle = l0.outcome(requests);
+  check(cycle.change[0] && !cycle.write[0].valid, "request cycle reports the change and writes nothing");
+  l0.step(requests);
+  check(!l0.lookup(0x4000000, 0).hit, "lookup in the write cycle misses");
+  cycle = l0.outcome(none);
+  check(cycle.write[0].valid && cycle.write[0].alloc && cycle.write[0].index == 0, "write cycle allocates entry 0");
+  l0.step(none);
+  check(l0.lookup(0x4000000, 0).hit, "entry held after the write cycle");
+
+  // Fill the L0 with blocks 0x100 to 0x13f, so victims come from the pointer
+  l0.reset();
+  l0.set_write_cycles(2);
+  for (unsigned i = 0; i < kL0Entries; i++) {
+    L0Request fill[3];
+    fill[0] = request(0x100 + i, 5, true, block_pc(0x100 + (i + 1) % kL0Entries, 0));
+    l0.step(fill);
+  }
+  l0.step(none);
+  check(l0.entry(63).valid && l0.pointer() == 0, "L0 full, pointer at 0");
+
+  // Record for block 0x100 (entry 0) taken while P2's earlier request replaces entry 0
+  L0Request p2[3];
+  p2[2] = request(0x200, 4, true, block_pc(0x101, 0));
+  l0.step(p2);
+  L0Request update[3];
+  update[0] = request(0x100, 9, true, block_pc(0x101, 0));
+  cycle = l0.outcome(update);
+  check(cycle.write[1].valid && cycle.write[1].index == 0 && cycle.change[0],
+        "P2 replaces entry 0 while the record for its old block is taken");
+  l0.step(update);
+  cycle = l0.outcome(none);
+  check(cycle.write[0].valid && cycle.write[0].alloc && cycle.write[0].index == 1,
+        "record whose entry was replaced in between allocates its own victim");
+  l0.step(none);
+  check(l0.lookup(0x100, 8).hit && l0.lookup(0x100, 8).index == 1 && l0.lookup(0x200, 0).index == 0,
+        "both blocks held after the two writes");
+
+  // Record taken for a block that an earlier record allocates in between hits that entry
+  L0Request first[3];
+  first[0] = request(0x300, 2, true, block_pc(0x200, 0));
+  l0.step(first);
+  L0Request again[3];
+  again[0] = request(0x300, 6, true, block_pc(0x200, 0));
+  cycle = l0.outcome(again);
+  check(cycle.write[0].valid && cycle.write[0].alloc && cycle.write[0].index == 2, "block 0x300 allocated entry 2");
+  l0.step(again);
+  cycle = l0.outcome(none);
+  check(cycle.write[0].valid && !cycle.write[0].alloc && cycle.write[0].index == 2,
+        "record for a block allocated in between hits the new entry");
+  l0.step(none);
+  check(l0.entry(2).end_off == 6 && l0.entry(2).link_valid && l0.entry(2).link == 0,
+        "rewritten entry links to the entry allocated two cycles before");
+
+  // Record whose entry was rewritten to the same contents in between changes nothing
+  l0.step(again);
+  l0.step(again);
+  cycle = l0.outcome(none);
+  check(!cycle.write[0].valid, "record judged against contents written in between makes no write");
+  l0.step(none);
+
+  // Record 1 is not written when record 0 changes the L0 in its write cycle
+  L0Request same[3];
+  same[0] = request(0x300, 6, true, block_pc(0x200, 0));
+  same[1] = request(0x400, 3, true, block_pc(0x300, 0));
+  L0Request change[3];
+  change[0] = request(0x300, 7, true, block_pc(0x200, 0));
+  l0.step(change);
+  cycle = l0.outcome(same);
+  check(!cycle.change[0] && cycle.change[1], "record 0 unchanged at take time, record 1 changes");
+  l0.step(same);
+  cycle = l0.outcome(none);
+  check(cycle.write[0].valid && cycle.update_source == 0 && cycle.write[0].index == 2,
+        "record 0 changes in its write cycle, so record 1 is not written");
+  l0.step(none);
+  check(!l0.lookup(0x400, 0).hit, "record 1's block not written");
+
+  // A new link to an entry replaced in between is none
+  const uint64_t at_pointer = l0.entry(l0.pointer()).block;
+  check(l0.entry(l0.pointer()).valid && at_pointer >= 0x100 && at_pointer < 0x140, "pointer names a filled block");
+  L0Request to_victim[3];
+  to_victim[0] = request(0x500, 1, true, block_pc(at_pointer, 0));
+  L0Request replace[3];
+  replace[2] = request(0x600, 1, true, block_pc(0x100, 0));
+  l0.step(replace);
+  l0.step(to_victim);
+  l0.step(none);
+  const L0Lookup source = l0.lookup(0x500, 0);
+  check(source.hit && !l0.entry(source.index).link_valid, "link to an entry replaced in between is none");
+
+  // With two-cycle writes, port 2 follows only a port-1 read through the last entry's link
+  RefPredictor predictor(true);
+  predictor.set_l0_write_cycles(2);
+  predictor.reset(0x80000000);
+  L0Request loop[3];
+  loop[0] = request(0x4000000, 3, true, 0x80000020);
+  predictor.l0.step(loop);
+  loop[0] = request(0x4000001, 3, true, 0x80000000);
+  predictor.l0.step(loop);
+  loop[0] = request(0x4000000, 3, true, 0x80000020);
+  predictor.l0.step(loop);
+  predictor.l0.step(none);
+  predictor.l0.step(none);
+  check(predictor.l0.entry(0).link_valid && predictor.l0.entry(1).link_valid, "two blocks linked to each other");
+  predictor.flush(0x80000000, 0, 0);
+  FtqWrite pair[2];
+  unsigned count = predictor.predict(false, pair);
+  check(count == 1, "a cycle that compares all blocks writes one entry");
+  predictor.advance(pair, count, 0);
+  count = predictor.predict(false, pair);
+  check(count == 2 && predictor.follows_link(), "the next cycle follows the link and writes a pair");
+  predictor.advance(pair, count, 1);
+  predictor.note_l0_write();
+  count = predictor.predict(false, pair);
+  check(count == 1, "after an L0 write the lookup compares all blocks and writes one entry");
+}
+
 void victim_cases() {
   printf("== victims and two ports\n");
   RefL0 l0;
@@ -740,6 +867,7 @@ int main() {
   training_cases();
   l0_cases();
   pair_cases();
+  two_cycle_cases();
   victim_cases();
   index_cases();
   decision_cases();

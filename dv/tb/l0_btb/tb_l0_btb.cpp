@@ -22,6 +22,10 @@
 #define TB_DUAL_TAKEN_EN 1
 #endif
 
+#ifndef TB_L0_WRITE_CYCLES
+#define TB_L0_WRITE_CYCLES 1
+#endif
+
 using namespace afref;
 
 namespace {
@@ -84,7 +88,9 @@ struct ReadOut {
 class Bench {
  public:
   Bench(VerilatedContext *context, uint64_t seed)
-      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {}
+      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {
+    model.set_write_cycles(TB_L0_WRITE_CYCLES);
+  }
   ~Bench() { top_->final(); }
 
   RefL0 model;
@@ -200,8 +206,9 @@ class Bench {
                             top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
                             top_->l0_e1_link_valid, top_->l0_e1_link);
       }
-      // Port 2 is tied low when not built
-      const L0Lookup second = model.follow(first, TB_DUAL_TAKEN_EN && stimulus.port2);
+      // Port 2 is tied low when not built, and with two-cycle writes follows only an indexed read
+      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && (TB_L0_WRITE_CYCLES < 2 || !stimulus.cam);
+      const L0Lookup second = model.follow(first, port2);
       const bool hit2 = top_->l0_hit2;
       if (ok && (hit2 != second.hit || (second.hit && top_->l0_hit2_idx != second.index))) {
         snprintf(text, sizeof text, "port 2 after entry %u: expected hit %d entry %u, seen hit %d entry %u",
@@ -217,7 +224,7 @@ class Bench {
     }
 
     // Write evaluation and the writes made
-    const L0Cycle expected = model.evaluate(stimulus.requests);
+    const L0Cycle expected = model.outcome(stimulus.requests);
     if (expected.conflict) {
       fail("model: both write ports on one entry");
       ok = false;
@@ -488,6 +495,77 @@ void test_two_records(Bench &bench) {
   bench.run(stimulus);
 }
 
+// Port 1 reads an entry by index, port 2 following its link
+Stimulus read_entry(const Bench &bench, unsigned index) {
+  Stimulus stimulus = lookup_at(block_pc(bench.model.entry(index).block, 0));
+  stimulus.cam = false;
+  stimulus.index = index;
+  return stimulus;
+}
+
+// Writes that meet P1's reads or the entries of records in flight
+void test_write_hazards(Bench &bench) {
+  const uint64_t first = 0x7000;
+  fill(bench, first);
+  bench.run(Stimulus());
+  auto settle = [&](unsigned index) {
+    for (unsigned i = 0; i < 3; i++) bench.run(read_entry(bench, index));
+  };
+
+  // Override and training write to the entry that port 1 reads, same block and another block
+  Stimulus stimulus = read_entry(bench, 5);
+  const uint64_t block5 = bench.model.entry(5).block;
+  stimulus.requests[0] = taken_request(block5, 9, 2, 1, block_pc(first + 6, 0));
+  stimulus.requests[2] = taken_request(block5, 7, 1, 2, block_pc(first + 6, 0));
+  bench.run(stimulus);
+  settle(5);
+  stimulus = read_entry(bench, 5);
+  stimulus.requests[0] = taken_request(block5, 11, 1, 1, block_pc(first + 6, 0));
+  stimulus.requests[2] = taken_request(0x7100, 3, 1, 2, block_pc(block5, 0));
+  bench.run(stimulus);
+  settle(5);
+
+  // Write to the entry on port 1's link: rewritten above the target offset, then replaced as a victim
+  stimulus = read_entry(bench, 9);
+  const uint64_t block10 = bench.model.entry(10).block;
+  stimulus.requests[0] = taken_request(block10, 0, 1, 1, block_pc(first + 11, 0));
+  bench.run(stimulus);
+  settle(9);
+  const unsigned pointer = bench.model.pointer();
+  const unsigned before = (pointer + kL0Entries - 1) % kL0Entries;
+  stimulus = read_entry(bench, before);
+  stimulus.requests[2] = taken_request(0x7200, 4, 2, 2, block_pc(first, 0));
+  bench.run(stimulus);
+  settle(before);
+
+  // Training record whose entry P2 replaces between its request and its write
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned victim = bench.model.pointer();
+    const uint64_t old_block = bench.model.entry(victim).block;
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[2] = taken_request(0x7300 + round, 5, 1, 1, block_pc(old_block, 0));
+    bench.run(stimulus);
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[0] = taken_request(old_block, 2 + round, 1, 1, block_pc(0x7300 + round, 0));
+    bench.run(stimulus);
+    settle(victim);
+  }
+
+  // The same with an update record as the replacing write, and record 1 behind it
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned victim = bench.model.pointer();
+    const uint64_t old_block = bench.model.entry(victim).block;
+    stimulus = Stimulus();
+    stimulus.requests[0] = taken_request(0x7400 + round, 5, 1, 1, block_pc(old_block, 0));
+    bench.run(stimulus);
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[0] = held_request(bench.model.entry((victim + 7) % kL0Entries));
+    stimulus.requests[1] = taken_request(old_block, 2 + round, 1, 1, block_pc(0x7400 + round, 0));
+    bench.run(stimulus);
+    settle(victim);
+  }
+}
+
 void test_reset_traffic(Bench &bench) {
   write_ab(bench);
   Stimulus stimulus = lookup_at(kBase);
@@ -595,6 +673,7 @@ int main(int argc, char **argv) {
       {"two_records", "two-record take rule", test_two_records},
       {"two_writes", "update and P2 writes in one cycle", test_two_writes},
       {"two_allocs", "two allocations in one cycle", test_two_allocations},
+      {"write_hazards", "writes meeting reads and records", test_write_hazards},
       {"reset_traffic", "reset under traffic", test_reset_traffic},
       {"random", "random", [](Bench &bench) { test_random(bench, 20000, false); }},
       {"random_resets", "random with resets", [](Bench &bench) { test_random(bench, 20000, true); }},
