@@ -503,6 +503,65 @@ module tb_af_ras;
     drain_commits();
   endtask
 
+  // P1 operations in one cycle, then a restore in the next cycle or in the same one,
+  // to the newest entry or an older one, as a redirect, a flush or an override
+  task automatic restore_after_ops(bit same_cycle);
+    ras_op_t ops[4][2];
+    ops[0] = '{OP_PUSH, OP_NONE};
+    ops[1] = '{OP_POP, OP_NONE};
+    ops[2] = '{OP_PUSH, OP_POP};
+    ops[3] = '{OP_POP, OP_PUSH};
+    for (int v = 0; v < 4; v++) begin
+      for (int target = 0; target < 3; target++) begin
+        if (path.size() + 2 > MAX_LIVE) begin
+          plan_commit(2);
+          step();
+          plan_commit(2);
+          step();
+        end
+        if (!same_cycle) begin
+          plan_p1(2, ops[v][0], new_addr(), ops[v][1], new_addr());
+          step();
+        end
+        if (path.size() > 0) begin
+          case (target)
+            0: plan_fix(path.size() - 1, 1'b1, pick_op(40, 40), new_addr());
+            1: plan_fix(path.size() - 1, 1'b0, OP_NONE, '0);
+            default: plan_fix($urandom_range(path.size() - 1, 0), 1'b1, ops[v][0], new_addr());
+          endcase
+        end
+
+        // The restore wins over P1's operations of its own cycle
+        if (same_cycle) plan_p1(2, ops[v][0], new_addr(), ops[v][1], new_addr());
+        step();
+        plan_p1(1, OP_PUSH, new_addr(), OP_NONE, '0);
+        step();
+        plan_p1(2, OP_POP, '0, OP_POP, '0);
+        step();
+      end
+    end
+  endtask
+
+  // Restores meeting P1's operations with the stack empty, then full
+  task automatic case_restore_op();
+    reset_cycles(1);
+    restore_after_ops(1'b0);
+    restore_after_ops(1'b1);
+    drain_commits();
+
+    // Committed stack full and wrapped, speculative pool at the live limit
+    for (int i = 0; i < 34; i++) begin
+      push1(new_addr());
+      plan_commit(1);
+      step();
+    end
+    drain_commits();
+    while (path.size() + 2 <= MAX_LIVE) push1(new_addr());
+    restore_after_ops(1'b0);
+    restore_after_ops(1'b1);
+    drain_commits();
+  endtask
+
   task automatic case_reset_traffic();
     reset_cycles(1);
     for (int i = 0; i < 300; i++) random_cycle(45, 30);
@@ -541,6 +600,7 @@ module tb_af_ras;
       "pair":              case_pair();
       "commit_interleave": case_commit_interleave();
       "freed_top":         case_freed_top();
+      "restore_op":        case_restore_op();
       "reset_traffic":     case_reset_traffic();
       "random":            case_random();
       "random_resets":     case_random_resets();
@@ -584,7 +644,7 @@ module tb_af_ras;
     drive();
     $display("tb_af_ras: seed %0d", seed);
     names = '{"first_cycle", "nested_restore", "wrap", "pair", "commit_interleave", "freed_top",
-              "reset_traffic", "random", "random_resets"};
+              "restore_op", "reset_traffic", "random", "random_resets"};
     foreach (names[i]) run_case(names[i]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_af_ras: %0d cases failed", failed);
