@@ -133,6 +133,8 @@ class PredCheck : public TbCheck {
     calls_ = 0;
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
+    restores_after_op_ = restores_after_op_empty_ = restores_after_op_deep_ = 0;
+    override_on_read_ = writes_on_link_ = replaced_records_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
     quiet_passed_ = quiet_records_ = target_reads_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
@@ -196,10 +198,16 @@ class PredCheck : public TbCheck {
              compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, target_reads_, restarts_, checkpoints_,
              dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
              table_writes_);
+    std::string line = text;
+    line += "; hazards reached: " + num(restores_after_op_) + " restores after a P1 return-stack operation (" +
+            num(restores_after_op_empty_) + " with no live slot, " + num(restores_after_op_deep_) +
+            " with 32 or more), " + num(override_on_read_) + " P2 and update writes together with one on an " +
+            "entry that P1 read, " + num(writes_on_link_) + " writes on P1's link path, " + num(replaced_records_) +
+            " update writes of a block replaced a cycle before";
     if (short_pushes_)
-      return std::string(text) + ", " + num(short_pushes_) + " pushes of a 4-byte call at halfword 15 short of " +
-             "its end (first " + first_short_push_ + ")";
-    return text;
+      line += ", " + num(short_pushes_) + " pushes of a 4-byte call at halfword 15 short of its end (first " +
+              first_short_push_ + ")";
+    return line;
   }
 
   void cycle(const Sample &sample) {
@@ -225,10 +233,22 @@ class PredCheck : public TbCheck {
       head_ = end_ = 0;
       restart_seen_ = false;
       in_reset_ = false;
+      ras_ops_last_ = false;
+      replaced_blocks_.clear();
     }
     truncate(sample);
     walk(sample);
     check_presented(sample);
+    read_count_ = 0;
+
+    // Count restores in the cycle after P1 applied return-stack operations
+    if (sample.fix_valid && ras_ops_last_) {
+      const unsigned live = (model_.ras.state.wptr - model_.ras.bos) & 127;
+      restores_after_op_++;
+      restores_after_op_empty_ += live == 0;
+      restores_after_op_deep_ += live >= 32;
+    }
+    ras_ops_last_ = false;
     const unsigned count = compare_writes(sample);
     decide(sample, count);
 
@@ -288,6 +308,11 @@ class PredCheck : public TbCheck {
   bool cover_calls_ = false;
   std::string first_short_push_;
   uint64_t override_start_ = 0, pending_override_start_ = 0;
+  bool ras_ops_last_ = false;
+  unsigned read_index_[2] = {0, 0}, read_count_ = 0;
+  std::vector<uint64_t> replaced_blocks_;
+  unsigned long restores_after_op_ = 0, restores_after_op_empty_ = 0, restores_after_op_deep_ = 0;
+  unsigned long override_on_read_ = 0, writes_on_link_ = 0, replaced_records_ = 0;
   // Start PCs of the entries behind the L0 requests written in this cycle and registered for the next
   uint64_t writing_start_[3] = {0, 0, 0}, pending_start_[3] = {0, 0, 0};
 
@@ -338,6 +363,32 @@ class PredCheck : public TbCheck {
       check.regained += held && !check.held && check.ever_held;
       check.held = held;
       check.ever_held |= held;
+    }
+  }
+
+  // Count L0 writes that meet P1's reads of this cycle or a record's entry replaced a cycle before
+  void count_l0_hazards(const L0Cycle &cycle, const L0Request written[3]) {
+    bool on_read = false, on_link = false;
+    for (unsigned port = 0; port < 2; port++) {
+      if (!cycle.write[port].valid) continue;
+      const unsigned index = cycle.write[port].index;
+      for (unsigned i = 0; i < read_count_; i++) {
+        const L0Entry &entry = model_.l0.entry(read_index_[i]);
+        on_read |= index == read_index_[i];
+        on_link |= (i > 0 && index == read_index_[i]) || (entry.link_valid && entry.link == index);
+      }
+    }
+    override_on_read_ += cycle.write[0].valid && cycle.write[1].valid && on_read;
+    writes_on_link_ += on_link;
+    if (cycle.write[0].valid && cycle.write[0].alloc && cycle.update_source >= 0) {
+      const uint64_t block = written[cycle.update_source].block & kBlockMask;
+      for (uint64_t replaced : replaced_blocks_) replaced_records_ += replaced == block;
+    }
+    replaced_blocks_.clear();
+    for (unsigned port = 0; port < 2; port++) {
+      const L0Write &write = cycle.write[port];
+      if (write.valid && write.alloc && model_.l0.entry(write.index).valid)
+        replaced_blocks_.push_back(model_.l0.entry(write.index).block);
     }
   }
 
@@ -505,6 +556,7 @@ class PredCheck : public TbCheck {
     for (unsigned i = 0; i < count; i++) {
       written_[i] = expected[i];
       note_push(expected[i], i);
+      if (expected[i].meta & 1) read_index_[read_count_++] = (expected[i].meta >> 1) & 63;
     }
     compared_ += count;
     pairs_ += count == 2;
@@ -580,6 +632,7 @@ class PredCheck : public TbCheck {
     pending_count_ = 0;
     if (sample.rs_valid || overridden) return;
     if (count) {
+      for (unsigned i = 0; i < count; i++) ras_ops_last_ |= written_[i].op != kRasNone;
       model_.advance(written_, count, written_tail_);
       track(written_tail_, count);
       for (unsigned i = 0; i < count; i++) {
@@ -784,6 +837,7 @@ class PredCheck : public TbCheck {
     }
     L0Request written[3];
     for (unsigned i = 0; i < 3; i++) written[i] = model_.l0.writing(requests)[i];
+    count_l0_hazards(expected, written);
     const bool delayed = model_.l0.write_cycles() > 1;
     for (unsigned i = 0; i < 3; i++) {
       writing_start_[i] = delayed ? pending_start_[i] : starts[i];
