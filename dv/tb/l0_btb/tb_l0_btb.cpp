@@ -67,6 +67,14 @@ uint64_t get(const VlWide<N> &signal, unsigned low, unsigned width) {
   return value;
 }
 
+// Port 2's index, an input only where P1 registers it: the link of the entry that port 1 reads
+template <typename Top>
+auto drive_port2_index(Top &top, unsigned index, int) -> decltype(top.l0_rd2_idx = index, void()) {
+  top.l0_rd2_idx = index;
+}
+template <typename Top>
+void drive_port2_index(Top &, unsigned, long) {}
+
 // One cycle of stimulus
 struct Stimulus {
   bool reset = false;
@@ -154,6 +162,7 @@ class Bench {
     top_->l0_rd1_block = stimulus.block;
     top_->l0_rd1_off = stimulus.offset;
     top_->l0_rd2_en = stimulus.port2;
+    drive_port2_index(*top_, model.entry(stimulus.index % kL0Entries).link, 0);
     unsigned valid = 0;
     for (unsigned i = 0; i < 3; i++) {
       const L0Request &request = stimulus.requests[i];
