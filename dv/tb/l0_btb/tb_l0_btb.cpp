@@ -547,6 +547,22 @@ void test_write_hazards(Bench &bench) {
   bench.run(stimulus);
   settle(before);
 
+  // Training record whose entry P2 or an earlier record rewrites between its request and its write,
+  // with the contents that the record carries and with other ones
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned index = 20 + round;
+    const uint64_t block = bench.model.entry(index).block;
+    const L0Request old_fields = held_request(bench.model.entry(index));
+    const L0Request new_fields = taken_request(block, 8 + round, 2, 1 + round % 3, block_pc(first + index + 1, 2));
+    stimulus = read_entry(bench, index);
+    stimulus.requests[round < 2 ? 2 : 0] = new_fields;
+    bench.run(stimulus);
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = round % 2 ? old_fields : new_fields;
+    bench.run(stimulus);
+    settle(index);
+  }
+
   // Training record whose entry P2 replaces between its request and its write
   for (unsigned round = 0; round < 4; round++) {
     const unsigned victim = bench.model.pointer();
