@@ -181,7 +181,10 @@ L0Cycle RefL0::outcome(const L0Request requests[3]) const {
 
 L0Cycle RefL0::step(const L0Request requests[3]) {
   if (write_cycles_ < 2) return apply(requests);
-  const L0Request presented[3] = {requests[0], requests[1], requests[2]};
+  L0Request presented[3] = {requests[0], requests[1], requests[2]};
+
+  // Record 1 is taken only when record 0 changes nothing as judged in the request cycle
+  if (would_change(presented[0])) presented[1] = L0Request();
   L0Cycle result = apply(pending_);
   for (int i = 0; i < 3; i++) pending_[i] = presented[i];
   return result;
