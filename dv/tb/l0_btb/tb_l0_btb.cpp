@@ -563,6 +563,22 @@ void test_write_hazards(Bench &bench) {
     settle(index);
   }
 
+  // P2 beats a record on one block, and the next record carries P2's contents
+  for (unsigned round = 0; round < 2; round++) {
+    const unsigned index = 30 + round;
+    const uint64_t block = bench.model.entry(index).block;
+    const L0Request p2_fields = taken_request(block, 13, 2, 1, block_pc(first + index, 5));
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = taken_request(block, 7, 1, 1, block_pc(first + index, 10));
+    stimulus.requests[2] = p2_fields;
+    bench.run(stimulus);
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = p2_fields;
+    stimulus.requests[2] = round ? taken_request(first + 40, 7, 1, 1, block_pc(block, 10)) : L0Request();
+    bench.run(stimulus);
+    settle(index);
+  }
+
   // Training record whose entry P2 replaces between its request and its write
   for (unsigned round = 0; round < 4; round++) {
     const unsigned victim = bench.model.pointer();
