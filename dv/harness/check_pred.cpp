@@ -200,8 +200,8 @@ class PredCheck : public TbCheck {
              table_writes_);
     std::string line = text;
     line += "; hazards reached: " + num(restores_after_op_) + " restores after a P1 return-stack operation (" +
-            num(restores_after_op_empty_) + " with no live slot, " + num(restores_after_op_deep_) +
-            " with 32 or more), " + num(override_on_read_) + " P2 and update writes together with one on an " +
+            num(restores_after_op_empty_) + " with the stack empty, " + num(restores_after_op_deep_) +
+            " with 32 or more committed calls live), " + num(override_on_read_) + " P2 and update writes together with one on an " +
             "entry that P1 read, " + num(writes_on_link_) + " writes on P1's link path, " + num(replaced_records_) +
             " update writes of a block replaced a cycle before";
     if (short_pushes_)
@@ -234,6 +234,7 @@ class PredCheck : public TbCheck {
       restart_seen_ = false;
       in_reset_ = false;
       ras_ops_last_ = false;
+      committed_depth_ = 0;
       replaced_blocks_.clear();
     }
     truncate(sample);
@@ -245,8 +246,8 @@ class PredCheck : public TbCheck {
     if (sample.fix_valid && ras_ops_last_) {
       const unsigned live = (model_.ras.state.wptr - model_.ras.bos) & 127;
       restores_after_op_++;
-      restores_after_op_empty_ += live == 0;
-      restores_after_op_deep_ += live >= 32;
+      restores_after_op_empty_ += live == 0 && committed_depth_ == 0;
+      restores_after_op_deep_ += committed_depth_ >= 32;
     }
     ras_ops_last_ = false;
     const unsigned count = compare_writes(sample);
@@ -309,6 +310,7 @@ class PredCheck : public TbCheck {
   std::string first_short_push_;
   uint64_t override_start_ = 0, pending_override_start_ = 0;
   bool ras_ops_last_ = false;
+  unsigned committed_depth_ = 0;
   unsigned read_index_[2] = {0, 0}, read_count_ = 0;
   std::vector<uint64_t> replaced_blocks_;
   unsigned long restores_after_op_ = 0, restores_after_op_empty_ = 0, restores_after_op_deep_ = 0;
@@ -797,6 +799,8 @@ class PredCheck : public TbCheck {
         return;
       }
       model_.ras.commit(op, address);
+      if (op == kRasPush) committed_depth_++;
+      if (op == kRasPop && committed_depth_ > 0) committed_depth_--;
     }
     for (unsigned i = sample.upd_take; i < 2; i++)
       if (sample.cmt_op[i]) fail("committed return-stack operation for record " + num(i) + ", which is not taken");

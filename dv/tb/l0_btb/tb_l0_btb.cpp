@@ -75,6 +75,29 @@ auto drive_port2_index(Top &top, unsigned index, int) -> decltype(top.l0_rd2_idx
 template <typename Top>
 void drive_port2_index(Top &, unsigned, long) {}
 
+// Outputs for P1's registered next state, read only where the unit has them
+struct NextState {
+  bool present = false;
+  unsigned e1_next_link = 0, e2_next_link = 0;
+  uint64_t e2_start = 0;
+  bool e2_after_ret = false;
+};
+template <typename Top>
+auto next_state(const Top &top, int)
+    -> decltype(top.l0_e1_next_link, top.l0_e2_next_link, top.l0_e2_start, top.l0_e2_after_ret, NextState()) {
+  NextState state;
+  state.present = true;
+  state.e1_next_link = top.l0_e1_next_link;
+  state.e2_next_link = top.l0_e2_next_link;
+  state.e2_start = uint64_t(top.l0_e2_start);
+  state.e2_after_ret = top.l0_e2_after_ret;
+  return state;
+}
+template <typename Top>
+NextState next_state(const Top &, long) {
+  return NextState();
+}
+
 // One cycle of stimulus
 struct Stimulus {
   bool reset = false;
@@ -215,6 +238,25 @@ class Bench {
                             top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
                             top_->l0_e1_link_valid, top_->l0_e1_link);
       }
+      // Next-state outputs of an indexed port-1 hit, each only where the links it follows are valid.
+      // They serve port 2, so a build without it is not checked.
+      const NextState next = next_state(*top_, 0);
+      if (ok && TB_DUAL_TAKEN_EN && next.present && first.hit && !stimulus.cam) {
+        const L0Entry &entry = model.entry(first.index);
+        const L0Entry &linked = model.entry(entry.link);
+        if (next.e2_start != entry.target || next.e2_after_ret != (entry.taken && entry.kind == kKindRet) ||
+            (entry.link_valid && linked.link_valid && next.e1_next_link != linked.link)) {
+          snprintf(text, sizeof text,
+                   "next state of entry %u: expected start %010llx after-return %d next link %d/%u, seen start "
+                   "%010llx after-return %d next link %u",
+                   first.index, (unsigned long long)entry.target, entry.taken && entry.kind == kKindRet,
+                   entry.link_valid && linked.link_valid, linked.link, (unsigned long long)next.e2_start,
+                   next.e2_after_ret, next.e1_next_link);
+          fail(text);
+          ok = false;
+        }
+      }
+
       // Port 2 is tied low when not built, and with two-cycle writes follows only an indexed read
       const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && (TB_L0_WRITE_CYCLES < 2 || !stimulus.cam);
       const L0Lookup second = model.follow(first, port2);
@@ -226,6 +268,14 @@ class Bench {
         ok = false;
       } else if (ok && second.hit) {
         hits2++;
+        const L0Entry &entry = model.entry(second.index);
+        if (TB_DUAL_TAKEN_EN && next.present && entry.link_valid && model.entry(entry.link).link_valid &&
+            next.e2_next_link != model.entry(entry.link).link) {
+          snprintf(text, sizeof text, "next link of port 2's entry %u: expected %u, seen %u", second.index,
+                   model.entry(entry.link).link, next.e2_next_link);
+          fail(text);
+          ok = false;
+        }
         ok &= compare_entry("port 2", model.entry(second.index), top_->l0_e2_end_off, top_->l0_e2_hw_len,
                             top_->l0_e2_kind, top_->l0_e2_taken, get(top_->l0_e2_target, 0, kPcBits),
                             top_->l0_e2_link_valid, top_->l0_e2_link);
