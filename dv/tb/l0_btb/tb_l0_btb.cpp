@@ -127,7 +127,7 @@ class Bench {
   RefL0 model;
   std::string error;
   uint64_t cycle = 0;
-  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0;
+  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0;
   std::mt19937_64 &rng() { return rng_; }
 
   // Drive one cycle, compare the same-cycle outputs, then clock both sides
@@ -242,6 +242,7 @@ class Bench {
       // They serve port 2, so a build without it is not checked.
       const NextState next = next_state(*top_, 0);
       if (ok && TB_DUAL_TAKEN_EN && next.present && first.hit && !stimulus.cam) {
+        next_checks++;
         const L0Entry &entry = model.entry(first.index);
         const L0Entry &linked = model.entry(entry.link);
         if (next.e2_start != entry.target || next.e2_after_ret != (entry.taken && entry.kind == kKindRet) ||
@@ -779,9 +780,9 @@ int main(int argc, char **argv) {
     if (bench.error.empty()) {
       passed++;
       printf("PASS %-14s %-36s %6llu cycles, %lu lookups, %lu port-1 hits, %lu port-2 hits, %lu writes, "
-             "%lu allocations\n",
+             "%lu allocations, %lu next-state checks\n",
              test.slug, test.name, (unsigned long long)bench.cycle, bench.lookups, bench.hits1, bench.hits2,
-             bench.writes, bench.allocs);
+             bench.writes, bench.allocs, bench.next_checks);
     } else if (is_known) {
       known_failed++;
       printf("KNOWN %-13s %s: %s\n", test.slug, test.name, bench.error.c_str());
