@@ -91,6 +91,7 @@ module tb_af_ras;
   ras_op_t       cmt_op      [2];
   bit [PC_W-1:0] cmt_addr    [2];
   bit [PC_W-1:0] last_addr;
+  bit            fix_before;
 
   function automatic void note_assert(string text);
     errors++;
@@ -189,6 +190,9 @@ module tb_af_ras;
   function automatic void plan_p1(int count, ras_op_t op0, bit [PC_W-1:0] addr0, ras_op_t op1,
                                   bit [PC_W-1:0] addr1);
     entry_t entry;
+
+    // P1 compares all L0 blocks in the cycle after a restore, so it writes one entry
+    if (fix_before && count > 1) count = 1;
     p1_valid   = 1'b1;
     p1_op[0]   = op0;
     p1_addr[0] = addr0;
@@ -230,6 +234,7 @@ module tb_af_ras;
       if (depth > max_depth) max_depth = depth;
     end
     cycle++;
+    fix_before = rst_n && fix_valid;
     #1;
     clear_inputs();
   endtask
