@@ -15,6 +15,10 @@
 #define TB_TAGE_U_RESET_LOG 14
 #endif
 
+#ifndef TB_L0_WRITE_CYCLES
+#define TB_L0_WRITE_CYCLES 1
+#endif
+
 namespace {
 
 using namespace afref;
@@ -113,21 +117,66 @@ struct Expected {
 
 class PredCheck : public TbCheck {
  public:
-  PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) { model_.tables = RefTables(TB_TAGE_U_RESET_LOG); }
+  PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) {
+    model_.tables = RefTables(TB_TAGE_U_RESET_LOG);
+    model_.set_l0_write_cycles(TB_L0_WRITE_CYCLES);
+  }
 
-  void begin(const RunConfig &, Memory &) override {
+  void begin(const RunConfig &, Memory &memory) override {
+    memory_ = &memory;
+    short_pushes_ = 0;
+    straddling_calls_[0] = straddling_calls_[1] = 0;
+    first_short_push_.clear();
     error_.clear();
     cycle_ = 0;
     polls_ = 0;
     calls_ = 0;
     in_reset_ = true;
     compared_ = pairs_ = writes_ = allocs_ = restarts_ = checkpoints_ = dual_disabled_ = 0;
+    restores_after_op_ = restores_after_op_empty_ = restores_after_op_deep_ = 0;
+    override_on_read_ = writes_on_link_ = replaced_records_ = 0;
     verified_ = overrides_ = trainings_ = table_writes_ = skipped_ = 0;
     quiet_passed_ = quiet_records_ = target_reads_ = 0;
     model_.entries = model_.pairs = model_.hits1 = model_.hits2 = 0;
   }
 
   void reset() override { in_reset_ = true; }
+
+  // Taken exits at af_l0_exit_at_NAME symbols, which no later L0 write may hide
+  void program(const Program &program) override {
+    exit_checks_.clear();
+    cover_calls_ = program.symbols.count("af_cover_call15") != 0;
+    for (const auto &symbol : program.symbols) {
+      if (symbol.first.compare(0, 14, "af_l0_exit_at_") != 0) continue;
+      ExitCheck check;
+      check.name = symbol.first.substr(14);
+      check.pc = symbol.second & kPcMask;
+      exit_checks_.push_back(check);
+    }
+  }
+
+  void fault_checks(std::map<std::string, FaultCheck> &checks) override {
+    for (ExitCheck &check : exit_checks_) {
+      FaultCheck result = check.result;
+      result.note = "exit at " + hex(check.pc) + " held after " + num(check.kept) + " of the " +
+                    num(check.result.checked) + " later writes to its block, hidden from a start past it by " +
+                    num(check.hidden_p2) + " P2 and " + num(check.hidden_update) +
+                    " update writes, overwritten from a start at or before it " + num(check.overwritten) +
+                    " times, displaced by an earlier exit " +
+                    num(check.displaced) + " times, written back over the entry that hid it " +
+                    num(check.regained) + " times, block entry at the end: " + block_entry(check.pc);
+      checks["l0-exit:" + check.name] = result;
+    }
+
+    // P1 writes of straddling calls in each pair slot, the second only with the second port built
+    for (unsigned slot = 0; cover_calls_ && slot < (TB_DUAL_TAKEN_EN ? 2u : 1u); slot++) {
+      FaultCheck result;
+      result.checked = straddling_calls_[slot];
+      if (short_pushes_ && slot == 0)
+        result.note = num(short_pushes_) + " of both slots pushed short, first " + first_short_push_;
+      checks["cover-call15-slot" + num(slot)] = result;
+    }
+  }
 
   bool failed(std::string &message) override {
     polls_++;
@@ -149,7 +198,16 @@ class PredCheck : public TbCheck {
              compared_, pairs_, model_.hits1, model_.hits2, writes_, allocs_, target_reads_, restarts_, checkpoints_,
              dual_disabled_, verified_, quiet_passed_, overrides_, trainings_, skipped_, quiet_records_,
              table_writes_);
-    return text;
+    std::string line = text;
+    line += "; hazards reached: " + num(restores_after_op_) + " restores after a P1 return-stack operation (" +
+            num(restores_after_op_empty_) + " with the stack empty, " + num(restores_after_op_deep_) +
+            " with 32 or more committed calls live), " + num(override_on_read_) + " P2 and update writes together with one on an " +
+            "entry that P1 read, " + num(writes_on_link_) + " writes on P1's link path, " + num(replaced_records_) +
+            " update writes of a block replaced a cycle before";
+    if (short_pushes_)
+      line += ", " + num(short_pushes_) + " pushes of a 4-byte call at halfword 15 short of its end (first " +
+              first_short_push_ + ")";
+    return line;
   }
 
   void cycle(const Sample &sample) {
@@ -162,6 +220,7 @@ class PredCheck : public TbCheck {
     }
     if (in_reset_) {
       model_.reset(sample.reset_pc);
+      for (ExitCheck &check : exit_checks_) check.held = check.ever_held = false;
       pending_checkpoint_ = false;
       for (bool &slot : slot_written_) slot = false;
       pending_count_ = 0;
@@ -174,10 +233,23 @@ class PredCheck : public TbCheck {
       head_ = end_ = 0;
       restart_seen_ = false;
       in_reset_ = false;
+      ras_ops_last_ = false;
+      committed_depth_ = 0;
+      replaced_blocks_.clear();
     }
     truncate(sample);
     walk(sample);
     check_presented(sample);
+    read_count_ = 0;
+
+    // Count restores in the cycle after P1 applied return-stack operations
+    if (sample.fix_valid && ras_ops_last_) {
+      const unsigned live = (model_.ras.state.wptr - model_.ras.bos) & 127;
+      restores_after_op_++;
+      restores_after_op_empty_ += live == 0 && committed_depth_ == 0;
+      restores_after_op_deep_ += committed_depth_ >= 32;
+    }
+    ras_ops_last_ = false;
     const unsigned count = compare_writes(sample);
     decide(sample, count);
 
@@ -221,6 +293,114 @@ class PredCheck : public TbCheck {
 
   void fail(const std::string &what) {
     if (error_.empty()) error_ = "prediction check, monitor cycle " + num(cycle_) + ": " + what;
+  }
+
+  struct ExitCheck {
+    std::string name;
+    uint64_t pc = 0;
+    bool held = false, ever_held = false;
+    unsigned kept = 0, hidden_p2 = 0, hidden_update = 0, displaced = 0, overwritten = 0, regained = 0;
+    FaultCheck result;
+  };
+  std::vector<ExitCheck> exit_checks_;
+  Memory *memory_ = nullptr;
+  unsigned long short_pushes_ = 0;
+  unsigned straddling_calls_[2] = {0, 0};
+  bool cover_calls_ = false;
+  std::string first_short_push_;
+  uint64_t override_start_ = 0, pending_override_start_ = 0;
+  bool ras_ops_last_ = false;
+  unsigned committed_depth_ = 0;
+  unsigned read_index_[2] = {0, 0}, read_count_ = 0;
+  std::vector<uint64_t> replaced_blocks_;
+  unsigned long restores_after_op_ = 0, restores_after_op_empty_ = 0, restores_after_op_deep_ = 0;
+  unsigned long override_on_read_ = 0, writes_on_link_ = 0, replaced_records_ = 0;
+  // Start PCs of the entries behind the L0 requests written in this cycle and registered for the next
+  uint64_t writing_start_[3] = {0, 0, 0}, pending_start_[3] = {0, 0, 0};
+
+  int block_index(uint64_t block) const {
+    for (unsigned i = 0; i < kL0Entries; i++)
+      if (model_.l0.entry(i).valid && model_.l0.entry(i).block == block) return int(i);
+    return -1;
+  }
+
+  std::string block_entry(uint64_t pc) const {
+    const int index = block_index(block_of(pc));
+    return index < 0 ? std::string("none") : "entry " + num(index) + " " + model_.l0.entry(unsigned(index)).str();
+  }
+
+  // Judge every L0 write to the block of a marked exit once the model has held the exit
+  void check_exits(const L0Cycle &cycle, const L0Request requests[3]) {
+    for (ExitCheck &check : exit_checks_) {
+      const uint64_t block = block_of(check.pc);
+      const int index = block_index(block);
+      int port = -1;
+      for (unsigned p = 0; p < 2; p++)
+        if (cycle.write[p].valid && int(cycle.write[p].index) == index) port = int(p);
+      const L0Entry *entry = index < 0 ? nullptr : &model_.l0.entry(unsigned(index));
+      const bool held = entry && entry->taken && exit_pc(*entry) == check.pc;
+      const int source = port == 0 ? (cycle.update_source < 0 ? 0 : cycle.update_source) : 2;
+      const uint64_t start = port == 1 ? writing_start_[2] : port == 0 ? writing_start_[source] : 0;
+      if (port >= 0 && check.ever_held) {
+        check.result.checked++;
+        if (held) {
+          check.kept++;
+        } else if (entry->end_off < offset_of(check.pc)) {
+          check.displaced++;
+        } else if (offset_of(start) <= offset_of(check.pc)) {
+          // A decision or record from a start at or before the exit may drop it, as when the BTB lacks it
+          check.overwritten++;
+        } else {
+          check.result.faults++;
+          (port ? check.hidden_p2 : check.hidden_update)++;
+          if (check.result.first.empty())
+            check.result.first =
+                "monitor cycle " + num(cycle_) + ": " +
+                (port ? "P2 override of the entry from " + hex(writing_start_[2]) + " wrote "
+                      : std::string("an update record wrote ")) +
+                (port ? requests[2] : requests[source]).str() +
+                " over the exit at " + hex(check.pc);
+        }
+      }
+      check.regained += held && !check.held && check.ever_held;
+      check.held = held;
+      check.ever_held |= held;
+    }
+  }
+
+  // Count L0 writes that meet P1's reads of this cycle or a record's entry replaced a cycle before
+  void count_l0_hazards(const L0Cycle &cycle, const L0Request written[3]) {
+    bool on_read = false, on_link = false;
+    for (unsigned port = 0; port < 2; port++) {
+      if (!cycle.write[port].valid) continue;
+      const unsigned index = cycle.write[port].index;
+      for (unsigned i = 0; i < read_count_; i++) {
+        const L0Entry &entry = model_.l0.entry(read_index_[i]);
+        on_read |= index == read_index_[i];
+        on_link |= (i > 0 && index == read_index_[i]) || (entry.link_valid && entry.link == index);
+      }
+    }
+    override_on_read_ += cycle.write[0].valid && cycle.write[1].valid && on_read;
+    writes_on_link_ += on_link;
+    if (cycle.write[0].valid && cycle.write[0].alloc && cycle.update_source >= 0) {
+      const uint64_t block = written[cycle.update_source].block & kBlockMask;
+      for (uint64_t replaced : replaced_blocks_) replaced_records_ += replaced == block;
+    }
+    replaced_blocks_.clear();
+    for (unsigned port = 0; port < 2; port++) {
+      const L0Write &write = cycle.write[port];
+      if (write.valid && write.alloc && model_.l0.entry(write.index).valid)
+        replaced_blocks_.push_back(model_.l0.entry(write.index).block);
+    }
+  }
+
+  // Count 4-byte calls at halfword 15 by pair slot, and those whose push falls short of the call's end
+  void note_push(const FtqWrite &entry, unsigned slot) {
+    if (entry.op != kRasPush || offset_of(entry.exit) != 15 || !memory_ || !memory_->in_ram(entry.exit)) return;
+    if ((memory_->read(entry.exit, 2) & 3) != 3) return;
+    straddling_calls_[slot]++;
+    if (entry.push == ((entry.exit + 4) & kPcMask)) return;
+    if (short_pushes_++ == 0) first_short_push_ = "call at " + hex(entry.exit) + " pushed " + hex(entry.push);
   }
 
   bool any_table_write(const Sample &sample) const {
@@ -375,7 +555,11 @@ class PredCheck : public TbCheck {
       pending.rows = model_.tables.read(block_of(expected[i].start_pc), expected[0].hist);
     }
     written_tail_ = tail;
-    for (unsigned i = 0; i < count; i++) written_[i] = expected[i];
+    for (unsigned i = 0; i < count; i++) {
+      written_[i] = expected[i];
+      note_push(expected[i], i);
+      if (expected[i].meta & 1) read_index_[read_count_++] = (expected[i].meta >> 1) & 63;
+    }
     compared_ += count;
     pairs_ += count == 2;
     dual_disabled_ += sample.ctrl_dual_dis;
@@ -391,6 +575,7 @@ class PredCheck : public TbCheck {
   void decide(const Sample &sample, unsigned count) {
     override_request_ = L0Request();
     if (sample.ovr_valid) override_request_ = pending_override_request_;
+    if (sample.ovr_valid) override_start_ = pending_override_start_;
     pending_override_request_ = L0Request();
 
     bool overridden = false;
@@ -428,6 +613,7 @@ class PredCheck : public TbCheck {
         expected.decision = decision.str();
         settle(expected.idx, (result.meta & kMetaQuiet) != 0);
         pending_override_request_ = verdict.l0;
+        pending_override_start_ = entry.start_pc;
 
         // P1 restarts from the entry's checkpoints and its new exit
         const uint64_t exit = block_pc(block_of(entry.start_pc), decision.off);
@@ -448,6 +634,7 @@ class PredCheck : public TbCheck {
     pending_count_ = 0;
     if (sample.rs_valid || overridden) return;
     if (count) {
+      for (unsigned i = 0; i < count; i++) ras_ops_last_ |= written_[i].op != kRasNone;
       model_.advance(written_, count, written_tail_);
       track(written_tail_, count);
       for (unsigned i = 0; i < count; i++) {
@@ -612,13 +799,19 @@ class PredCheck : public TbCheck {
         return;
       }
       model_.ras.commit(op, address);
+      if (op == kRasPush) committed_depth_++;
+      if (op == kRasPop && committed_depth_ > 0) committed_depth_--;
     }
     for (unsigned i = sample.upd_take; i < 2; i++)
       if (sample.cmt_op[i]) fail("committed return-stack operation for record " + num(i) + ", which is not taken");
 
     // L0 writes: the update port and P2's request 2
     L0Request requests[3];
-    for (unsigned i = 0; i < sample.upd_take && i < 2; i++) requests[i] = offered[i];
+    uint64_t starts[3] = {0, 0, override_start_};
+    for (unsigned i = 0; i < sample.upd_take && i < 2; i++) {
+      requests[i] = offered[i];
+      starts[i] = sample.records[i].start_pc;
+    }
     requests[2] = override_request_;
     if (bool((sample.l0_req >> 2) & 1) != requests[2].valid) {
       fail("L0 write request 2: expected " + num(requests[2].valid) + ", seen " + num((sample.l0_req >> 2) & 1) +
@@ -634,7 +827,7 @@ class PredCheck : public TbCheck {
         return;
       }
     }
-    const L0Cycle expected = model_.l0.evaluate(requests);
+    const L0Cycle expected = model_.l0.outcome(requests);
     for (unsigned port = 0; port < 2; port++) {
       const bool valid = (sample.l0_valid >> port) & 1;
       const L0Write &write = expected.write[port];
@@ -646,7 +839,17 @@ class PredCheck : public TbCheck {
         return;
       }
     }
+    L0Request written[3];
+    for (unsigned i = 0; i < 3; i++) written[i] = model_.l0.writing(requests)[i];
+    count_l0_hazards(expected, written);
+    const bool delayed = model_.l0.write_cycles() > 1;
+    for (unsigned i = 0; i < 3; i++) {
+      writing_start_[i] = delayed ? pending_start_[i] : starts[i];
+      pending_start_[i] = starts[i];
+    }
     model_.l0.step(requests);
+    if (expected.write[0].valid || expected.write[1].valid) model_.note_l0_write();
+    check_exits(expected, written);
     for (unsigned port = 0; port < 2; port++) {
       if (!expected.write[port].valid) continue;
       writes_++;

@@ -22,6 +22,10 @@
 #define TB_DUAL_TAKEN_EN 1
 #endif
 
+#ifndef TB_L0_WRITE_CYCLES
+#define TB_L0_WRITE_CYCLES 1
+#endif
+
 using namespace afref;
 
 namespace {
@@ -63,6 +67,37 @@ uint64_t get(const VlWide<N> &signal, unsigned low, unsigned width) {
   return value;
 }
 
+// Port 2's index, an input only where P1 registers it: the link of the entry that port 1 reads
+template <typename Top>
+auto drive_port2_index(Top &top, unsigned index, int) -> decltype(top.l0_rd2_idx = index, void()) {
+  top.l0_rd2_idx = index;
+}
+template <typename Top>
+void drive_port2_index(Top &, unsigned, long) {}
+
+// Outputs for P1's registered next state, read only where the unit has them
+struct NextState {
+  bool present = false;
+  unsigned e1_next_link = 0, e2_next_link = 0;
+  uint64_t e2_start = 0;
+  bool e2_after_ret = false;
+};
+template <typename Top>
+auto next_state(const Top &top, int)
+    -> decltype(top.l0_e1_next_link, top.l0_e2_next_link, top.l0_e2_start, top.l0_e2_after_ret, NextState()) {
+  NextState state;
+  state.present = true;
+  state.e1_next_link = top.l0_e1_next_link;
+  state.e2_next_link = top.l0_e2_next_link;
+  state.e2_start = uint64_t(top.l0_e2_start);
+  state.e2_after_ret = top.l0_e2_after_ret;
+  return state;
+}
+template <typename Top>
+NextState next_state(const Top &, long) {
+  return NextState();
+}
+
 // One cycle of stimulus
 struct Stimulus {
   bool reset = false;
@@ -84,13 +119,15 @@ struct ReadOut {
 class Bench {
  public:
   Bench(VerilatedContext *context, uint64_t seed)
-      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {}
+      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {
+    model.set_write_cycles(TB_L0_WRITE_CYCLES);
+  }
   ~Bench() { top_->final(); }
 
   RefL0 model;
   std::string error;
   uint64_t cycle = 0;
-  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0;
+  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0;
   std::mt19937_64 &rng() { return rng_; }
 
   // Drive one cycle, compare the same-cycle outputs, then clock both sides
@@ -148,6 +185,7 @@ class Bench {
     top_->l0_rd1_block = stimulus.block;
     top_->l0_rd1_off = stimulus.offset;
     top_->l0_rd2_en = stimulus.port2;
+    drive_port2_index(*top_, model.entry(stimulus.index % kL0Entries).link, 0);
     unsigned valid = 0;
     for (unsigned i = 0; i < 3; i++) {
       const L0Request &request = stimulus.requests[i];
@@ -200,8 +238,29 @@ class Bench {
                             top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
                             top_->l0_e1_link_valid, top_->l0_e1_link);
       }
-      // Port 2 is tied low when not built
-      const L0Lookup second = model.follow(first, TB_DUAL_TAKEN_EN && stimulus.port2);
+      // Next-state outputs of an indexed port-1 hit, each only where the links it follows are valid.
+      // They serve port 2, so a build without it is not checked.
+      const NextState next = next_state(*top_, 0);
+      if (ok && TB_DUAL_TAKEN_EN && next.present && first.hit && !stimulus.cam) {
+        next_checks++;
+        const L0Entry &entry = model.entry(first.index);
+        const L0Entry &linked = model.entry(entry.link);
+        if (next.e2_start != entry.target || next.e2_after_ret != (entry.taken && entry.kind == kKindRet) ||
+            (entry.link_valid && linked.link_valid && next.e1_next_link != linked.link)) {
+          snprintf(text, sizeof text,
+                   "next state of entry %u: expected start %010llx after-return %d next link %d/%u, seen start "
+                   "%010llx after-return %d next link %u",
+                   first.index, (unsigned long long)entry.target, entry.taken && entry.kind == kKindRet,
+                   entry.link_valid && linked.link_valid, linked.link, (unsigned long long)next.e2_start,
+                   next.e2_after_ret, next.e1_next_link);
+          fail(text);
+          ok = false;
+        }
+      }
+
+      // Port 2 is tied low when not built, and with two-cycle writes follows only an indexed read
+      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && (TB_L0_WRITE_CYCLES < 2 || !stimulus.cam);
+      const L0Lookup second = model.follow(first, port2);
       const bool hit2 = top_->l0_hit2;
       if (ok && (hit2 != second.hit || (second.hit && top_->l0_hit2_idx != second.index))) {
         snprintf(text, sizeof text, "port 2 after entry %u: expected hit %d entry %u, seen hit %d entry %u",
@@ -210,6 +269,14 @@ class Bench {
         ok = false;
       } else if (ok && second.hit) {
         hits2++;
+        const L0Entry &entry = model.entry(second.index);
+        if (TB_DUAL_TAKEN_EN && next.present && entry.link_valid && model.entry(entry.link).link_valid &&
+            next.e2_next_link != model.entry(entry.link).link) {
+          snprintf(text, sizeof text, "next link of port 2's entry %u: expected %u, seen %u", second.index,
+                   model.entry(entry.link).link, next.e2_next_link);
+          fail(text);
+          ok = false;
+        }
         ok &= compare_entry("port 2", model.entry(second.index), top_->l0_e2_end_off, top_->l0_e2_hw_len,
                             top_->l0_e2_kind, top_->l0_e2_taken, get(top_->l0_e2_target, 0, kPcBits),
                             top_->l0_e2_link_valid, top_->l0_e2_link);
@@ -217,7 +284,7 @@ class Bench {
     }
 
     // Write evaluation and the writes made
-    const L0Cycle expected = model.evaluate(stimulus.requests);
+    const L0Cycle expected = model.outcome(stimulus.requests);
     if (expected.conflict) {
       fail("model: both write ports on one entry");
       ok = false;
@@ -488,6 +555,109 @@ void test_two_records(Bench &bench) {
   bench.run(stimulus);
 }
 
+// Port 1 reads an entry by index, port 2 following its link
+Stimulus read_entry(const Bench &bench, unsigned index) {
+  Stimulus stimulus = lookup_at(block_pc(bench.model.entry(index).block, 0));
+  stimulus.cam = false;
+  stimulus.index = index;
+  return stimulus;
+}
+
+// Writes that meet P1's reads or the entries of records in flight
+void test_write_hazards(Bench &bench) {
+  const uint64_t first = 0x7000;
+  fill(bench, first);
+  bench.run(Stimulus());
+  auto settle = [&](unsigned index) {
+    for (unsigned i = 0; i < 3; i++) bench.run(read_entry(bench, index));
+  };
+
+  // Override and training write to the entry that port 1 reads, same block and another block
+  Stimulus stimulus = read_entry(bench, 5);
+  const uint64_t block5 = bench.model.entry(5).block;
+  stimulus.requests[0] = taken_request(block5, 9, 2, 1, block_pc(first + 6, 0));
+  stimulus.requests[2] = taken_request(block5, 7, 1, 2, block_pc(first + 6, 0));
+  bench.run(stimulus);
+  settle(5);
+  stimulus = read_entry(bench, 5);
+  stimulus.requests[0] = taken_request(block5, 11, 1, 1, block_pc(first + 6, 0));
+  stimulus.requests[2] = taken_request(0x7100, 3, 1, 2, block_pc(block5, 0));
+  bench.run(stimulus);
+  settle(5);
+
+  // Write to the entry on port 1's link: rewritten above the target offset, then replaced as a victim
+  stimulus = read_entry(bench, 9);
+  const uint64_t block10 = bench.model.entry(10).block;
+  stimulus.requests[0] = taken_request(block10, 0, 1, 1, block_pc(first + 11, 0));
+  bench.run(stimulus);
+  settle(9);
+  const unsigned pointer = bench.model.pointer();
+  const unsigned before = (pointer + kL0Entries - 1) % kL0Entries;
+  stimulus = read_entry(bench, before);
+  stimulus.requests[2] = taken_request(0x7200, 4, 2, 2, block_pc(first, 0));
+  bench.run(stimulus);
+  settle(before);
+
+  // Training record whose entry P2 or an earlier record rewrites between its request and its write,
+  // with the contents that the record carries and with other ones
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned index = 20 + round;
+    const uint64_t block = bench.model.entry(index).block;
+    const L0Request old_fields = held_request(bench.model.entry(index));
+    const L0Request new_fields = taken_request(block, 8 + round, 2, 1 + round % 3, block_pc(first + index + 1, 2));
+    stimulus = read_entry(bench, index);
+    stimulus.requests[round < 2 ? 2 : 0] = new_fields;
+    bench.run(stimulus);
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = round % 2 ? old_fields : new_fields;
+    bench.run(stimulus);
+    settle(index);
+  }
+
+  // P2 beats a record on one block, and the next record carries P2's contents
+  for (unsigned round = 0; round < 2; round++) {
+    const unsigned index = 30 + round;
+    const uint64_t block = bench.model.entry(index).block;
+    const L0Request p2_fields = taken_request(block, 13, 2, 1, block_pc(first + index, 5));
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = taken_request(block, 7, 1, 1, block_pc(first + index, 10));
+    stimulus.requests[2] = p2_fields;
+    bench.run(stimulus);
+    stimulus = read_entry(bench, index);
+    stimulus.requests[0] = p2_fields;
+    stimulus.requests[2] = round ? taken_request(first + 40, 7, 1, 1, block_pc(block, 10)) : L0Request();
+    bench.run(stimulus);
+    settle(index);
+  }
+
+  // Training record whose entry P2 replaces between its request and its write
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned victim = bench.model.pointer();
+    const uint64_t old_block = bench.model.entry(victim).block;
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[2] = taken_request(0x7300 + round, 5, 1, 1, block_pc(old_block, 0));
+    bench.run(stimulus);
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[0] = taken_request(old_block, 2 + round, 1, 1, block_pc(0x7300 + round, 0));
+    bench.run(stimulus);
+    settle(victim);
+  }
+
+  // The same with an update record as the replacing write, and record 1 behind it
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned victim = bench.model.pointer();
+    const uint64_t old_block = bench.model.entry(victim).block;
+    stimulus = Stimulus();
+    stimulus.requests[0] = taken_request(0x7400 + round, 5, 1, 1, block_pc(old_block, 0));
+    bench.run(stimulus);
+    stimulus = read_entry(bench, victim);
+    stimulus.requests[0] = held_request(bench.model.entry((victim + 7) % kL0Entries));
+    stimulus.requests[1] = taken_request(old_block, 2 + round, 1, 1, block_pc(0x7400 + round, 0));
+    bench.run(stimulus);
+    settle(victim);
+  }
+}
+
 void test_reset_traffic(Bench &bench) {
   write_ab(bench);
   Stimulus stimulus = lookup_at(kBase);
@@ -595,6 +765,7 @@ int main(int argc, char **argv) {
       {"two_records", "two-record take rule", test_two_records},
       {"two_writes", "update and P2 writes in one cycle", test_two_writes},
       {"two_allocs", "two allocations in one cycle", test_two_allocations},
+      {"write_hazards", "writes meeting reads and records", test_write_hazards},
       {"reset_traffic", "reset under traffic", test_reset_traffic},
       {"random", "random", [](Bench &bench) { test_random(bench, 20000, false); }},
       {"random_resets", "random with resets", [](Bench &bench) { test_random(bench, 20000, true); }},
@@ -609,9 +780,9 @@ int main(int argc, char **argv) {
     if (bench.error.empty()) {
       passed++;
       printf("PASS %-14s %-36s %6llu cycles, %lu lookups, %lu port-1 hits, %lu port-2 hits, %lu writes, "
-             "%lu allocations\n",
+             "%lu allocations, %lu next-state checks\n",
              test.slug, test.name, (unsigned long long)bench.cycle, bench.lookups, bench.hits1, bench.hits2,
-             bench.writes, bench.allocs);
+             bench.writes, bench.allocs, bench.next_checks);
     } else if (is_known) {
       known_failed++;
       printf("KNOWN %-13s %s: %s\n", test.slug, test.name, bench.error.c_str());
