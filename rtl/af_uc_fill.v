@@ -59,8 +59,8 @@ module af_uc_fill (
     output wire fill_drop
 );
 
-  localparam U = `AF_UOP_W;
-  localparam I = `AF_FTQ_PTR_W;
+  localparam UOP_W = `AF_UOP_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam LANES = `AF_DEC_LANES;
   localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
   localparam SLOTS = 4;
@@ -80,7 +80,7 @@ module af_uc_fill (
 
   // Collection state, declared here for the notice compare of new groups
   reg collect_active_reg;
-  reg [I-1:0] collect_idx_reg;
+  reg [PTR_W-1:0] collect_idx_reg;
   reg [BLOCK_W-1:0] collect_block_reg;
   reg [WAY_W-1:0] collect_way_reg;
 
@@ -92,8 +92,8 @@ module af_uc_fill (
   reg group_valid_reg;
   reg group_lost_reg;
   reg [LANES-1:0] group_uop_valid_reg;
-  reg [LANES*U-1:0] group_uop_reg;
-  reg [I-1:0] group_idx_reg;
+  reg [LANES*UOP_W-1:0] group_uop_reg;
+  reg [PTR_W-1:0] group_idx_reg;
   reg [BLOCK_W-1:0] group_block_reg;
   reg group_entry_done_reg;
   reg [WAY_W-1:0] group_way_reg;
@@ -112,7 +112,7 @@ module af_uc_fill (
   // whose fill is dropped.
   reg ovr_seen_reg;
   reg first_ovr_reg;
-  reg [I-1:0] first_ovr_idx_reg;
+  reg [PTR_W-1:0] first_ovr_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n || rs_valid) begin
@@ -164,18 +164,18 @@ module af_uc_fill (
   reg collect_bad_reg;
   reg [OFF_W-1:0] collect_start_reg;
   reg [COUNT_W-1:0] collect_count_reg;
-  reg [ENTRY_UOPS*U-1:0] collect_uops_reg;
-  reg [U-1:0] collect_last_reg;
+  reg [ENTRY_UOPS*UOP_W-1:0] collect_uops_reg;
+  reg [UOP_W-1:0] collect_last_reg;
 
   reg collect_active_next;
   reg collect_bad_next;
-  reg [I-1:0] collect_idx_next;
+  reg [PTR_W-1:0] collect_idx_next;
   reg [BLOCK_W-1:0] collect_block_next;
   reg [WAY_W-1:0] collect_way_next;
   reg [OFF_W-1:0] collect_start_next;
   reg [COUNT_W-1:0] collect_count_next;
-  reg [ENTRY_UOPS*U-1:0] collect_uops_next;
-  reg [U-1:0] collect_last_next;
+  reg [ENTRY_UOPS*UOP_W-1:0] collect_uops_next;
+  reg [UOP_W-1:0] collect_last_next;
 
   // Micro-ops of the group at or below the entry's end, a prefix of the lanes
   reg [LANES-1:0] kept;
@@ -186,10 +186,10 @@ module af_uc_fill (
     kept_count = {COUNT_W{1'b0}};
     kept_exc   = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      kept[i] = group_uop_valid_reg[i] && (group_uop_reg[i*U+102+:OFF_W] <= group_end_reg);
+      kept[i] = group_uop_valid_reg[i] && (group_uop_reg[i*UOP_W+102+:OFF_W] <= group_end_reg);
       if (kept[i]) begin
         kept_count = kept_count + 1'b1;
-        if (group_uop_reg[i*U+106+:2] != `AF_EXC_NONE) begin
+        if (group_uop_reg[i*UOP_W+106+:2] != `AF_EXC_NONE) begin
           kept_exc = 1'b1;
         end
       end
@@ -212,7 +212,7 @@ module af_uc_fill (
   reg fill_complete;
   reg fill_killed;
   reg drop_now;
-  reg [ENTRY_UOPS*U-1:0] append;
+  reg [ENTRY_UOPS*UOP_W-1:0] append;
   reg [COUNT_W:0] total;
 
   always @(*) begin
@@ -256,13 +256,13 @@ module af_uc_fill (
       for (i = 0; i < ENTRY_UOPS; i = i + 1) begin
         for (j = 0; j < LANES; j = j + 1) begin
           if (kept[j] && i[4:0] == {1'b0, collect_count_next} + j[4:0]) begin
-            append[i*U+:U] = group_uop_reg[j*U+:U];
+            append[i*UOP_W+:UOP_W] = group_uop_reg[j*UOP_W+:UOP_W];
           end
         end
       end
       for (j = 0; j < LANES; j = j + 1) begin
         if (kept[j]) begin
-          collect_last_next = group_uop_reg[j*U+:U];
+          collect_last_next = group_uop_reg[j*UOP_W+:UOP_W];
         end
       end
       collect_uops_next = append;
@@ -323,12 +323,12 @@ module af_uc_fill (
   reg [SLOTS-1:0] slot_valid_reg;
   reg [SLOTS*3-1:0] slot_age_reg;
   reg [SLOTS*META_W-1:0] slot_meta_reg;
-  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_reg;
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] slot_uops_reg;
 
   reg [SLOTS-1:0] slot_valid_next;
   reg [SLOTS*3-1:0] slot_age_next;
   reg [SLOTS*META_W-1:0] slot_meta_next;
-  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_next;
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] slot_uops_next;
 
   // New fill: block, start, end, count, spill, priv, way
   wire [META_W-1:0] new_meta = {
@@ -376,8 +376,8 @@ module af_uc_fill (
         slot_age_next[live_count[1:0]*3+:3]                    = slot_age_reg[i*3+:3] == AGE_URGENT ?
             AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
         slot_meta_next[live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] =
-            slot_uops_reg[i*ENTRY_UOPS*U+:ENTRY_UOPS*U];
+        slot_uops_next[live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] =
+            slot_uops_reg[i*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
         live_count = live_count + 3'd1;
       end
     end
@@ -388,10 +388,10 @@ module af_uc_fill (
     end
     if (fill_complete) begin
       if (live_count < SLOTS) begin
-        slot_valid_next[live_count[1:0]]                           = 1'b1;
-        slot_age_next[live_count[1:0]*3+:3]                        = 3'd0;
-        slot_meta_next[live_count[1:0]*META_W+:META_W]             = new_meta;
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] = collect_uops_next;
+        slot_valid_next[live_count[1:0]]                                   = 1'b1;
+        slot_age_next[live_count[1:0]*3+:3]                                = 3'd0;
+        slot_meta_next[live_count[1:0]*META_W+:META_W]                     = new_meta;
+        slot_uops_next[live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = collect_uops_next;
       end else begin
         drop_any = 1'b1;
       end
@@ -421,13 +421,13 @@ module af_uc_fill (
 
   assign {head_block, head_start, head_end, head_count, head_spill, head_priv, head_ic_way} =
       head_meta;
-  assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
+  assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*UOP_W];
   assign fill_drop = drop_any;
 
   // Fill entering the sequence
   wire [BLOCK_W+OFF_W-1:0] issue_key = slot_meta_reg[issue_index*META_W+META_W-BLOCK_W-OFF_W+:
       BLOCK_W+OFF_W];
-  wire [ENTRY_UOPS*U-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*U+:ENTRY_UOPS*U];
+  wire [ENTRY_UOPS*UOP_W-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
 
   assign slot_drop = slot_valid_reg & (slot_inv | {SLOTS{kill_all}});
   assign issue_valid = slot_valid_reg[issue_index];
@@ -460,11 +460,11 @@ module af_uc_fill (
     below = {HW * ENTRY_UOPS{1'b0}};
     for (i = 0; i < HW; i = i + 1) begin
       for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
-        uop_pc_off = issue_uops[j*U+102+:OFF_W];
-        uop_after  = {2'b00, uop_pc_off} + {3'b000, issue_uops[j*U+99+:3]};
+        uop_pc_off = issue_uops[j*UOP_W+102+:OFF_W];
+        uop_after  = {2'b00, uop_pc_off} + {3'b000, issue_uops[j*UOP_W+99+:3]};
         if (j < issue_count && uop_pc_off <= i[OFF_W-1:0]) begin
           below[i*ENTRY_UOPS+j] = 1'b1;
-          if (issue_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
+          if (issue_uops[j*UOP_W+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
             cut[i] = 1'b1;
           end
         end

@@ -6,13 +6,13 @@ module af_uc_lookup #(
     parameter DATA_W = 768
 ) (
     // Lookups in their result cycle
-    input wire                   lk_first_valid,
-    input wire [ 2*`AF_PC_W-1:0] lk_pc,
-    input wire [2*`AF_OFF_W-1:0] lk_end,
+    input wire                      lk_first_valid,
+    input wire [    2*`AF_PC_W-1:0] lk_pc,
+    input wire [   2*`AF_OFF_W-1:0] lk_end,
     input wire [2*`AF_BLOCK_HW-1:0] lk_end_hot,
     input wire [2*`AF_BLOCK_HW-1:0] lk_end_le,
-    input wire [            1:0] lk_priv,
-    input wire                   lk_follow,
+    input wire [               1:0] lk_priv,
+    input wire                      lk_follow,
 
     // Tags, data and valid bits of the set of each lookup
     input wire [2*`AF_UC_WAYS*`AF_UC_TAG_W-1:0] tag_rd_data,
@@ -34,8 +34,8 @@ module af_uc_lookup #(
     output wire [                   2*`AF_PC_W-1:0] lk_key_pc
 );
 
-  localparam P = `AF_PC_W;
-  localparam U = `AF_UOP_W;
+  localparam PC_W = `AF_PC_W;
+  localparam UOP_W = `AF_UOP_W;
   localparam WAYS = `AF_UC_WAYS;
   localparam WAY_W = `AF_UC_WAY_W;
   localparam TAG_W = `AF_UC_TAG_W;
@@ -54,7 +54,7 @@ module af_uc_lookup #(
   localparam TAG_SECOND = 44;
 
   // Data row fields
-  localparam DATA_CUT = WAY_UOPS * U;
+  localparam DATA_CUT = WAY_UOPS * UOP_W;
   localparam DATA_UPTO = DATA_CUT + HW;
 
   integer compare;
@@ -85,7 +85,7 @@ module af_uc_lookup #(
   reg [COMPARES*OFF_W-1:0] cmp_count;
   reg [COMPARES-1:0] cmp_fits;
   reg [WAYS-1:0] way_fits;
-  reg [COMPARES*ENTRY_UOPS*U-1:0] cmp_uops;
+  reg [COMPARES*ENTRY_UOPS*UOP_W-1:0] cmp_uops;
 
   reg [WAYS*TAG_W-1:0] rd_tags;
   reg [WAYS*DATA_W-1:0] rd_data;
@@ -105,11 +105,11 @@ module af_uc_lookup #(
   always @(*) begin
     for (compare = 0; compare < COMPARES; compare = compare + 1) begin
       port      = compare == 0 ? 0 : 1;
-      bank      = lk_pc[port*P+5];
+      bank      = lk_pc[port*PC_W+5];
       req_end   = lk_end[port*OFF_W+:OFF_W];
       req_hot   = lk_end_hot[port*HW+:HW];
       req_le    = lk_end_le[port*HW+:HW];
-      key_start = compare == 2 ? 4'd1 : lk_pc[port*P+1+:OFF_W];
+      key_start = compare == 2 ? 4'd1 : lk_pc[port*PC_W+1+:OFF_W];
       rd_tags   = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
       rd_data   = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
       rd_valid  = lk_row_valid[port*WAYS+:WAYS];
@@ -119,7 +119,7 @@ module af_uc_lookup #(
         tag_row = rd_tags[way*TAG_W+:TAG_W];
         cut_row = rd_data[way*DATA_W+DATA_CUT+:HW];
         second_match[way] = rd_valid[way] &&
-            tag_row[0+:ADDR_W] == lk_pc[port*P+11+:ADDR_W] &&
+            tag_row[0+:ADDR_W] == lk_pc[port*PC_W+11+:ADDR_W] &&
             tag_row[TAG_START+:OFF_W] == key_start;
         entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
             tag_row[TAG_PRIV+:2] == lk_priv &&
@@ -150,8 +150,8 @@ module af_uc_lookup #(
       cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
       cmp_two[compare] = tag_row[TAG_TWO];
       cmp_count[compare*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
-      cmp_uops[compare*ENTRY_UOPS*U+:ENTRY_UOPS*U] = {
-        second_row[0+:WAY_UOPS*U], first_row[0+:WAY_UOPS*U]
+      cmp_uops[compare*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = {
+        second_row[0+:WAY_UOPS*UOP_W], first_row[0+:WAY_UOPS*UOP_W]
       };
     end
   end
@@ -172,10 +172,12 @@ module af_uc_lookup #(
     follow_spill ? cmp_count[2*OFF_W+:OFF_W] : cmp_count[OFF_W+:OFF_W], cmp_count[0+:OFF_W]
   };
   assign hit_uops = {
-    follow_spill ? cmp_uops[2*ENTRY_UOPS*U+:ENTRY_UOPS*U] : cmp_uops[ENTRY_UOPS*U+:ENTRY_UOPS*U],
-    cmp_uops[0+:ENTRY_UOPS*U]
+    follow_spill ? cmp_uops[2*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] : cmp_uops[ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W],
+    cmp_uops[0+:ENTRY_UOPS*UOP_W]
   };
-  assign lk_key_pc = {lk_pc[2*P-1:P+5], follow_spill ? 4'd1 : lk_pc[P+1+:OFF_W], 1'b0, lk_pc[0+:P]};
+  assign lk_key_pc = {
+    lk_pc[2*PC_W-1:PC_W+5], follow_spill ? 4'd1 : lk_pc[PC_W+1+:OFF_W], 1'b0, lk_pc[0+:PC_W]
+  };
 
 
 endmodule

@@ -33,19 +33,19 @@ module af_uc_out (
     output wire [`AF_UC_LANES*`AF_UOP_W-1:0] uc_uq_uop
 );
 
-  localparam U = `AF_UOP_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam P = `AF_PC_W;
+  localparam UOP_W = `AF_UOP_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam PC_W = `AF_PC_W;
   localparam LANES = `AF_UC_LANES;
   localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
   localparam COUNT_W = `AF_OFF_W;
   localparam DEPTH = 5;
-  localparam ENTRY_W = ENTRY_UOPS * U + COUNT_W + I + P;
+  localparam ENTRY_W = ENTRY_UOPS * UOP_W + COUNT_W + PTR_W + PC_W;
 
   // Entry fields from the bottom: pc, index, count, micro-ops
-  localparam IDX_LSB = P;
-  localparam COUNT_LSB = P + I;
-  localparam UOPS_LSB = P + I + COUNT_W;
+  localparam IDX_LSB = PC_W;
+  localparam COUNT_LSB = PC_W + PTR_W;
+  localparam UOPS_LSB = PC_W + PTR_W + COUNT_W;
 
   integer i;
   integer j;
@@ -65,13 +65,13 @@ module af_uc_out (
   // ---------------------------------------------------------------------
 
   wire [ENTRY_W-1:0] hit_entry0 = {
-    hit_uops[0+:ENTRY_UOPS*U], hit_count[0+:COUNT_W], hit_ftq_idx[0+:I], hit_pc[0+:P]
+    hit_uops[0+:ENTRY_UOPS*UOP_W], hit_count[0+:COUNT_W], hit_ftq_idx[0+:PTR_W], hit_pc[0+:PC_W]
   };
   wire [ENTRY_W-1:0] hit_entry1 = {
-    hit_uops[ENTRY_UOPS*U+:ENTRY_UOPS*U],
+    hit_uops[ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W],
     hit_count[COUNT_W+:COUNT_W],
-    hit_ftq_idx[I+:I],
-    hit_pc[P+:P]
+    hit_ftq_idx[PTR_W+:PTR_W],
+    hit_pc[PC_W+:PC_W]
   };
 
   wire [ENTRY_W-1:0] arrive0 = hit_valid[0] ? hit_entry0 : hit_entry1;
@@ -87,22 +87,22 @@ module af_uc_out (
   reg [2:0] skid_count_reg;
 
   reg [1:0] offer_valid_reg;
-  reg [2*I-1:0] offer_idx_reg;
-  reg [2*P-1:0] offer_pc_reg;
+  reg [2*PTR_W-1:0] offer_idx_reg;
+  reg [2*PC_W-1:0] offer_pc_reg;
   reg [LANES-1:0] offer_uop_valid_reg;
   reg [LANES-1:0] offer_ent_reg;
-  reg [LANES*U-1:0] offer_uop_reg;
+  reg [LANES*UOP_W-1:0] offer_uop_reg;
 
   reg [DEPTH*ENTRY_W-1:0] skid_next;
   reg [2:0] skid_head_next;
   reg [2:0] skid_count_next;
 
   reg [1:0] offer_valid_next;
-  reg [2*I-1:0] offer_idx_next;
-  reg [2*P-1:0] offer_pc_next;
+  reg [2*PTR_W-1:0] offer_idx_next;
+  reg [2*PC_W-1:0] offer_pc_next;
   reg [LANES-1:0] offer_uop_valid_next;
   reg [LANES-1:0] offer_ent_next;
-  reg [LANES*U-1:0] offer_uop_next;
+  reg [LANES*UOP_W-1:0] offer_uop_next;
 
   // The first two entries of the skid. Slots are picked by compare so that
   // no index passes the last slot.
@@ -133,10 +133,10 @@ module af_uc_out (
   // an arrival from the arrival's fit, found beside its compare
   wire [COUNT_W:0] skid_uops = {1'b0, skid_first[COUNT_LSB+:COUNT_W]} +
       {1'b0, skid_second[COUNT_LSB+:COUNT_W]};
-  wire [I-1:0] skid_next_idx = skid_first[IDX_LSB+:I] + 1'b1;
-  wire skid_pair = skid_uops <= LANES && skid_second[IDX_LSB+:I] == skid_next_idx;
+  wire [PTR_W-1:0] skid_next_idx = skid_first[IDX_LSB+:PTR_W] + 1'b1;
+  wire skid_pair = skid_uops <= LANES && skid_second[IDX_LSB+:PTR_W] == skid_next_idx;
   wire arrive_pair = (hit_valid[0] ? hit_fits[0] : hit_fits[1]) &&
-      (hit_valid[0] ? hit_ftq_idx[0+:I] : hit_ftq_idx[I+:I]) == skid_next_idx;
+      (hit_valid[0] ? hit_ftq_idx[0+:PTR_W] : hit_ftq_idx[PTR_W+:PTR_W]) == skid_next_idx;
   wire pair = skid_count_reg >= 3'd2 ? skid_pair :
       skid_count_reg == 3'd1 && arrive_count != 2'd0 && arrive_pair;
 
@@ -157,13 +157,13 @@ module af_uc_out (
 
     if (offer_free) begin
       offer_valid_next     = load_count == 2'd2 ? 2'b11 : load_count == 2'd1 ? 2'b01 : 2'b00;
-      offer_idx_next       = {follow[IDX_LSB+:I], lead[IDX_LSB+:I]};
-      offer_pc_next        = {follow[0+:P], lead[0+:P]};
+      offer_idx_next       = {follow[IDX_LSB+:PTR_W], lead[IDX_LSB+:PTR_W]};
+      offer_pc_next        = {follow[0+:PC_W], lead[0+:PC_W]};
       offer_uop_valid_next = {LANES{1'b0}};
       offer_ent_next       = {LANES{1'b0}};
-      offer_uop_next       = {LANES * U{1'b0}};
+      offer_uop_next       = {LANES * UOP_W{1'b0}};
       for (i = 0; i < ENTRY_UOPS; i = i + 1) begin
-        offer_uop_next[i*U+:U] = lead[UOPS_LSB+i*U+:U];
+        offer_uop_next[i*UOP_W+:UOP_W] = lead[UOPS_LSB+i*UOP_W+:UOP_W];
         if (load_count != 2'd0 && i < lead_count) begin
           offer_uop_valid_next[i] = 1'b1;
         end
@@ -171,9 +171,9 @@ module af_uc_out (
       for (i = 0; i < LANES; i = i + 1) begin
         for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
           if (pair && i[COUNT_W:0] == {1'b0, lead_count} + j[COUNT_W:0] && j < follow_count) begin
-            offer_uop_next[i*U+:U]  = follow[UOPS_LSB+j*U+:U];
-            offer_uop_valid_next[i] = 1'b1;
-            offer_ent_next[i]       = 1'b1;
+            offer_uop_next[i*UOP_W+:UOP_W] = follow[UOPS_LSB+j*UOP_W+:UOP_W];
+            offer_uop_valid_next[i]        = 1'b1;
+            offer_ent_next[i]              = 1'b1;
           end
         end
       end

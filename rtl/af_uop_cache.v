@@ -65,9 +65,9 @@ module af_uop_cache #(
     output wire [7:0] uc_status_epoch
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam U = `AF_UOP_W;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam UOP_W = `AF_UOP_W;
   localparam WAYS = `AF_UC_WAYS;
   localparam WAY_W = `AF_UC_WAY_W;
   localparam SETS = `AF_UC_SETS;
@@ -90,7 +90,7 @@ module af_uop_cache #(
   // Data row fields: six micro-ops, then for a first way the cut and
   // count tables indexed by the requested end
   localparam DATA_W = 768;
-  localparam DATA_CUT = WAY_UOPS * U;
+  localparam DATA_CUT = WAY_UOPS * UOP_W;
   localparam DATA_UPTO = DATA_CUT + HW;
   localparam DATA_USED = DATA_UPTO + HW * OFF_W;
 
@@ -138,7 +138,7 @@ module af_uop_cache #(
   wire [1:0] head_priv;
   wire [IC_WAY_W-1:0] head_ic_way;
   wire [OFF_W-1:0] head_count;
-  wire [ENTRY_UOPS*U-1:0] head_uops;
+  wire [ENTRY_UOPS*UOP_W-1:0] head_uops;
   wire [1:0] issue_index;
   wire issue_valid;
   wire issue_drop;
@@ -168,7 +168,7 @@ module af_uop_cache #(
       .dec_uq_uop_valid (dec_uq_uop_valid),
       .dec_uq_uop       (dec_uq_uop),
       .dec_uq_ftq_idx   (dec_uq_ftq_idx),
-      .dec_uq_block     (dec_uq_pc[P-1:5]),
+      .dec_uq_block     (dec_uq_pc[PC_W-1:5]),
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
@@ -216,8 +216,8 @@ module af_uop_cache #(
   reg write_reg;
   reg w_bank_reg;
 
-  wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
-  wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
+  wire [1:0] lk_bank = {fetch_uc_pc[PC_W+5], fetch_uc_pc[5]};
+  wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[PC_W+6+:SET_W], fetch_uc_pc[6+:SET_W]};
 
   // A fill that has waited four cycles holds its bank against lookups, and
   // so does a fill in its write cycle, which a lookup would otherwise send
@@ -343,16 +343,16 @@ module af_uop_cache #(
   end
 
   // Lookup stage registers; the late end offset of a first lookup is used only from here
-  reg [2*P-1:0] lk_pc_reg;
+  reg [2*PC_W-1:0] lk_pc_reg;
   reg [2*OFF_W-1:0] lk_end_reg;
-  reg [2*I-1:0] lk_idx_reg;
+  reg [2*PTR_W-1:0] lk_idx_reg;
   reg [1:0] lk_priv_reg;
   reg lk_follow_reg;
 
   // Lookup 1 starts at 0 in the block after lookup 0's
-  wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[P-1:5] + 1'b1;
-  wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[P+1+:OFF_W] == {OFF_W{1'b0}} &&
-      fetch_uc_pc[2*P-1:P+5] == lk_next_block;
+  wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[PC_W-1:5] + 1'b1;
+  wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[PC_W+1+:OFF_W] == {OFF_W{1'b0}} &&
+      fetch_uc_pc[2*PC_W-1:PC_W+5] == lk_next_block;
 
   // Decode each end offset for the hit compare. The hit takes its own copy,
   // so the count and fit selects do not load the registers the hit path
@@ -436,12 +436,12 @@ module af_uop_cache #(
   wire [1:0] hit_two;
   wire [1:0] hit_fits;
   wire [2*OFF_W-1:0] hit_count;
-  wire [2*ENTRY_UOPS*U-1:0] hit_uops;
-  wire [2*P-1:0] lk_key_pc;
+  wire [2*ENTRY_UOPS*UOP_W-1:0] hit_uops;
+  wire [2*PC_W-1:0] lk_key_pc;
 
   // Valid bits of each lookup's set as they were before this cycle
   wire [2*WAYS-1:0] lk_row_valid = {
-    valid_reg[{lk_pc_reg[P+5], lk_pc_reg[P+6+:SET_W]}*WAYS+:WAYS],
+    valid_reg[{lk_pc_reg[PC_W+5], lk_pc_reg[PC_W+6+:SET_W]}*WAYS+:WAYS],
     valid_reg[{lk_pc_reg[5], lk_pc_reg[6+:SET_W]}*WAYS+:WAYS]
   };
 
@@ -521,8 +521,8 @@ module af_uop_cache #(
   end
 
   always @(posedge clk) begin
-    rep_bank_reg   <= {lk_pc_reg[P+5], lk_pc_reg[5]};
-    rep_set_reg    <= {lk_pc_reg[P+6+:SET_W], lk_pc_reg[6+:SET_W]};
+    rep_bank_reg   <= {lk_pc_reg[PC_W+5], lk_pc_reg[5]};
+    rep_set_reg    <= {lk_pc_reg[PC_W+6+:SET_W], lk_pc_reg[6+:SET_W]};
     rep_first_reg  <= hit_first;
     rep_second_reg <= hit_second;
     rep_two_reg    <= hit_two;
@@ -682,10 +682,10 @@ module af_uop_cache #(
     w_two_reg, head_count, head_priv, head_spill, head_end, head_start, head_addr
   };
   wire [DATA_W-1:0] fill_first_row = {
-    {DATA_W - DATA_USED{1'b0}}, w_upto_reg, w_cut_reg, head_uops[0+:WAY_UOPS*U]
+    {DATA_W - DATA_USED{1'b0}}, w_upto_reg, w_cut_reg, head_uops[0+:WAY_UOPS*UOP_W]
   };
   wire [DATA_W-1:0] fill_second_row = {
-    {DATA_W - WAY_UOPS * U{1'b0}}, head_uops[WAY_UOPS*U+:WAY_UOPS*U]
+    {DATA_W - WAY_UOPS * UOP_W{1'b0}}, head_uops[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W]
   };
 
   genvar way_index;
@@ -813,13 +813,13 @@ module af_uop_cache #(
   // ---------------------------------------------------------------------
 
   wire [1:0] uc_lk_valid = lk_valid_reg;
-  wire [2*P-1:0] uc_lk_pc = lk_key_pc;
+  wire [2*PC_W-1:0] uc_lk_pc = lk_key_pc;
   wire [2*OFF_W-1:0] uc_lk_end_off = lk_end_reg;
   wire [1:0] uc_lk_priv = lk_priv_reg;
   wire [1:0] uc_lk_hit = lk_hit;
   wire [2*WAY_W-1:0] uc_lk_way = hit_first;
   wire uc_fill_valid = fill_write;
-  wire [P-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
+  wire [PC_W-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
   wire [OFF_W-1:0] uc_fill_end_off = head_end;
   wire [OFF_W-1:0] uc_fill_count = head_count;
   wire [1:0] uc_fill_priv = head_priv;
