@@ -1090,15 +1090,19 @@ to exactly one path, in FTQ order.
 * After a restart, fetch issues the first access to the instruction cache in
   cycle 1 as before and, in the same cycle, looks the target up with the end
   offset that P1 writes for entry 0. No later entry is sent to either path
-  before entry 0's result in cycle 2. On a hit in cycle 2, fetch asserts
-  ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
-  accesses (those with ``fetch_ic_first``, its tail included), and the entry
-  goes to the micro-op cache path. On a miss the instruction cache access
-  goes on. A kill in the cycle of a new restart has no effect of its own:
-  the restart drops the old first entry's accesses anyway, and it opens the
-  refill priority window of the new restart, which wins over the kill's end
-  of the window. Fetch does not gate the kill with ``rs_valid``, to keep the
-  late restart input off the cache's drop logic.
+  before entry 0's result in cycle 2. On a hit in cycle 2, the entry goes to
+  the micro-op cache path, and fetch asserts ``fetch_ic_kill`` in cycle 3,
+  which makes the instruction cache drop the first entry's accesses (those
+  with ``fetch_ic_first``, its tail included). The kill is registered so
+  that the hit compare stays off the ITLB request and the cache's RAM
+  reads. An access of the first entry that is presented in cycle 2 or 3 is
+  therefore accepted or dropped by the kill, and none reaches predecode,
+  because the first block leaves the tag compare in cycle 3 at the
+  earliest. On a miss the instruction cache access goes on. A restart in
+  cycle 2 cancels the kill. A kill in the cycle of a new restart has no
+  effect of its own: the restart drops the old first entry's accesses
+  anyway, and it opens the refill priority window of the new restart, which
+  wins over the kill's end of the window.
 * Fetch registers the end offset that P1 writes for entry 0 by the end of
   cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
   instead of 15 as the end of the first entry's access. The first entry's
@@ -1676,7 +1680,8 @@ uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previo
 uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
 fetch_ic_kill       1       fetch  Drop the first entry's demand accesses in the
                                    instruction cache, the one presented in this
-                                   cycle included.
+                                   cycle included (registered, the cycle after a
+                                   first hit).
 =================== ======= ====== =================================================
 
 ``uc_fetch_ready`` is low while the output toward the queue cannot take two
@@ -1803,7 +1808,7 @@ output and skid registers, and such an access presented in that cycle. A
 waiting demand MSHR request of such an access is withdrawn. Every other
 access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
 effect and opens no demand-priority window, but it ends the window of the
-current restart. Fetch asserts the kill in cycle 2 of a restart, and never
+current restart. Fetch asserts the kill in cycle 3 of a restart, and never
 in cycle 1, where it would drop the new first access before its lookup
 (asserted).
 

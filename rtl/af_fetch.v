@@ -263,7 +263,21 @@ module af_fetch #(
   // Resolve the result cycle. A miss goes to the decode path, except the
   // first entry of a restart, whose access was issued with its lookup.
   wire [1:0] res_miss = res_valid_reg & ~uc_fetch_hit & {1'b1, !res_first_reg};
-  assign fetch_ic_kill = rst_n && res_valid_reg[0] && res_first_reg && uc_fetch_hit[0];
+
+  // Send the kill of a first hit one cycle after the result. The first access
+  // reaches stage 3 of the instruction cache no earlier than that cycle, so
+  // the kill still drops all of it, and the hit compare stays off the ITLB
+  // request and the RAM reads.
+  reg ic_kill_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ic_kill_reg <= 1'b0;
+    end else begin
+      ic_kill_reg <= res_valid_reg[0] && res_first_reg && uc_fetch_hit[0] && !rs_valid;
+    end
+  end
+
+  assign fetch_ic_kill = ic_kill_reg;
   assign fetch_first_end_off = first_end_reg;
 
   // Decode-path ring. Pushes in FTQ order: the result cycle's misses, then a
@@ -376,7 +390,7 @@ module af_fetch #(
         priv_next = rs_priv;
       end
       restart_next = 1'b1;
-      target_next = rs_target;
+      target_next  = rs_target;
     end else if (direct) begin
       restart_next = 1'b0;
     end

@@ -305,7 +305,7 @@ module af_fetch_chk #(
       look_idx0 == fetch_ic_ftq_idx && fetch_uc_pc[PC_W-1:0] == fetch_ic_pc)
   else $error("af_fetch_chk: first lookup not alone, not taken or not the first access");
 
-  // Kill only on a hit of the first lookup of a restart
+  // Kill only in the cycle after a hit of the first lookup of a restart
   logic first_result;
   always_ff @(posedge clk) begin
     if (!rst_n) first_result <= 1'b0;
@@ -314,7 +314,7 @@ module af_fetch_chk #(
 
   a_kill_first_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> fetch_ic_kill == (first_result && uc_fetch_hit[0]))
+      rst_n && $past(rst_n) |-> fetch_ic_kill == $past(first_result && uc_fetch_hit[0] && !rs_valid))
   else $error("af_fetch_chk: kill without a hit of the first lookup, or a first hit without kill");
 
   // One path per entry: each entry is looked up at most once, and an entry

@@ -355,6 +355,7 @@ module tb;
   logic [1:0] res_taken;
   logic [1:0] res_hit;
   logic res_first;
+  logic kill_due;
   logic [PTR_W-1:0] res_idx[2];
   // Path records by pointer, so that a slot reused after a hit keeps them
   logic q_looked[2*DEPTH];
@@ -412,6 +413,7 @@ module tb;
     if (!rst_n) begin
       res_taken <= 2'b00;
       res_first <= 1'b0;
+      kill_due <= 1'b0;
       uc_fetch_hit <= 2'b00;
       uc_fetch_spill <= 2'b00;
       for (int i = 0; i < 2 * DEPTH; i++) begin
@@ -420,8 +422,10 @@ module tb;
       end
     end else begin
       // Record the results of the cycle that ends
-      if (fetch_ic_kill !== (res_taken[0] && res_first && res_hit[0]))
-        fail("kill differs from a hit of the first lookup of a restart");
+      // The kill follows a first hit by one cycle, unless a restart came between
+      if (fetch_ic_kill !== kill_due)
+        fail("kill differs from a hit of the first lookup of a restart one cycle before");
+      kill_due <= res_taken[0] && res_first && res_hit[0] && !rs_valid;
       if (fetch_ic_kill) kills <= kills + 1;
       for (int e = 0; e < 2; e++) begin
         if (res_taken[e]) begin
@@ -831,7 +835,10 @@ module tb;
         if (exp_first_due && !ftq_restart_ok && fetch_ic_valid)
           fail("access before the FTQ has room for the restart");
 
-        if (fetch_ic_valid && ic_fetch_ready) begin
+        // An access of the first entry in the cycle of its hit or of the kill
+        // that follows is dropped by the kill, so it is not counted
+        if (fetch_ic_valid && ic_fetch_ready &&
+            !(fetch_ic_first && (fetch_ic_kill || (res_taken[0] && res_first && res_hit[0])))) begin
           if ($test$plusargs("trace")) $display("%0d access %0d pc %h end %0d tail %0d first %0d", cycle, fetch_ic_ftq_idx, fetch_ic_pc, fetch_ic_end_off, fetch_ic_tail, fetch_ic_first);
           accesses <= accesses + 1;
           if (fetch_ic_tail) begin

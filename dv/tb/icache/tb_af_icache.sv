@@ -633,10 +633,12 @@ module tb_af_icache;
     end
   endtask
 
-  // Kill the demand accesses in cycle 2 of the restart just presented, with
-  // the tail of the first access presented in that cycle when there is one
-  task automatic kill_after_restart();
+  // Kill the demand accesses in cycle 2 of the restart just presented, or in
+  // cycle 3 when late, with the tail of the first access presented in cycle 2
+  // when there is one
+  task automatic kill_after_restart(input bit late = 0);
     step();
+    if (late) step();
     fetch_ic_kill = 1;
     step();
     fetch_ic_kill = 0;
@@ -1156,17 +1158,20 @@ module tb_af_icache;
     set_knobs(100, 100, 100, 4, 12, 100, 100, 0);
     do_reset(4, 0, 0);
 
-    // First entry alone, with its tail presented in the kill cycle, resident or
-    // missing, and the next access right after the kill or 80 cycles later
-    for (int variant = 0; variant < 8 && !wd_fired; variant++) begin
+    // First entry alone, with its tail presented in cycle 2, resident or
+    // missing, the kill in cycle 2 or 3, and the next access right after the
+    // kill or 80 cycles later
+    for (int variant = 0; variant < 16 && !wd_fired; variant++) begin
       bit with_tail;
       bit resident;
       bit late_next;
+      bit late_kill;
       with_tail = variant[0];
       resident = variant[1];
       late_next = variant[2];
-      pc = make_pc(PAGE_DIRECTED + 17, 2 * variant, 1, 9);
-      line = pa_line_of(PAGE_DIRECTED + 17, 2 * variant);
+      late_kill = variant[3];
+      pc = make_pc(PAGE_DIRECTED + 17, variant < 8 ? 2 * variant : 32 + variant, 1, 9);
+      line = pa_line_of(PAGE_DIRECTED + 17, variant < 8 ? 2 * variant : 32 + variant);
       if (resident) begin
         push_demand(pc, 0, 0);
         wait_delivered();
@@ -1174,12 +1179,12 @@ module tb_af_icache;
       wait_cycles(4);
       u_l2.clear_stats();
 
-      // Restart, first access in cycle 1, kill in cycle 2
+      // Restart, first access in cycle 1, kill in cycle 2 or 3
       restart(0, 0, 0);
       if (with_tail) push_straddle(pc, 1);
       else src_q.push_back(new_access(pc, 15, 1));
       present(src_q.pop_front());
-      kill_after_restart();
+      kill_after_restart(late_kill);
       expect_true(exp_q.size() == 0, "kill left an access of the first entry expected");
 
       // Nothing of the killed accesses may be delivered while nothing is expected
@@ -1235,7 +1240,7 @@ module tb_af_icache;
       wait_delivered();
       wait_cycles(6);
     end
-    expect_true(kills == 12, $sformatf("%0d kills presented, expected 12", kills));
+    expect_true(kills == 20, $sformatf("%0d kills presented, expected 20", kills));
     drain();
   endtask
 
@@ -1510,7 +1515,7 @@ module tb_af_icache;
         restart(kind, 1, make_pc(
                 urange(0, POOL_PAGES - 1), sets[urange(0, set_count-1)], urange(0, 1), urange(0, 15)
                 ));
-        if (chance(25)) kill_after_restart();
+        if (chance(25)) kill_after_restart(chance(50));
       end
       if (chance(2)) begin
         int stall;
