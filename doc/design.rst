@@ -1705,6 +1705,8 @@ uc_uq_uop_ent       16      uc     The lane's micro-op belongs to entry 1.
 uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 =================== ======= ====== =================================================
 
+A lane whose valid bit is clear carries no defined micro-op.
+
 The micro-op cache offers a pair only when both entries' micro-ops fit in
 sixteen lanes and the second entry's index is the first's plus one (a miss
 between them goes to the decode path, so the queue must take it in between);

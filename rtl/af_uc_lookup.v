@@ -22,7 +22,8 @@ module af_uc_lookup #(
     // Lanes that the output's first waiting entry leaves
     input wire [`AF_OFF_W:0] pair_room,
 
-    // Results, lookup 1 after the spill rule
+    // Results, lookup 1 after the spill rule. The micro-ops of port 0 are
+    // those of the first hit, which the output takes first.
     output wire [                              1:0] hit,
     output wire [                              1:0] spill,
     output wire [               2*`AF_UC_WAY_W-1:0] hit_first,
@@ -59,125 +60,158 @@ module af_uc_lookup #(
 
   integer compare;
   integer port;
+  integer bank;
   integer way;
+  integer slot;
 
-  function [WAY_W-1:0] encode;
-    input [WAYS-1:0] onehot;
-    integer i;
-    begin
-      encode = {WAY_W{1'b0}};
-      for (i = 0; i < WAYS; i = i + 1) begin
-        if (onehot[i]) begin
-          encode = encode | i[WAY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  // Compares: lookup 0, lookup 1, and lookup 1 with key start 1
+  // Compares: lookup 0, lookup 1, and lookup 1 with key start 1. Each one
+  // compares the ways of both banks and keeps only its own bank, so the bank
+  // bit never selects the wide rows ahead of the compare.
   localparam COMPARES = 3;
+  localparam SLOTS = 2 * WAYS;
 
+  reg [COMPARES*SLOTS-1:0] entry_match;
+  reg [COMPARES*SLOTS-1:0] second_match;
+  reg [COMPARES*SLOTS*OFF_W-1:0] slot_count;
+  reg [COMPARES*SLOTS-1:0] slot_fits;
   reg [COMPARES-1:0] cmp_hit;
   reg [COMPARES-1:0] cmp_spill;
-  reg [COMPARES*WAY_W-1:0] cmp_first;
-  reg [COMPARES*WAY_W-1:0] cmp_second;
-  reg [COMPARES-1:0] cmp_two;
-  reg [COMPARES*OFF_W-1:0] cmp_count;
-  reg [COMPARES-1:0] cmp_fits;
-  reg [WAYS-1:0] way_fits;
-  reg [COMPARES*ENTRY_UOPS*UOP_W-1:0] cmp_uops;
 
-  reg [WAYS*TAG_W-1:0] rd_tags;
-  reg [WAYS*DATA_W-1:0] rd_data;
-  reg [WAYS-1:0] rd_valid;
-  reg [WAYS-1:0] entry_match;
-  reg [WAYS-1:0] second_match;
   reg [TAG_W-1:0] tag_row;
-  reg [DATA_W-1:0] first_row;
-  reg [DATA_W-1:0] second_row;
+  reg [DATA_W-1:0] data_row;
   reg [OFF_W-1:0] req_end;
   reg [HW-1:0] req_hot;
   reg [HW-1:0] req_le;
   reg [OFF_W-1:0] key_start;
   reg [HW-1:0] cut_row;
-  reg bank;
+  reg key_match;
 
   always @(*) begin
     for (compare = 0; compare < COMPARES; compare = compare + 1) begin
-      port      = compare == 0 ? 0 : 1;
-      bank      = lk_pc[port*PC_W+5];
-      req_end   = lk_end[port*OFF_W+:OFF_W];
-      req_hot   = lk_end_hot[port*HW+:HW];
-      req_le    = lk_end_le[port*HW+:HW];
+      port = compare == 0 ? 0 : 1;
+      req_end = lk_end[port*OFF_W+:OFF_W];
+      req_hot = lk_end_hot[port*HW+:HW];
+      req_le = lk_end_le[port*HW+:HW];
       key_start = compare == 2 ? 4'd1 : lk_pc[port*PC_W+1+:OFF_W];
-      rd_tags   = tag_rd_data[bank*WAYS*TAG_W+:WAYS*TAG_W];
-      rd_data   = data_rd_data[bank*WAYS*DATA_W+:WAYS*DATA_W];
-      rd_valid  = lk_row_valid[port*WAYS+:WAYS];
+      cmp_hit[compare] = 1'b0;
+      cmp_spill[compare] = 1'b0;
 
       // Match the key; the first way also checks priv, end and the cut
-      for (way = 0; way < WAYS; way = way + 1) begin
-        tag_row = rd_tags[way*TAG_W+:TAG_W];
-        cut_row = rd_data[way*DATA_W+DATA_CUT+:HW];
-        second_match[way] = rd_valid[way] &&
-            tag_row[0+:ADDR_W] == lk_pc[port*PC_W+11+:ADDR_W] &&
-            tag_row[TAG_START+:OFF_W] == key_start;
-        entry_match[way] = second_match[way] && !tag_row[TAG_SECOND] &&
-            tag_row[TAG_PRIV+:2] == lk_priv &&
-            req_le[tag_row[TAG_END+:OFF_W]] &&
-            (cut_row & req_hot) == {HW{1'b0}};
-        second_match[way] = second_match[way] && tag_row[TAG_SECOND];
-        way_fits[way] = {1'b0, rd_data[way*DATA_W+DATA_UPTO+req_end*OFF_W+:OFF_W]} <= pair_room;
-      end
-
-      // Select both ways of the hit entry
-      first_row  = {DATA_W{1'b0}};
-      second_row = {DATA_W{1'b0}};
-      tag_row    = {TAG_W{1'b0}};
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (entry_match[way]) begin
-          first_row = first_row | rd_data[way*DATA_W+:DATA_W];
-          tag_row   = tag_row | rd_tags[way*TAG_W+:TAG_W];
-        end
-        if (second_match[way]) begin
-          second_row = second_row | rd_data[way*DATA_W+:DATA_W];
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        for (way = 0; way < WAYS; way = way + 1) begin
+          slot = bank * WAYS + way;
+          tag_row = tag_rd_data[slot*TAG_W+:TAG_W];
+          data_row = data_rd_data[slot*DATA_W+:DATA_W];
+          cut_row = data_row[DATA_CUT+:HW];
+          key_match = lk_pc[port*PC_W+5] == bank[0] && lk_row_valid[port*WAYS+way] &&
+              tag_row[0+:ADDR_W] == lk_pc[port*PC_W+11+:ADDR_W] &&
+              tag_row[TAG_START+:OFF_W] == key_start;
+          entry_match[compare*SLOTS+slot] = key_match && !tag_row[TAG_SECOND] &&
+              tag_row[TAG_PRIV+:2] == lk_priv && req_le[tag_row[TAG_END+:OFF_W]] &&
+              (cut_row & req_hot) == {HW{1'b0}};
+          second_match[compare*SLOTS+slot] = key_match && tag_row[TAG_SECOND];
+          slot_count[(compare*SLOTS+slot)*OFF_W+:OFF_W] = data_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
+          slot_fits[compare*SLOTS+slot] =
+              {1'b0, data_row[DATA_UPTO+req_end*OFF_W+:OFF_W]} <= pair_room;
+          if (entry_match[compare*SLOTS+slot] && tag_row[TAG_SPILL] && req_hot[HW-1]) begin
+            cmp_spill[compare] = 1'b1;
+          end
         end
       end
-
-      cmp_hit[compare] = entry_match != {WAYS{1'b0}};
-      cmp_fits[compare] = (entry_match & way_fits) != {WAYS{1'b0}};
-      cmp_spill[compare] = tag_row[TAG_SPILL] && req_hot[HW-1];
-      cmp_first[compare*WAY_W+:WAY_W] = encode(entry_match);
-      cmp_second[compare*WAY_W+:WAY_W] = encode(second_match);
-      cmp_two[compare] = tag_row[TAG_TWO];
-      cmp_count[compare*OFF_W+:OFF_W] = first_row[DATA_UPTO+req_end*OFF_W+:OFF_W];
-      cmp_uops[compare*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = {
-        second_row[0+:WAY_UOPS*UOP_W], first_row[0+:WAY_UOPS*UOP_W]
-      };
+      cmp_hit[compare] = entry_match[compare*SLOTS+:SLOTS] != {SLOTS{1'b0}};
     end
   end
 
-  // Lookup 1 continues a spilling lookup 0 at key start 1
+  // Lookup 1 continues a spilling lookup 0 at key start 1. The choice is
+  // made on the narrow match vectors, ahead of the row select.
   wire follow_spill = lk_follow && lk_first_valid && cmp_hit[0] && cmp_spill[0];
-  assign hit = {follow_spill ? cmp_hit[2] : cmp_hit[1], cmp_hit[0]};
+  wire [SLOTS-1:0] first_one = follow_spill ? entry_match[2*SLOTS+:SLOTS] :
+      entry_match[SLOTS+:SLOTS];
+  wire [SLOTS-1:0] second_one = follow_spill ? second_match[2*SLOTS+:SLOTS] :
+      second_match[SLOTS+:SLOTS];
+  wire [SLOTS*OFF_W-1:0] count_one = follow_spill ? slot_count[2*SLOTS*OFF_W+:SLOTS*OFF_W] :
+      slot_count[SLOTS*OFF_W+:SLOTS*OFF_W];
+  wire [SLOTS-1:0] fits_one = follow_spill ? slot_fits[2*SLOTS+:SLOTS] : slot_fits[SLOTS+:SLOTS];
+  wire hit_zero = cmp_hit[0];
+  wire hit_one = follow_spill ? cmp_hit[2] : cmp_hit[1];
+
+  // The output's first arrival is lookup 0 when it hits, else lookup 1. Its
+  // micro-ops are selected here by that choice, on the match vectors.
+  wire lead_zero = lk_first_valid && hit_zero;
+  wire [SLOTS-1:0] first_lead = lead_zero ? entry_match[0+:SLOTS] : first_one;
+  wire [SLOTS-1:0] second_lead = lead_zero ? second_match[0+:SLOTS] : second_one;
+
+  // Select rows by one-hot match over both banks
+  reg [TAG_W-1:0] tag_zero;
+  reg [TAG_W-1:0] tag_one;
+  reg [ENTRY_UOPS*UOP_W-1:0] uops_lead;
+  reg [ENTRY_UOPS*UOP_W-1:0] uops_one;
+  reg [OFF_W-1:0] count_zero_sel;
+  reg [OFF_W-1:0] count_one_sel;
+  reg fits_zero_sel;
+  reg fits_one_sel;
+  reg [WAY_W-1:0] first_way_zero;
+  reg [WAY_W-1:0] first_way_one;
+  reg [WAY_W-1:0] second_way_zero;
+  reg [WAY_W-1:0] second_way_one;
+
+  always @(*) begin
+    tag_zero = {TAG_W{1'b0}};
+    tag_one = {TAG_W{1'b0}};
+    uops_lead = {ENTRY_UOPS * UOP_W{1'b0}};
+    uops_one = {ENTRY_UOPS * UOP_W{1'b0}};
+    count_zero_sel = {OFF_W{1'b0}};
+    count_one_sel = {OFF_W{1'b0}};
+    fits_zero_sel = 1'b0;
+    fits_one_sel = 1'b0;
+    first_way_zero = {WAY_W{1'b0}};
+    first_way_one = {WAY_W{1'b0}};
+    second_way_zero = {WAY_W{1'b0}};
+    second_way_one = {WAY_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (entry_match[slot]) begin
+        tag_zero = tag_zero | tag_rd_data[slot*TAG_W+:TAG_W];
+        count_zero_sel = count_zero_sel | slot_count[slot*OFF_W+:OFF_W];
+        fits_zero_sel = fits_zero_sel | slot_fits[slot];
+        first_way_zero = first_way_zero | slot[WAY_W-1:0];
+      end
+      if (second_match[slot]) begin
+        second_way_zero = second_way_zero | slot[WAY_W-1:0];
+      end
+      if (first_one[slot]) begin
+        tag_one = tag_one | tag_rd_data[slot*TAG_W+:TAG_W];
+        count_one_sel = count_one_sel | count_one[slot*OFF_W+:OFF_W];
+        fits_one_sel = fits_one_sel | fits_one[slot];
+        first_way_one = first_way_one | slot[WAY_W-1:0];
+        uops_one[0+:WAY_UOPS*UOP_W] = uops_one[0+:WAY_UOPS*UOP_W] |
+            data_rd_data[slot*DATA_W+:WAY_UOPS*UOP_W];
+      end
+      if (second_one[slot]) begin
+        second_way_one = second_way_one | slot[WAY_W-1:0];
+        uops_one[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W] = uops_one[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W] |
+            data_rd_data[slot*DATA_W+:WAY_UOPS*UOP_W];
+      end
+      if (first_lead[slot]) begin
+        uops_lead[0+:WAY_UOPS*UOP_W] = uops_lead[0+:WAY_UOPS*UOP_W] |
+            data_rd_data[slot*DATA_W+:WAY_UOPS*UOP_W];
+      end
+      if (second_lead[slot]) begin
+        uops_lead[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W] = uops_lead[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W] |
+            data_rd_data[slot*DATA_W+:WAY_UOPS*UOP_W];
+      end
+    end
+  end
+
+  assign hit = {hit_one, hit_zero};
   assign spill = {follow_spill ? cmp_spill[2] : cmp_spill[1], cmp_spill[0]};
-  assign hit_two = {follow_spill ? cmp_two[2] : cmp_two[1], cmp_two[0]};
-  assign hit_fits = {follow_spill ? cmp_fits[2] : cmp_fits[1], cmp_fits[0]};
-  assign hit_first = {
-    follow_spill ? cmp_first[2*WAY_W+:WAY_W] : cmp_first[WAY_W+:WAY_W], cmp_first[0+:WAY_W]
-  };
-  assign hit_second = {
-    follow_spill ? cmp_second[2*WAY_W+:WAY_W] : cmp_second[WAY_W+:WAY_W], cmp_second[0+:WAY_W]
-  };
-  assign hit_count = {
-    follow_spill ? cmp_count[2*OFF_W+:OFF_W] : cmp_count[OFF_W+:OFF_W], cmp_count[0+:OFF_W]
-  };
-  assign hit_uops = {
-    follow_spill ? cmp_uops[2*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] : cmp_uops[ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W],
-    cmp_uops[0+:ENTRY_UOPS*UOP_W]
-  };
+  assign hit_two = {tag_one[TAG_TWO], tag_zero[TAG_TWO]};
+  assign hit_fits = {fits_one_sel, fits_zero_sel};
+  assign hit_first = {first_way_one, first_way_zero};
+  assign hit_second = {second_way_one, second_way_zero};
+  assign hit_count = {count_one_sel, count_zero_sel};
+  assign hit_uops = {uops_one, uops_lead};
   assign lk_key_pc = {
     lk_pc[2*PC_W-1:PC_W+5], follow_spill ? 4'd1 : lk_pc[PC_W+1+:OFF_W], 1'b0, lk_pc[0+:PC_W]
   };
-
 
 endmodule

@@ -64,9 +64,8 @@ module af_uc_out (
   // Arrivals, in lookup order
   // ---------------------------------------------------------------------
 
-  wire [ENTRY_W-1:0] hit_entry0 = {
-    hit_uops[0+:ENTRY_UOPS*UOP_W], hit_count[0+:COUNT_W], hit_ftq_idx[0+:PTR_W], hit_pc[0+:PC_W]
-  };
+  // Fields below the micro-ops, per lookup
+  wire [UOPS_LSB-1:0] hit_fields0 = {hit_count[0+:COUNT_W], hit_ftq_idx[0+:PTR_W], hit_pc[0+:PC_W]};
   wire [ENTRY_W-1:0] hit_entry1 = {
     hit_uops[ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W],
     hit_count[COUNT_W+:COUNT_W],
@@ -74,7 +73,10 @@ module af_uc_out (
     hit_pc[PC_W+:PC_W]
   };
 
-  wire [ENTRY_W-1:0] arrive0 = hit_valid[0] ? hit_entry0 : hit_entry1;
+  // The lookup has already put the micro-ops of the first hit in port 0
+  wire [ENTRY_W-1:0] arrive0 = {
+    hit_uops[0+:ENTRY_UOPS*UOP_W], hit_valid[0] ? hit_fields0 : hit_entry1[0+:UOPS_LSB]
+  };
   wire [ENTRY_W-1:0] arrive1 = hit_entry1;
   wire [1:0] arrive_count = {1'b0, hit_valid[0]} + {1'b0, hit_valid[1]};
 
@@ -143,8 +145,12 @@ module af_uc_out (
   assign pair_room = LANES[COUNT_W:0] - {1'b0, skid_first[COUNT_LSB+:COUNT_W]};
   wire [1:0] load_count = !offer_free || avail == 3'd0 ? 2'd0 : pair ? 2'd2 : 2'd1;
 
-  // Pack the loaded entries into the lanes
+  // Pack the loaded entries into the lanes. The follower's micro-ops are
+  // placed behind a skid entry's count whether or not the pair is taken, and
+  // the pair sets only the valid bits, so no late term selects the data.
   wire [COUNT_W-1:0] lead_count = lead[COUNT_LSB+:COUNT_W];
+  wire [COUNT_W-1:0] shift = skid_count_reg != 3'd0 ? skid_first[COUNT_LSB+:COUNT_W] :
+      ENTRY_UOPS[COUNT_W-1:0];
   wire [COUNT_W-1:0] follow_count = follow[COUNT_LSB+:COUNT_W];
 
   always @(*) begin
@@ -170,10 +176,12 @@ module af_uc_out (
       end
       for (i = 0; i < LANES; i = i + 1) begin
         for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
-          if (pair && i[COUNT_W:0] == {1'b0, lead_count} + j[COUNT_W:0] && j < follow_count) begin
+          if (i[COUNT_W:0] == {1'b0, shift} + j[COUNT_W:0]) begin
             offer_uop_next[i*UOP_W+:UOP_W] = follow[UOPS_LSB+j*UOP_W+:UOP_W];
-            offer_uop_valid_next[i]        = 1'b1;
-            offer_ent_next[i]              = 1'b1;
+            if (pair && j < follow_count) begin
+              offer_uop_valid_next[i] = 1'b1;
+              offer_ent_next[i]       = 1'b1;
+            end
           end
         end
       end
