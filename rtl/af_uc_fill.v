@@ -210,6 +210,7 @@ module af_uc_fill (
       collect_way_reg == inv_way;
 
   reg fill_complete;
+  reg fill_ready;
   reg fill_killed;
   reg drop_now;
   reg [ENTRY_UOPS*UOP_W-1:0] append;
@@ -226,6 +227,7 @@ module af_uc_fill (
     collect_uops_next   = collect_uops_reg;
     collect_last_next   = collect_last_reg;
     fill_complete       = 1'b0;
+    fill_ready          = 1'b0;
     fill_killed         = 1'b0;
     append              = collect_uops_reg;
     total               = {1'b0, collect_count_reg};
@@ -285,7 +287,10 @@ module af_uc_fill (
       collect_bad_next = 1'b1;
     end
 
-    // A restart discards the entry
+    // A restart discards the entry. The buffer takes the fill without this
+    // term and clears its valid bits instead, to keep the restart off the
+    // slot select.
+    fill_ready = fill_complete;
     if (rs_valid) begin
       collect_active_next = 1'b0;
       fill_killed         = fill_killed || fill_complete;
@@ -346,6 +351,8 @@ module af_uc_fill (
   reg [SLOTS-1:0] slot_leave;
   reg [2:0] live_count;
   reg drop_any;
+  reg head_leaves;
+  integer version;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -355,47 +362,66 @@ module af_uc_fill (
   end
 
   always @(*) begin
-    slot_valid_next = {SLOTS{1'b0}};
-    slot_age_next   = slot_age_reg;
-    slot_meta_next  = slot_meta_reg;
-    slot_uops_next  = slot_uops_reg;
-    live_count      = 3'd0;
-    drop_any        = 1'b0;
-
+    drop_any = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      slot_leave[i] = kill_all || slot_inv[i] || (i == 0 && head_write);
-      if (slot_valid_reg[i] && slot_leave[i] && !(i == 0 && head_write && !kill_all && !slot_inv[i])) begin
+      if (slot_valid_reg[i] && (kill_all || slot_inv[i])) begin
         drop_any = 1'b1;
       end
     end
-
-    // Keep the survivors in order
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (slot_valid_reg[i] && !slot_leave[i]) begin
-        slot_valid_next[live_count[1:0]] = 1'b1;
-        slot_age_next[live_count[1:0]*3+:3]                    = slot_age_reg[i*3+:3] == AGE_URGENT ?
-            AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
-        slot_meta_next[live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] =
-            slot_uops_reg[i*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
-        live_count = live_count + 3'd1;
-      end
-    end
-
-    // Append a completed fill, or drop it when the buffer is full
     if (fill_killed) begin
       drop_any = 1'b1;
     end
-    if (fill_complete) begin
-      if (live_count < SLOTS) begin
-        slot_valid_next[live_count[1:0]]                                   = 1'b1;
-        slot_age_next[live_count[1:0]*3+:3]                                = 3'd0;
-        slot_meta_next[live_count[1:0]*META_W+:META_W]                     = new_meta;
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = collect_uops_next;
-      end else begin
-        drop_any = 1'b1;
+    if (fill_complete && !kill_all && slot_valid_reg == {SLOTS{1'b1}} &&
+        !(head_write || slot_inv != {SLOTS{1'b0}})) begin
+      drop_any = 1'b1;
+    end
+  end
+
+  // Build the next buffer twice, with and without the head written this
+  // cycle, and pick one by the write. The write and the restart arrive late,
+  // so they stay off the slot select. A restart or override only clears the
+  // valid bits.
+  reg [SLOTS-1:0] keep_valid[0:1];
+  reg [SLOTS*3-1:0] keep_age[0:1];
+  reg [SLOTS*META_W-1:0] keep_meta[0:1];
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] keep_uops[0:1];
+
+  always @(*) begin
+    for (version = 0; version < 2; version = version + 1) begin
+      keep_valid[version] = {SLOTS{1'b0}};
+      keep_age[version]   = slot_age_reg;
+      keep_meta[version]  = slot_meta_reg;
+      keep_uops[version]  = slot_uops_reg;
+      live_count          = 3'd0;
+
+      // Keep the survivors in order
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_leave[i] = slot_inv[i] || (i == 0 && version == 1);
+        if (slot_valid_reg[i] && !slot_leave[i]) begin
+          keep_valid[version][live_count[1:0]] = 1'b1;
+          keep_age[version][live_count[1:0]*3+:3] = slot_age_reg[i*3+:3] == AGE_URGENT ?
+              AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
+          keep_meta[version][live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
+          keep_uops[version][live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] =
+              slot_uops_reg[i*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
+          live_count = live_count + 3'd1;
+        end
+      end
+
+      // Append a completed fill, which is lost when the buffer is full
+      if (fill_ready && live_count < SLOTS) begin
+        keep_valid[version][live_count[1:0]] = 1'b1;
+        keep_age[version][live_count[1:0]*3+:3] = 3'd0;
+        keep_meta[version][live_count[1:0]*META_W+:META_W] = new_meta;
+        keep_uops[version][live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = collect_uops_next;
       end
     end
+
+    head_leaves     = head_write;
+    slot_valid_next = keep_valid[head_leaves] & {SLOTS{!kill_all}};
+    slot_age_next   = keep_age[head_leaves];
+    slot_meta_next  = keep_meta[head_leaves];
+    slot_uops_next  = keep_uops[head_leaves];
   end
 
   always @(posedge clk) begin
