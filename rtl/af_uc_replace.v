@@ -9,6 +9,7 @@ module af_uc_replace (
     // Hits of one result cycle, both in one set, applied in the next cycle
     input wire [               1:0] hit_valid,
     input wire [  `AF_UC_SET_W-1:0] hit_set,
+    input wire [  `AF_UC_SET_W-1:0] hit_set_next,
     input wire [2*`AF_UC_WAY_W-1:0] hit_first,
     input wire [               1:0] hit_two,
     input wire [2*`AF_UC_WAY_W-1:0] hit_second,
@@ -161,9 +162,9 @@ module af_uc_replace (
   reg [SETS*ROW_W-1:0] rank_reg;
   reg [SETS*WAYS-1:0] hit_reg;
 
-  // Hit row
-  wire [ROW_W-1:0] hit_row_rank = rank_reg[hit_set*ROW_W+:ROW_W];
-  wire [WAYS-1:0] hit_row_hit = hit_reg[hit_set*WAYS+:WAYS];
+  // Hit row, read below a cycle ahead
+  reg [ROW_W-1:0] hit_row_rank;
+  reg [WAYS-1:0] hit_row_hit;
 
   // Touch the second way, then the first, of lookup 0 and then lookup 1
   wire [TOUCHES-1:0] touch_valid = {
@@ -284,6 +285,21 @@ module af_uc_replace (
     fill_new_pos  = move_front(write_pos, fill_moved_valid, fill_moved_way);
     fill_new_rank = move_front(write_rank, fill_moved_valid, fill_moved_way);
     fill_new_hit  = write_hit & ~pushed_down(write_pos, fill_moved_valid, fill_moved_way);
+  end
+
+  // Read the row of the set that the next cycle's hits name, with the writes
+  // of this cycle applied, so that no row select precedes the hit update
+  always @(posedge clk) begin
+    if (fill_valid && write_set == hit_set_next) begin
+      hit_row_rank <= fill_new_rank;
+      hit_row_hit  <= fill_new_hit;
+    end else if (hit_valid != 2'b00 && hit_set == hit_set_next) begin
+      hit_row_rank <= hit_new_rank;
+      hit_row_hit  <= hit_new_hit;
+    end else begin
+      hit_row_rank <= rank_reg[hit_set_next*ROW_W+:ROW_W];
+      hit_row_hit  <= hit_reg[hit_set_next*WAYS+:WAYS];
+    end
   end
 
   // Write back

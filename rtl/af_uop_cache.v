@@ -395,11 +395,11 @@ module af_uop_cache #(
   wire [WAYS*DATA_W-1:0] data_wr_data;
 
   // Point the data RAM at the write set while a write is due in its bank.
-  // Only a first lookup, whose bank comes from the restart target, can read
-  // such a bank, and it cancels the write. Selecting on these early terms
-  // keeps the late lookup valid off the data RAM address.
-  wire [1:0] first_bank = {2{fetch_uc_first}} & {lk_bank[0], !lk_bank[0]};
-  wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg} & ~first_bank;
+  // No write is due when a first lookup comes, because the restart before it
+  // dropped every fill and only the first entry's own groups can make a new
+  // one (asserted). The pick therefore uses registers alone, which keeps the
+  // restart and the lookup valid off the data RAM address.
+  wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg};
 
   wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {issue_bank, !issue_bank});
   wire [2*SET_W-1:0] tag_rd_set = {
@@ -507,7 +507,7 @@ module af_uop_cache #(
   // Hits are applied in the cycle after their result cycle
   reg [1:0] rep_hit_reg;
   reg [1:0] rep_bank_reg;
-  reg [2*SET_W-1:0] rep_set_reg;
+  reg [2*SET_W-1:0] rep_bank_set_reg;
   reg [2*WAY_W-1:0] rep_first_reg;
   reg [2*WAY_W-1:0] rep_second_reg;
   reg [1:0] rep_two_reg;
@@ -521,11 +521,21 @@ module af_uop_cache #(
   end
 
   always @(posedge clk) begin
-    rep_bank_reg   <= {lk_pc_reg[PC_W+5], lk_pc_reg[5]};
-    rep_set_reg    <= {lk_pc_reg[PC_W+6+:SET_W], lk_pc_reg[6+:SET_W]};
-    rep_first_reg  <= hit_first;
+    rep_bank_reg <= {lk_pc_reg[PC_W+5], lk_pc_reg[5]};
+  end
+
+  // Pick each bank's hit set a cycle early. Two lookups in one bank are of
+  // one block, so lookup 0's set serves a bank that it reads, and lookup 1's
+  // set the other, whatever the hits.
+  wire [2*SET_W-1:0] rep_bank_set_next = lk_pc_reg[5] ?
+      {lk_pc_reg[6+:SET_W], lk_pc_reg[PC_W+6+:SET_W]} :
+      {lk_pc_reg[PC_W+6+:SET_W], lk_pc_reg[6+:SET_W]};
+
+  always @(posedge clk) begin
+    rep_bank_set_reg <= rep_bank_set_next;
+    rep_first_reg <= hit_first;
     rep_second_reg <= hit_second;
-    rep_two_reg    <= hit_two;
+    rep_two_reg <= hit_two;
   end
 
   // Count the micro-ops at or below each requested end over two cycles; the
@@ -627,7 +637,8 @@ module af_uop_cache #(
           .clk           (clk),
           .rst_n         (rst_n),
           .hit_valid     (hit_here),
-          .hit_set       (hit_here[0] ? rep_set_reg[0+:SET_W] : rep_set_reg[SET_W+:SET_W]),
+          .hit_set       (rep_bank_set_reg[bank_index*SET_W+:SET_W]),
+          .hit_set_next  (rep_bank_set_next[bank_index*SET_W+:SET_W]),
           .hit_first     (rep_first_reg),
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),

@@ -37,7 +37,8 @@ module af_uop_cache_chk #(
     input logic [                          2:0] skid_head,
     input logic [           5*SKID_ENTRY_W-1:0] skid_entries,
     input logic [          2*`AF_FTQ_PTR_W-1:0] lk_idx,
-    input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] valid_bits
+    input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] valid_bits,
+    input logic                                 write_due
 );
 
   localparam int I = `AF_FTQ_PTR_W;
@@ -220,6 +221,12 @@ module af_uop_cache_chk #(
       ((bank_writes & ~data_wr_pick) == 2'b00) && ((bank_read & data_wr_pick) == 2'b00))
   else $error("af_uop_cache_chk: data RAM address picks the wrong set");
 
+  // The data RAM address ignores first lookups, which a restart keeps
+  // apart from every fill write
+  a_no_write_at_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_due && fetch_uc_first))
+  else $error("af_uop_cache_chk: fill write due in the cycle of a first lookup");
+
   // A clear wins over a fill in its cycle
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> valid_bits == '0)
@@ -278,5 +285,6 @@ bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
     .skid_head      (u_out.skid_head_reg),
     .skid_entries   (u_out.skid_reg),
     .lk_idx         (lk_idx_reg),
-    .valid_bits     (valid_reg)
+    .valid_bits     (valid_reg),
+    .write_due      (write_reg)
 );
