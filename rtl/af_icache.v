@@ -618,23 +618,31 @@ module af_icache #(
   wire [  AQ_PTR_W-1:0] r_xlat_slot = r_shared ? r_slot_reg - 1'b1 : r_slot_reg;
   wire                  r_tlb_live = tlb_resp_demand & (tlb_resp_slot == r_slot_reg);
   wire [`AF_ITLB_W-1:0] r_status = r_tlb_live ? itlb_resp_status : aq_tlb_status_reg[r_xlat_slot];
-  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : aq_tlb_ppn_reg[r_xlat_slot];
   wire [     SET_W-1:0] r_set = aq_pc_reg[r_slot_reg][SET_LO+:SET_W];
   wire                  r_kill = aq_kill[r_slot_reg];
 
+  // Compare the tags with the ITLB response and with the stored translation
+  // at once, so the late response selects only the hit vector. A line sits
+  // in one way at most (asserted), so the block is an AND-OR of the ways.
+  reg  [      WAYS-1:0] r_hit_live;
+  reg  [      WAYS-1:0] r_hit_kept;
   reg  [      WAYS-1:0] r_hit_vec;
   reg  [       BLK-1:0] r_data;
   reg  [     WAY_W-1:0] r_way;
+  wire [     TAG_W-1:0] r_kept_ppn = aq_tlb_ppn_reg[r_xlat_slot];
+  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : r_kept_ppn;
   always @* begin
     r_data = {BLK{1'b0}};
     r_way  = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      r_hit_vec[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == r_ppn);
+      r_hit_live[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == itlb_resp_ppn);
+      r_hit_kept[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == r_kept_ppn);
     end
-    for (i = WAYS - 1; i >= 0; i = i - 1) begin
+    r_hit_vec = r_tlb_live ? r_hit_live : r_hit_kept;
+    for (i = 0; i < WAYS; i = i + 1) begin
       if (r_hit_vec[i]) begin
-        r_data = r_par_reg ? data_out[(2*i+1)*BLK+:BLK] : data_out[(2*i)*BLK+:BLK];
-        r_way  = i[WAY_W-1:0];
+        r_data = r_data | (r_par_reg ? data_out[(2*i+1)*BLK+:BLK] : data_out[(2*i)*BLK+:BLK]);
+        r_way  = r_way | i[WAY_W-1:0];
       end
     end
   end

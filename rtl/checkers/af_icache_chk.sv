@@ -56,7 +56,9 @@ module af_icache_chk #(
     input logic [           `AF_IC_WAY_W-1:0] tag_write_way,
     input logic [           `AF_IC_WAY_W-1:0] fill_way,
     input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits,
-    input logic                               skid_valid
+    input logic                               skid_valid,
+    input logic                               r_valid,
+    input logic [                        7:0] r_hit_vec
 );
 
   localparam int PTR_W = `AF_FTQ_PTR_W;
@@ -129,6 +131,11 @@ module af_icache_chk #(
   // The skid register fills only behind a held output block
   a_skid_behind_out :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> ic_pd_valid);
+
+  // Stage R selects the block by an AND-OR of the hit ways
+  a_hit_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> $onehot0(r_hit_vec))
+  else $error("af_icache_chk: a line hits in more than one way");
 
   a_pf_take :
   assert property (@(posedge clk) disable iff (!rst_n) ic_pf_take |-> ftq_pf_valid);
@@ -328,5 +335,7 @@ bind af_icache af_icache_chk #(
     .tag_write_way     (victim_way),
     .fill_way          (fill_way),
     .valid_bits        (u_fill.valid_reg),
-    .skid_valid        (u_out.skid_valid_reg)
+    .skid_valid        (u_out.skid_valid_reg),
+    .r_valid           (r_valid_reg),
+    .r_hit_vec         (r_hit_vec)
 );
