@@ -944,9 +944,29 @@ notice's set bits 4:0, whose line_hi is its bit 5 and whose ic_way is its
 way. In the cycle in which it is presented it also drops every fill of that
 line, complete or still being collected, and no fill of that line is
 written in that cycle. Groups that arrive later for a dropped fill's entry
-are ignored. A FENCE.I or
-translation-change flush invalidates every entry in the cycle in which it is
-presented, and drops every fill. A clear wins over a fill in the same cycle.
+are ignored.
+
+A block read from the line before the notice can still be on its way to the
+fill buffer. The cache sends the notice in the cycle after the refill's
+first write, and from that write on no read hits the old line. Every stage
+that holds a block or group of the decode path compares each notice with
+the line that it carries (PC bits 11:6 and the way), and a match marks the
+block as evicted: the tag compare stage (by set alone, as its way is found
+in the same cycle), stage 3, the output and skid registers of the cache,
+predecode's open entry and output register, and decode's output register.
+The mark travels with the block and its groups (``ic_pd_evicted``,
+``pd_dec_evicted``, ``dec_uq_evicted``), and the fill buffer treats a
+marked group as a group of a notice's line, so the fill of its entry is
+dropped.
+
+If a notice is presented in cycle n, then from cycle n + 2 on no valid
+entry has the notice's set bits, line_hi and way, until a block read from
+the line's new contents is filled. Such a fill takes far longer than two
+cycles, because its block must pass predecode, decode and the fill buffer.
+
+A FENCE.I or translation-change flush invalidates every entry in the cycle
+in which it is presented, and drops every fill. A clear wins over a fill in
+the same cycle.
 
 Timing is stated against a lookup's result cycle (``uc_lk_valid``). A fill
 takes effect at the end of the cycle in which it is written, a clear at the
@@ -1601,10 +1621,14 @@ ic_pd_first         1       ic
 ic_pd_fault         2       ic     0 none, 2 page fault, 3 access fault (ITLB access
                                    fault or AXI error). Data is zero with a fault.
 ic_pd_way           3       ic     Way that held the line, for micro-op cache fills.
+ic_pd_evicted       1       ic     A notice named the block's line after it was read.
 ic_uc_inv_valid     1       ic     A valid line was evicted (set, way).
 ic_uc_inv_set       6       ic
 ic_uc_inv_way       3       ic
 =================== ======= ====== =================================================
+
+Predecode and decode also take the eviction notice (``ic_uc_inv_*``), to
+mark the groups that they hold.
 
 Predecode to decode
 ~~~~~~~~~~~~~~~~~~~
@@ -1626,6 +1650,7 @@ pd_dec_done         1       pd     Last group of the access.
 pd_dec_entry_done   1       pd     Last group of the entry.
 pd_dec_way          3       pd
 pd_dec_first        1       pd
+pd_dec_evicted      1       pd     A notice named the group's line after its read.
 =================== ======= ====== =================================================
 
 Decode to the queue
@@ -1646,6 +1671,7 @@ dec_uq_done         1       dec
 dec_uq_entry_done   1       dec
 dec_uq_way          3       dec
 dec_uq_first        1       dec
+dec_uq_evicted      1       dec    A notice named the group's line after its read.
 =================== ======= ====== =================================================
 
 Queue and FTQ

@@ -22,6 +22,7 @@ module af_decode (
     input  wire                                 pd_dec_entry_done,
     input  wire [             `AF_IC_WAY_W-1:0] pd_dec_way,
     input  wire                                 pd_dec_first,
+    input  wire                                 pd_dec_evicted,
     output wire                                 dec_uq_valid,
     input  wire                                 uq_dec_ready,
     output wire [            `AF_DEC_LANES-1:0] dec_uq_uop_valid,
@@ -31,7 +32,11 @@ module af_decode (
     output wire                                 dec_uq_done,
     output wire                                 dec_uq_entry_done,
     output wire [             `AF_IC_WAY_W-1:0] dec_uq_way,
-    output wire                                 dec_uq_first
+    output wire                                 dec_uq_first,
+    output wire                                 dec_uq_evicted,
+    input  wire                                 ic_inv_valid,
+    input  wire [             `AF_IC_SET_W-1:0] ic_inv_set,
+    input  wire [             `AF_IC_WAY_W-1:0] ic_inv_way
 );
 
   localparam LANES = `AF_DEC_LANES;
@@ -209,6 +214,11 @@ module af_decode (
   reg out_entry_done_reg;
   reg [`AF_IC_WAY_W-1:0] out_way_reg;
   reg out_first_reg;
+  reg out_evicted_reg;
+
+  // Mark a held group whose line an eviction notice names
+  wire out_evicted = out_evicted_reg | (ic_inv_valid &&
+      out_pc_reg[6+:`AF_IC_SET_W] == ic_inv_set && out_way_reg == ic_inv_way);
 
   wire in_drop = rs_valid || (bpu_ovr_valid && younger(pd_dec_ftq_idx, bpu_ovr_idx));
   wire out_drop = out_valid_reg && bpu_ovr_valid && younger(out_ftq_idx_reg, bpu_ovr_idx);
@@ -250,6 +260,10 @@ module af_decode (
     end
   end
 
+  always @(posedge clk) begin
+    out_evicted_reg <= load ? pd_dec_evicted : out_evicted;
+  end
+
   assign dec_uq_valid      = out_valid_reg;
   assign dec_uq_uop_valid  = out_uop_valid_reg;
   assign dec_uq_uop        = out_uop_reg;
@@ -259,5 +273,6 @@ module af_decode (
   assign dec_uq_entry_done = out_entry_done_reg;
   assign dec_uq_way        = out_way_reg;
   assign dec_uq_first      = out_first_reg;
+  assign dec_uq_evicted    = out_evicted;
 
 endmodule

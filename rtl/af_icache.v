@@ -46,6 +46,7 @@ module af_icache #(
     output wire                      ic_pd_first,
     output wire [   `AF_FAULT_W-1:0] ic_pd_fault,
     output wire [  `AF_IC_WAY_W-1:0] ic_pd_way,
+    output wire                      ic_pd_evicted,
 
     // Line invalidation to the micro-op cache
     output wire                    ic_uc_inv_valid,
@@ -190,6 +191,14 @@ module af_icache #(
   reg [BLK-1:0] s3_data_next;
   reg s3_stale_reg;
   reg s3_stale_next;
+
+  // A block read from a line before its eviction notice is marked, so that
+  // the micro-op cache does not fill from it. Stage R checks the set alone,
+  // because its way is found in the same cycle.
+  reg r_evicted_reg;
+  reg r_evicted_next;
+  reg s3_evicted_reg;
+  reg s3_evicted_next;
 
   // Block held in the skid register
   wire skid_valid;
@@ -653,8 +662,13 @@ module af_icache #(
   wire r_stale = r_stale_reg | (r_seen_reg & (r_seen_tag_reg == r_ppn)) |
                  (fill_line_done & (mq_fill_line == {r_ppn, r_set}));
 
+  wire r_evicted = r_evicted_reg | (ic_uc_inv_valid & (r_set == ic_uc_inv_set));
+  wire s3_evicted = s3_evicted_reg |
+      (ic_uc_inv_valid & (s3_set == ic_uc_inv_set) & (s3_way_reg == ic_uc_inv_way));
+
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
+    r_evicted_next = r_evicted;
     r_slot_next = r_slot_reg;
     r_par_next = r_par_reg;
     r_vsnap_next = r_vsnap_reg;
@@ -667,6 +681,7 @@ module af_icache #(
       r_par_next      = a_par;
       r_vsnap_next    = a_vsnap;
       r_stale_next    = 1'b0;
+      r_evicted_next  = 1'b0;
       r_seen_next     = fill_line_done & (fill_set == a_set);
       r_seen_tag_next = fill_tag;
     end
@@ -680,16 +695,17 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   always @* begin
-    s3_valid_next  = s3_valid_reg;
-    s3_mode_next   = s3_mode_reg;
-    s3_slot_next   = s3_slot_reg;
-    s3_hit_next    = s3_hit_reg;
-    s3_way_next    = s3_way_reg;
-    s3_status_next = s3_status_reg;
-    s3_ppn_next    = s3_ppn_reg;
-    s3_id_next     = s3_id_reg;
-    s3_data_next   = s3_data_reg;
-    s3_stale_next  = s3_stale_reg | (fill_line_done & (mq_fill_line == {s3_ppn_reg, s3_set}));
+    s3_valid_next   = s3_valid_reg;
+    s3_mode_next    = s3_mode_reg;
+    s3_slot_next    = s3_slot_reg;
+    s3_hit_next     = s3_hit_reg;
+    s3_way_next     = s3_way_reg;
+    s3_status_next  = s3_status_reg;
+    s3_ppn_next     = s3_ppn_reg;
+    s3_id_next      = s3_id_reg;
+    s3_data_next    = s3_data_reg;
+    s3_stale_next   = s3_stale_reg | (fill_line_done & (mq_fill_line == {s3_ppn_reg, s3_set}));
+    s3_evicted_next = s3_evicted;
 
     // Track the MSHR of a demand miss
     if (s3_req_fire) begin
@@ -715,6 +731,7 @@ module af_icache #(
       s3_ppn_next    = r_ppn;
       s3_data_next   = r_data;
       s3_stale_next  = r_stale;
+      s3_evicted_next = r_evicted;
     end
   end
 
@@ -747,6 +764,7 @@ module af_icache #(
       .s3_out_first   (s3_out_first),
       .s3_out_fault   (s3_out_fault),
       .s3_out_way     (s3_out_way),
+      .s3_out_evicted (s3_evicted),
       .skid_valid     (skid_valid),
       .ic_pd_valid    (ic_pd_valid),
       .pd_ic_ready    (pd_ic_ready),
@@ -758,7 +776,11 @@ module af_icache #(
       .ic_pd_tail     (ic_pd_tail),
       .ic_pd_first    (ic_pd_first),
       .ic_pd_fault    (ic_pd_fault),
-      .ic_pd_way      (ic_pd_way)
+      .ic_pd_way      (ic_pd_way),
+      .ic_pd_evicted  (ic_pd_evicted),
+      .inv_valid      (ic_uc_inv_valid),
+      .inv_set        (ic_uc_inv_set),
+      .inv_way        (ic_uc_inv_way)
   );
 
   // ---------------------------------------------------------------------
@@ -846,6 +868,7 @@ module af_icache #(
       r_par_reg        <= 1'b0;
       r_vsnap_reg      <= {WAYS{1'b0}};
       r_stale_reg      <= 1'b0;
+      r_evicted_reg    <= 1'b0;
       r_seen_reg       <= 1'b0;
       s3_valid_reg     <= 1'b0;
       s3_mode_reg      <= S3_LOOKUP;
@@ -855,6 +878,7 @@ module af_icache #(
       s3_status_reg    <= `AF_ITLB_HIT;
       s3_id_reg        <= {ID_W{1'b0}};
       s3_stale_reg     <= 1'b0;
+      s3_evicted_reg   <= 1'b0;
       first_window_reg <= 1'b1;
     end else begin
       aq_head_reg      <= aq_head_next;
@@ -867,6 +891,7 @@ module af_icache #(
       r_par_reg        <= r_par_next;
       r_vsnap_reg      <= r_vsnap_next;
       r_stale_reg      <= r_stale_next;
+      r_evicted_reg    <= r_evicted_next;
       r_seen_reg       <= r_seen_next;
       s3_valid_reg     <= s3_valid_next;
       s3_mode_reg      <= s3_mode_next;
@@ -876,6 +901,7 @@ module af_icache #(
       s3_status_reg    <= s3_status_next;
       s3_id_reg        <= s3_id_next;
       s3_stale_reg     <= s3_stale_next;
+      s3_evicted_reg   <= s3_evicted_next;
       first_window_reg <= first_window_next;
     end
   end

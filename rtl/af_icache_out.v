@@ -21,6 +21,7 @@ module af_icache_out (
     input  wire                      s3_out_first,
     input  wire [   `AF_FAULT_W-1:0] s3_out_fault,
     input  wire [  `AF_IC_WAY_W-1:0] s3_out_way,
+    input  wire                      s3_out_evicted,
     output wire                      skid_valid,
 
     // Blocks to predecode
@@ -34,7 +35,13 @@ module af_icache_out (
     output wire                      ic_pd_tail,
     output wire                      ic_pd_first,
     output wire [   `AF_FAULT_W-1:0] ic_pd_fault,
-    output wire [  `AF_IC_WAY_W-1:0] ic_pd_way
+    output wire [  `AF_IC_WAY_W-1:0] ic_pd_way,
+    output wire                      ic_pd_evicted,
+
+    // Eviction notices
+    input wire                    inv_valid,
+    input wire [`AF_IC_SET_W-1:0] inv_set,
+    input wire [`AF_IC_WAY_W-1:0] inv_way
 );
 
   localparam PC_W = `AF_PC_W;
@@ -87,6 +94,16 @@ module af_icache_out (
   reg [WAY_W-1:0] skid_way_reg;
   reg [WAY_W-1:0] skid_way_next;
 
+  // Mark a held block whose line an eviction notice names
+  reg out_evicted_reg;
+  reg out_evicted_next;
+  reg skid_evicted_reg;
+  reg skid_evicted_next;
+  wire out_evicted = out_evicted_reg |
+      (inv_valid & (out_pc_reg[6+:`AF_IC_SET_W] == inv_set) & (out_way_reg == inv_way));
+  wire skid_evicted = skid_evicted_reg |
+      (inv_valid & (skid_pc_reg[6+:`AF_IC_SET_W] == inv_set) & (skid_way_reg == inv_way));
+
   // The output register takes new content when it is empty, taken or dropped
   // A kill drops the first entry's blocks
   wire out_kill = fetch_ic_kill & out_first_reg;
@@ -94,41 +111,44 @@ module af_icache_out (
   wire out_take = ~out_valid_reg | pd_ic_ready | out_kill;
 
   always @* begin
-    out_valid_next  = out_valid_reg;
-    out_data_next   = out_data_reg;
-    out_pc_next     = out_pc_reg;
-    out_start_next  = out_start_reg;
-    out_end_next    = out_end_reg;
-    out_ftq_next    = out_ftq_reg;
-    out_tail_next   = out_tail_reg;
-    out_first_next  = out_first_reg;
-    out_fault_next  = out_fault_reg;
-    out_way_next    = out_way_reg;
-    skid_valid_next = skid_valid_reg;
-    skid_data_next  = skid_data_reg;
-    skid_pc_next    = skid_pc_reg;
-    skid_start_next = skid_start_reg;
-    skid_end_next   = skid_end_reg;
-    skid_ftq_next   = skid_ftq_reg;
-    skid_tail_next  = skid_tail_reg;
-    skid_first_next = skid_first_reg;
-    skid_fault_next = skid_fault_reg;
-    skid_way_next   = skid_way_reg;
+    out_valid_next    = out_valid_reg;
+    out_data_next     = out_data_reg;
+    out_pc_next       = out_pc_reg;
+    out_start_next    = out_start_reg;
+    out_end_next      = out_end_reg;
+    out_ftq_next      = out_ftq_reg;
+    out_tail_next     = out_tail_reg;
+    out_first_next    = out_first_reg;
+    out_fault_next    = out_fault_reg;
+    out_way_next      = out_way_reg;
+    skid_valid_next   = skid_valid_reg;
+    skid_data_next    = skid_data_reg;
+    skid_pc_next      = skid_pc_reg;
+    skid_start_next   = skid_start_reg;
+    skid_end_next     = skid_end_reg;
+    skid_ftq_next     = skid_ftq_reg;
+    skid_tail_next    = skid_tail_reg;
+    skid_first_next   = skid_first_reg;
+    skid_fault_next   = skid_fault_reg;
+    skid_way_next     = skid_way_reg;
+    out_evicted_next  = out_evicted;
+    skid_evicted_next = skid_evicted;
 
     if (skid_valid_reg) begin
       // Move the skid block up
       if (out_take) begin
-        out_valid_next  = ~skid_kill;
-        out_data_next   = skid_data_reg;
-        out_pc_next     = skid_pc_reg;
-        out_start_next  = skid_start_reg;
-        out_end_next    = skid_end_reg;
-        out_ftq_next    = skid_ftq_reg;
-        out_tail_next   = skid_tail_reg;
-        out_first_next  = skid_first_reg;
-        out_fault_next  = skid_fault_reg;
-        out_way_next    = skid_way_reg;
-        skid_valid_next = 1'b0;
+        out_valid_next   = ~skid_kill;
+        out_data_next    = skid_data_reg;
+        out_pc_next      = skid_pc_reg;
+        out_start_next   = skid_start_reg;
+        out_end_next     = skid_end_reg;
+        out_ftq_next     = skid_ftq_reg;
+        out_tail_next    = skid_tail_reg;
+        out_first_next   = skid_first_reg;
+        out_fault_next   = skid_fault_reg;
+        out_way_next     = skid_way_reg;
+        out_evicted_next = skid_evicted;
+        skid_valid_next  = 1'b0;
       end else if (skid_kill) begin
         skid_valid_next = 1'b0;
       end
@@ -148,6 +168,7 @@ module af_icache_out (
         out_first_next = s3_out_first;
         out_fault_next = s3_out_fault;
         out_way_next   = s3_out_way;
+        out_evicted_next = s3_out_evicted;
       end
       if (s3_deq && !out_take) begin
         skid_valid_next = 1'b1;
@@ -160,6 +181,7 @@ module af_icache_out (
         skid_first_next = s3_out_first;
         skid_fault_next = s3_out_fault;
         skid_way_next   = s3_out_way;
+        skid_evicted_next = s3_out_evicted;
       end
     end
 
@@ -180,6 +202,7 @@ module af_icache_out (
   assign ic_pd_first     = out_first_reg;
   assign ic_pd_fault     = out_fault_reg;
   assign ic_pd_way       = out_way_reg;
+  assign ic_pd_evicted   = out_evicted;
   assign skid_valid      = skid_valid_reg;
 
   // ---------------------------------------------------------------------
@@ -213,6 +236,7 @@ module af_icache_out (
     out_tail_reg  <= out_tail_next;
     out_first_reg <= out_first_next;
     out_way_reg   <= out_way_next;
+    out_evicted_reg <= out_evicted_next;
     skid_data_reg  <= skid_data_next;
     skid_pc_reg    <= skid_pc_next;
     skid_start_reg <= skid_start_next;
@@ -220,6 +244,7 @@ module af_icache_out (
     skid_tail_reg  <= skid_tail_next;
     skid_first_reg <= skid_first_next;
     skid_way_reg   <= skid_way_next;
+    skid_evicted_reg <= skid_evicted_next;
   end
 
 endmodule

@@ -205,6 +205,7 @@ module af_ifu #(
   wire                    ic_pd_first;
   wire [`AF_FAULT_W-1:0]  ic_pd_fault;
   wire [`AF_IC_WAY_W-1:0] ic_pd_way;
+  wire                    ic_pd_evicted;
   wire                    ic_uc_inv_valid;
   wire [`AF_IC_SET_W-1:0] ic_uc_inv_set;
   wire [`AF_IC_WAY_W-1:0] ic_uc_inv_way;
@@ -223,6 +224,7 @@ module af_ifu #(
   wire                    pd_dec_done;
   wire                    pd_dec_entry_done;
   wire [`AF_IC_WAY_W-1:0] pd_dec_way;
+  wire                    pd_dec_evicted;
   wire                    pd_dec_first;
 
   // Decode to queue
@@ -236,6 +238,10 @@ module af_ifu #(
   wire                    dec_uq_entry_done;
   wire [`AF_IC_WAY_W-1:0] dec_uq_way;
   wire                    dec_uq_first;
+  // Read only by the micro-op cache's fill, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    dec_uq_evicted;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                    uq_dec_take;
 
@@ -493,6 +499,7 @@ module af_ifu #(
       .ic_pd_first       (ic_pd_first),
       .ic_pd_fault       (ic_pd_fault),
       .ic_pd_way         (ic_pd_way),
+      .ic_pd_evicted     (ic_pd_evicted),
       .ic_uc_inv_valid   (ic_uc_inv_valid),
       .ic_uc_inv_set     (ic_uc_inv_set),
       .ic_uc_inv_way     (ic_uc_inv_way),
@@ -538,6 +545,7 @@ module af_ifu #(
       .ic_pd_first      (ic_pd_first),
       .ic_pd_fault      (ic_pd_fault),
       .ic_pd_way        (ic_pd_way),
+      .ic_pd_evicted    (ic_pd_evicted),
       .fetch_first_end_off(fetch_first_end_off),
       .pd_dec_valid     (pd_dec_valid),
       .dec_pd_ready     (dec_pd_ready),
@@ -552,7 +560,11 @@ module af_ifu #(
       .pd_dec_done      (pd_dec_done),
       .pd_dec_entry_done(pd_dec_entry_done),
       .pd_dec_way       (pd_dec_way),
-      .pd_dec_first     (pd_dec_first)
+      .pd_dec_evicted   (pd_dec_evicted),
+      .pd_dec_first     (pd_dec_first),
+      .ic_inv_valid     (ic_uc_inv_valid),
+      .ic_inv_set       (ic_uc_inv_set),
+      .ic_inv_way       (ic_uc_inv_way)
   );
 
   af_decode u_decode (
@@ -575,6 +587,7 @@ module af_ifu #(
       .pd_dec_entry_done(pd_dec_entry_done),
       .pd_dec_way       (pd_dec_way),
       .pd_dec_first     (pd_dec_first),
+      .pd_dec_evicted   (pd_dec_evicted),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
       .dec_uq_uop_valid (dec_uq_uop_valid),
@@ -584,7 +597,11 @@ module af_ifu #(
       .dec_uq_done      (dec_uq_done),
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
-      .dec_uq_first     (dec_uq_first)
+      .dec_uq_first     (dec_uq_first),
+      .dec_uq_evicted   (dec_uq_evicted),
+      .ic_inv_valid     (ic_uc_inv_valid),
+      .ic_inv_set       (ic_uc_inv_set),
+      .ic_inv_way       (ic_uc_inv_way)
   );
 
   af_uop_queue #(
@@ -681,6 +698,7 @@ module af_ifu #(
           .dec_uq_entry_done(dec_uq_entry_done),
           .dec_uq_way       (dec_uq_way),
           .dec_uq_first     (dec_uq_first),
+          .dec_uq_evicted   (dec_uq_evicted),
           .uq_dec_take      (uq_dec_take),
           .ftq_align_end_off(ftq_align_end_off),
           .ic_uc_inv_valid  (ic_uc_inv_valid),

@@ -20,6 +20,7 @@ module af_predecode (
     input  wire                                 ic_pd_first,
     input  wire [              `AF_FAULT_W-1:0] ic_pd_fault,
     input  wire [             `AF_IC_WAY_W-1:0] ic_pd_way,
+    input  wire                                 ic_pd_evicted,
     input  wire [                `AF_OFF_W-1:0] fetch_first_end_off,
     output wire                                 pd_dec_valid,
     input  wire                                 dec_pd_ready,
@@ -34,7 +35,11 @@ module af_predecode (
     output wire                                 pd_dec_done,
     output wire                                 pd_dec_entry_done,
     output wire [             `AF_IC_WAY_W-1:0] pd_dec_way,
-    output wire                                 pd_dec_first
+    output wire                                 pd_dec_evicted,
+    output wire                                 pd_dec_first,
+    input  wire                                 ic_inv_valid,
+    input  wire [             `AF_IC_SET_W-1:0] ic_inv_set,
+    input  wire [             `AF_IC_WAY_W-1:0] ic_inv_way
 );
 
   localparam LANES = `AF_DEC_LANES;
@@ -69,43 +74,51 @@ module af_predecode (
   endfunction
 
   // Open entry, whose straddler waits for its second half
-  reg                      open_valid_reg;
-  reg  [             15:0] open_half_reg;
-  reg  [        PTR_W-1:0] open_idx_reg;
-  reg  [         PC_W-1:0] open_pc_reg;
-  reg  [      BLOCK_W-1:0] open_next_block_reg;
-  reg  [ `AF_IC_WAY_W-1:0] open_way_reg;
-  reg                      open_first_reg;
-  reg                      open_cut_reg;
+  reg open_valid_reg;
+  reg [15:0] open_half_reg;
+  reg [PTR_W-1:0] open_idx_reg;
+  reg [PC_W-1:0] open_pc_reg;
+  reg [BLOCK_W-1:0] open_next_block_reg;
+  reg [`AF_IC_WAY_W-1:0] open_way_reg;
+  reg open_first_reg;
+  reg open_cut_reg;
+  reg open_evicted_reg;
 
   // Successor of a straddler completed by a tail access
-  reg                      skip_valid_reg;
-  reg  [        PTR_W-1:0] skip_idx_reg;
-  reg  [      BLOCK_W-1:0] skip_block_reg;
+  reg skip_valid_reg;
+  reg [PTR_W-1:0] skip_idx_reg;
+  reg [BLOCK_W-1:0] skip_block_reg;
 
   // Second group of the current access
-  reg                      resume_valid_reg;
-  reg  [          OFF-1:0] resume_off_reg;
+  reg resume_valid_reg;
+  reg [OFF-1:0] resume_off_reg;
 
   // Output registers
-  reg                      out_valid_reg;
-  reg  [        LANES-1:0] out_inst_valid_reg;
-  reg  [     LANES*32-1:0] out_inst_reg;
-  reg  [    LANES*OFF-1:0] out_pc_off_reg;
-  reg  [        LANES-1:0] out_cross_reg;
-  reg  [LANES*FAULT_W-1:0] out_fault_reg;
-  reg  [        LANES-1:0] out_fault_hi_reg;
-  reg  [        PTR_W-1:0] out_ftq_idx_reg;
-  reg  [         PC_W-1:0] out_pc_reg;
-  reg                      out_done_reg;
-  reg                      out_entry_done_reg;
-  reg  [ `AF_IC_WAY_W-1:0] out_way_reg;
-  reg                      out_first_reg;
+  reg out_valid_reg;
+  reg [LANES-1:0] out_inst_valid_reg;
+  reg [LANES*32-1:0] out_inst_reg;
+  reg [LANES*OFF-1:0] out_pc_off_reg;
+  reg [LANES-1:0] out_cross_reg;
+  reg [LANES*FAULT_W-1:0] out_fault_reg;
+  reg [LANES-1:0] out_fault_hi_reg;
+  reg [PTR_W-1:0] out_ftq_idx_reg;
+  reg [PC_W-1:0] out_pc_reg;
+  reg out_done_reg;
+  reg out_entry_done_reg;
+  reg [`AF_IC_WAY_W-1:0] out_way_reg;
+  reg out_first_reg;
+  reg out_evicted_reg;
+
+  // Mark held groups whose line an eviction notice names
+  wire open_evicted = open_evicted_reg | (ic_inv_valid &&
+      open_pc_reg[6+:`AF_IC_SET_W] == ic_inv_set && open_way_reg == ic_inv_way);
+  wire out_evicted = out_evicted_reg | (ic_inv_valid &&
+      out_pc_reg[6+:`AF_IC_SET_W] == ic_inv_set && out_way_reg == ic_inv_way);
 
   // Split the block into halfword windows
-  wire [        HW*32-1:0] window;
-  wire [           HW-1:0] full;
-  wire [           HW-1:0] two_uops;
+  wire [HW*32-1:0] window;
+  wire [HW-1:0] full;
+  wire [HW-1:0] two_uops;
 
   genvar pos;
   generate
@@ -358,6 +371,7 @@ module af_predecode (
   reg                     group_done;
   reg                     group_entry_done;
   reg [ `AF_IC_WAY_W-1:0] group_way;
+  reg                     group_evicted;
   reg                     group_first;
   reg                     open_set;
   reg                     open_clear;
@@ -376,6 +390,7 @@ module af_predecode (
     group_done       = 1'b1;
     group_entry_done = 1'b1;
     group_way        = ic_pd_way;
+    group_evicted    = ic_pd_evicted;
     group_first      = ic_pd_first;
     open_set         = 1'b0;
     open_clear       = 1'b0;
@@ -421,6 +436,7 @@ module af_predecode (
       group_ftq_idx = open_idx_reg;
       group_pc      = open_pc_reg;
       group_way     = open_way_reg;
+      group_evicted = open_evicted || ic_pd_evicted;
       group_first   = open_first_reg;
     end
 
@@ -517,6 +533,10 @@ module af_predecode (
     end
   end
 
+  always @(posedge clk) begin
+    open_evicted_reg <= (work && open_set) ? ic_pd_evicted : open_evicted;
+  end
+
   // Output register
   reg out_valid_next;
   always @* begin
@@ -553,6 +573,10 @@ module af_predecode (
     end
   end
 
+  always @(posedge clk) begin
+    out_evicted_reg <= load ? group_evicted : out_evicted;
+  end
+
   assign pd_dec_valid      = out_valid_reg;
   assign pd_dec_inst_valid = out_inst_valid_reg;
   assign pd_dec_inst       = out_inst_reg;
@@ -566,5 +590,6 @@ module af_predecode (
   assign pd_dec_entry_done = out_entry_done_reg;
   assign pd_dec_way        = out_way_reg;
   assign pd_dec_first      = out_first_reg;
+  assign pd_dec_evicted    = out_evicted;
 
 endmodule

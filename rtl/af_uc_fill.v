@@ -22,6 +22,7 @@ module af_uc_fill (
     input wire                               dec_uq_entry_done,
     input wire [           `AF_IC_WAY_W-1:0] dec_uq_way,
     input wire                               dec_uq_first,
+    input wire                               dec_uq_evicted,
     input wire                               uq_dec_take,
     input wire [              `AF_OFF_W-1:0] align_end_off,
 
@@ -104,8 +105,8 @@ module af_uc_fill (
   wire port_take = dec_uq_valid && uq_dec_take;
   wire port_new = !(group_valid_reg && group_idx_reg == dec_uq_ftq_idx) &&
       !(collect_active_reg && collect_idx_reg == dec_uq_ftq_idx);
-  wire port_evicted = inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
-      dec_uq_way == inv_way;
+  wire port_evicted = (inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
+      dec_uq_way == inv_way) || dec_uq_evicted;
 
   // Remember the first override after a restart. Only it can name the first
   // entry, whose groups then arrive, marked first, after the override, and

@@ -51,6 +51,7 @@ module af_uop_cache #(
     input wire dec_uq_entry_done,
     input wire [2:0] dec_uq_way,
     input wire dec_uq_first,
+    input wire dec_uq_evicted,
     input wire uq_dec_take,
     input wire [11:0] ftq_align_end_off,  // port 0 (bits 3:0) is the decode-path group's entry
 
@@ -172,6 +173,7 @@ module af_uop_cache #(
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
+      .dec_uq_evicted   (dec_uq_evicted),
       .uq_dec_take      (uq_dec_take),
       .align_end_off    (ftq_align_end_off[3:0]),
       .inv_valid        (ic_uc_inv_valid),

@@ -38,7 +38,12 @@ module af_uop_cache_chk #(
     input logic [           5*SKID_ENTRY_W-1:0] skid_entries,
     input logic [          2*`AF_FTQ_PTR_W-1:0] lk_idx,
     input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] valid_bits,
-    input logic                                 write_due
+    input logic [2*`AF_UC_SETS*`AF_UC_WAYS-1:0] line_hi_bits,
+    input logic [2*`AF_UC_SETS*`AF_UC_WAYS*`AF_IC_WAY_W-1:0] ic_way_bits,
+    input logic                                 write_due,
+    input logic                                 ic_uc_inv_valid,
+    input logic [             `AF_IC_SET_W-1:0] ic_uc_inv_set,
+    input logic [             `AF_IC_WAY_W-1:0] ic_uc_inv_way
 );
 
   localparam int I = `AF_FTQ_PTR_W;
@@ -232,6 +237,47 @@ module af_uop_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> valid_bits == '0)
   else $error("af_uop_cache_chk: entry valid after a clear");
 
+  // No valid entry names an evicted line from the second cycle after its
+  // notice. A fill from the line's new contents cannot be written that soon.
+  logic [1:0] notice_valid;
+  logic [2*`AF_IC_SET_W-1:0] notice_set;
+  logic [2*`AF_IC_WAY_W-1:0] notice_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_valid <= 2'b00;
+    end else begin
+      notice_valid <= {notice_valid[0], ic_uc_inv_valid};
+    end
+    notice_set <= {notice_set[0+:`AF_IC_SET_W], ic_uc_inv_set};
+    notice_way <= {notice_way[0+:`AF_IC_WAY_W], ic_uc_inv_way};
+  end
+
+  function automatic logic names_line(input logic [`AF_IC_SET_W-1:0] set,
+                                      input logic [`AF_IC_WAY_W-1:0] way);
+    int slot;
+    names_line = 1'b0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int entry_way = 0; entry_way < WAYS; entry_way++) begin
+        slot = (bank * `AF_UC_SETS + int'(set[`AF_IC_SET_W-2:0])) * WAYS + entry_way;
+        if (valid_bits[slot] && line_hi_bits[slot] == set[`AF_IC_SET_W-1] &&
+            ic_way_bits[slot*`AF_IC_WAY_W+:`AF_IC_WAY_W] == way) begin
+          names_line = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n && notice_valid[1]) begin
+      a_evicted_gone :
+      assert (!names_line(
+          notice_set[`AF_IC_SET_W+:`AF_IC_SET_W], notice_way[`AF_IC_WAY_W+:`AF_IC_WAY_W]
+      ))
+      else $error("af_uop_cache_chk: entry of an evicted line valid two cycles after its notice");
+    end
+  end
+
   // Nothing offered in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> uc_uq_valid == 2'b00);
@@ -286,5 +332,10 @@ bind af_uop_cache af_uop_cache_chk u_uop_cache_chk (
     .skid_entries   (u_out.skid_reg),
     .lk_idx         (lk_idx_reg),
     .valid_bits     (valid_reg),
-    .write_due      (write_reg)
+    .line_hi_bits   (line_hi_reg),
+    .ic_way_bits    (ic_way_reg),
+    .write_due      (write_reg),
+    .ic_uc_inv_valid(ic_uc_inv_valid),
+    .ic_uc_inv_set  (ic_uc_inv_set),
+    .ic_uc_inv_way  (ic_uc_inv_way)
 );

@@ -31,6 +31,10 @@ module tb;
   logic [3:0] fetch_first_end_off = 4'd15;
   logic [1:0] ic_pd_fault;
   logic [2:0] ic_pd_way;
+  logic ic_pd_evicted = 1'b0;
+  logic ic_inv_valid = 1'b0;
+  logic [5:0] ic_inv_set = '0;
+  logic [2:0] ic_inv_way = '0;
 
   logic pd_dec_valid;
   logic dec_pd_ready;
@@ -46,6 +50,7 @@ module tb;
   logic pd_dec_entry_done;
   logic [2:0] pd_dec_way;
   logic pd_dec_first;
+  logic pd_dec_evicted;
 
   af_predecode dut (.*);
 

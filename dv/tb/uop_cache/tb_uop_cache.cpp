@@ -172,6 +172,7 @@ class Bench {
     dut->fetch_uc_first = 0;
     dut->uq_uc_take = 0;
     dut->dec_uq_valid = 0;
+    dut->dec_uq_evicted = 0;
     dut->dec_uq_uop_valid = 0;
     dut->uq_dec_take = 0;
     dut->ic_uc_inv_valid = 0;
