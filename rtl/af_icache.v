@@ -319,7 +319,10 @@ module af_icache #(
   wire aq_unissued = aq_issued_reg != aq_count_reg;
   wire [AQ_PTR_W-1:0] iss_slot_q = aq_head_reg + aq_issued_reg[AQ_PTR_W-1:0];
 
-  wire cand_valid = aq_unissued ? ~aq_kill[iss_slot_q] : acc_keep;
+  // The restart stays off the issue and the ITLB request, because it arrives
+  // late and the request port has little time left. A lookup issued in
+  // cycle 0 is dropped with its access, and its response is never used.
+  wire cand_valid = aq_unissued ? ~aq_kill[iss_slot_q] : acc_fire & ~acc_kill;
   wire [AQ_PTR_W-1:0] cand_slot = aq_unissued ? iss_slot_q : acc_slot;
   wire [`AF_VPN_W-1:0] cand_vpn = aq_unissued ? aq_pc_reg[iss_slot_q][PAGE_LO+:`AF_VPN_W] :
                                    fetch_ic_pc[PAGE_LO+:`AF_VPN_W];
@@ -379,7 +382,7 @@ module af_icache #(
   // Issue, delay stages and RAM read stage A
   // ---------------------------------------------------------------------
 
-  wire issue_block = ~rst_n | rs_valid | s3_stuck;
+  wire issue_block = ~rst_n | s3_stuck;
 
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;

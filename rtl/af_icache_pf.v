@@ -143,9 +143,12 @@ module af_icache_pf #(
   // Translate when demand leaves the ITLB free and the probe queue has room
   // for every answer in flight
   wire pq_room = ({1'b0, pq_count_reg} + pend_count) < {1'b0, PQ_FULL};
-  wire tlb_go = rst_n & ~rs_valid & in_valid_reg & ~in_kill & ~tlb_busy & pq_room;
+  // The request leaves the restart out, as a demand lookup does, and the
+  // translation is not counted in a restart cycle
+  wire tlb_ask = rst_n & in_valid_reg & ~in_kill & ~tlb_busy & pq_room;
+  wire tlb_go = tlb_ask & ~rs_valid;
 
-  assign pf_tlb_valid = tlb_go;
+  assign pf_tlb_valid = tlb_ask;
   assign pf_tlb_vpn = in_line_reg[VLINE_W-1-:VPN_W];
   assign pf_tlb_priv = in_priv_reg;
 

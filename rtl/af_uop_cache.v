@@ -374,16 +374,16 @@ module af_uop_cache #(
     end
   end
 
+  // Load these every cycle. They are read only in the cycle after an
+  // accepted lookup, and an enable would bring the late restart to them.
   always @(posedge clk) begin
-    if (lk_accept) begin
-      lk_pc_reg <= fetch_uc_pc;
-      lk_end_reg <= fetch_uc_end_off;
-      lk_end_hot_reg <= end_hot;
-      lk_end_le_reg <= end_le;
-      lk_idx_reg <= fetch_uc_ftq_idx;
-      lk_priv_reg <= cur_priv;
-      lk_follow_reg <= lk_follow;
-    end
+    lk_pc_reg <= fetch_uc_pc;
+    lk_end_reg <= fetch_uc_end_off;
+    lk_end_hot_reg <= end_hot;
+    lk_end_le_reg <= end_le;
+    lk_idx_reg <= fetch_uc_ftq_idx;
+    lk_priv_reg <= cur_priv;
+    lk_follow_reg <= lk_follow;
   end
 
   // ---------------------------------------------------------------------
