@@ -1851,7 +1851,9 @@ requests already under way are kept.
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the
-next page makes its own lookup.
+next page makes its own lookup. The demand side and the prefetcher can send
+a lookup in cycle 0 of a restart, because the restart is kept off the
+request. The response to such a lookup is not used.
 
 A line is never held in two ways of its set (asserted). A miss that asks for
 an MSHR joins the MSHR that holds its line, which stays busy until the done
