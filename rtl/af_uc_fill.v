@@ -33,6 +33,7 @@ module af_uc_fill (
 
     // Oldest fill, written from the back of the fill sequence
     input  wire                                   head_write,
+    input  wire                                   head_due,
     output wire [                `AF_BLOCK_W-1:0] head_block,
     output wire [                  `AF_OFF_W-1:0] head_start,
     output wire [                  `AF_OFF_W-1:0] head_end,
@@ -379,9 +380,10 @@ module af_uc_fill (
   end
 
   // Build the next buffer twice, with and without the head written this
-  // cycle, and pick one by the write. The write and the restart arrive late,
-  // so they stay off the slot select. A restart or override only clears the
-  // valid bits.
+  // cycle, and pick one by the write that is due. The due write leaves out
+  // the restart, the override and the first lookup, which arrive late: the
+  // first two clear every valid bit, and a first lookup never meets a due
+  // write. So the slot select waits for none of them.
   reg [SLOTS-1:0] keep_valid[0:1];
   reg [SLOTS*3-1:0] keep_age[0:1];
   reg [SLOTS*META_W-1:0] keep_meta[0:1];
@@ -418,7 +420,7 @@ module af_uc_fill (
       end
     end
 
-    head_leaves     = head_write;
+    head_leaves     = head_due && !slot_inv[0];
     slot_valid_next = keep_valid[head_leaves] & {SLOTS{!kill_all}};
     slot_age_next   = keep_age[head_leaves];
     slot_meta_next  = keep_meta[head_leaves];

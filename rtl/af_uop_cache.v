@@ -151,6 +151,7 @@ module af_uop_cache #(
   wire [3:0] slot_drop;
   wire [1:0] urgent_banks;
   wire fill_write;
+  wire fill_due;
   wire fill_drop;
 
   reg inv_valid_reg;
@@ -180,6 +181,7 @@ module af_uop_cache #(
       .inv_set          (ic_uc_inv_set),
       .inv_way          (ic_uc_inv_way),
       .head_write       (fill_write),
+      .head_due         (fill_due),
       .head_block       (head_block),
       .head_start       (head_start),
       .head_end         (head_end),
@@ -286,6 +288,7 @@ module af_uop_cache #(
   assign fill_write = write_reg && !slot_drop[0] && !rs_valid && !first_in_bank &&
       ctrl_coarse_dis == coarse_dis_reg;
   wire w_abort = write_reg && !fill_write;
+  assign fill_due = write_reg && ctrl_coarse_dis == coarse_dis_reg;
 
   // Choice: waits while an epoch closes, so that it sees the new escape point
   wire [1:0] v_slot = {1'b0, write_reg};
