@@ -93,7 +93,6 @@ module af_uc_fill (
   // Register the group first, because the end offset arrives late
   reg group_valid_reg;
   reg group_lost_reg;
-  reg group_marked_reg;
   reg [LANES-1:0] group_uop_valid_reg;
   reg [LANES*UOP_W-1:0] group_uop_reg;
   reg [PTR_W-1:0] group_idx_reg;
@@ -107,8 +106,8 @@ module af_uc_fill (
   wire port_take = dec_uq_valid && uq_dec_take;
   wire port_new = !(group_valid_reg && group_idx_reg == dec_uq_ftq_idx) &&
       !(collect_active_reg && collect_idx_reg == dec_uq_ftq_idx);
-  wire port_evicted = inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
-      dec_uq_way == inv_way;
+  wire port_evicted = (inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
+      dec_uq_way == inv_way) || dec_uq_evicted;
 
   // Remember the first override after a restart. Only it can name the first
   // entry, whose groups then arrive, marked first, after the override, and
@@ -147,12 +146,6 @@ module af_uc_fill (
     end
   end
 
-  // A group read from its line before an eviction notice of that line drops
-  // its entry's fill when the entry completes, as a reported drop
-  always @(posedge clk) begin
-    group_marked_reg <= dec_uq_evicted;
-  end
-
   // Capture every offered group so that the late take enables one flop only
   always @(posedge clk) begin
     if (dec_uq_valid) begin
@@ -171,8 +164,6 @@ module af_uc_fill (
   // ---------------------------------------------------------------------
 
   reg collect_bad_reg;
-  reg collect_marked_reg;
-  reg collect_marked_next;
   reg [OFF_W-1:0] collect_start_reg;
   reg [COUNT_W-1:0] collect_count_reg;
   reg [ENTRY_UOPS*UOP_W-1:0] collect_uops_reg;
@@ -230,7 +221,6 @@ module af_uc_fill (
   always @(*) begin
     collect_active_next = collect_active_reg;
     collect_bad_next    = collect_bad_reg;
-    collect_marked_next = collect_marked_reg;
     collect_idx_next    = collect_idx_reg;
     collect_block_next  = collect_block_reg;
     collect_way_next    = collect_way_reg;
@@ -250,18 +240,14 @@ module af_uc_fill (
     if (group_valid_reg) begin
       // Start a new entry on a new index
       if (group_new) begin
-        collect_bad_next    = group_lost_reg;
-        collect_marked_next = 1'b0;
-        collect_idx_next    = group_idx_reg;
-        collect_block_next  = group_block_reg;
-        collect_way_next    = group_way_reg;
-        collect_count_next  = {COUNT_W{1'b0}};
-        drop_now            = bpu_ovr_valid || group_evicted;
+        collect_bad_next   = group_lost_reg;
+        collect_idx_next   = group_idx_reg;
+        collect_block_next = group_block_reg;
+        collect_way_next   = group_way_reg;
+        collect_count_next = {COUNT_W{1'b0}};
+        drop_now           = bpu_ovr_valid || group_evicted;
       end
       collect_active_next = 1'b1;
-      if (group_marked_reg) begin
-        collect_marked_next = 1'b1;
-      end
       if (group_lost_reg) begin
         collect_bad_next = 1'b1;
       end
@@ -295,8 +281,8 @@ module af_uc_fill (
         collect_active_next = 1'b0;
         fill_complete = !collect_bad_next && collect_count_next != {COUNT_W{1'b0}} &&
             !(last_fused && last_past_end) && !(collect_block_next[0] && last_cross);
-        fill_killed = fill_complete && (drop_now || collect_marked_next);
-        fill_complete = fill_complete && !drop_now && !collect_marked_next;
+        fill_killed = fill_complete && drop_now;
+        fill_complete = fill_complete && !drop_now;
       end
     end
     if (drop_now) begin
@@ -317,12 +303,10 @@ module af_uc_fill (
   always @(posedge clk) begin
     if (!rst_n) begin
       collect_active_reg <= 1'b0;
-      collect_marked_reg <= 1'b0;
       collect_bad_reg    <= 1'b0;
       collect_count_reg  <= {COUNT_W{1'b0}};
     end else begin
       collect_active_reg <= collect_active_next;
-      collect_marked_reg <= collect_marked_next;
       collect_bad_reg    <= collect_bad_next;
       collect_count_reg  <= collect_count_next;
     end
