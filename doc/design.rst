@@ -956,8 +956,8 @@ in the same cycle), stage 3, the output and skid registers of the cache,
 predecode's open entry and output register, and decode's output register.
 The mark travels with the block and its groups (``ic_pd_evicted``,
 ``pd_dec_evicted``, ``dec_uq_evicted``), and the fill buffer treats a
-marked group as a group of a notice's line, so the fill of its entry is
-dropped.
+marked group like a group that a notice meets at the port: the group is
+lost and its entry is not filled, without ``uc_fill_drop``.
 
 If a notice is presented in cycle n, then from cycle n + 2 on no valid
 entry has the notice's set bits, line_hi and way, until a block read from

@@ -708,8 +708,11 @@ bool UcFollower::step(const UcCycle &c) {
       if (c.dec_uop_valid >> lane & 1) group.uops.push_back(c.dec_uop[lane]);
     UcFill fill;
     std::string reason;
-    const bool notice_hits = c.inv_valid && builder_.starts_new(c.dec_idx) &&
-                             ((UcKey::block(c.dec_pc) >> 6) & 63) == c.inv_set && c.dec_way == c.inv_way;
+    // A group that a notice meets at the port, or that was read from its line
+    // before a notice of that line, is lost, and so is its entry's fill
+    const bool notice_hits = (c.inv_valid && builder_.starts_new(c.dec_idx) &&
+                              ((UcKey::block(c.dec_pc) >> 6) & 63) == c.inv_set && c.dec_way == c.inv_way) ||
+                             c.dec_evicted;
     if (notice_hits) drop_allowed = true;
     const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis && !notice_hits, fill, reason);
     if (outcome == UcFillBuilder::REJECTED) {

@@ -218,6 +218,8 @@ struct UcCycle {
   UcWord uq_uop[16];
 
   bool dec_valid = false, dec_take = false, dec_done = false, dec_entry_done = false, dec_first = false;
+  // The group was read from its line before an eviction notice of that line
+  bool dec_evicted = false;
   unsigned dec_uop_valid = 0, dec_idx = 0, dec_way = 0, align_end = 0;
   uint64_t dec_pc = 0;
   UcWord dec_uop[8];

@@ -100,7 +100,7 @@ void af_uc_mon_queue(const svBitVecVal *valid, svBit take, const svBitVecVal *ft
 
 void af_uc_mon_decode(svBit valid, svBit take, const svBitVecVal *uop_valid, const svBitVecVal *uop,
                       const svBitVecVal *ftq_idx, const svBitVecVal *pc, svBit done, svBit entry_done,
-                      const svBitVecVal *way, svBit first, const svBitVecVal *end_off) {
+                      const svBitVecVal *way, svBit first, svBit evicted, const svBitVecVal *end_off) {
   UcCycle &c = uc_monitor_link().cycle;
   c.dec_valid = valid;
   c.dec_take = take;
@@ -112,6 +112,7 @@ void af_uc_mon_decode(svBit valid, svBit take, const svBitVecVal *uop_valid, con
   c.dec_entry_done = entry_done;
   c.dec_way = unsigned(field(way, 0, 3));
   c.dec_first = first;
+  c.dec_evicted = evicted;
   c.align_end = unsigned(field(end_off, 0, 4));
 }
 

@@ -41,6 +41,7 @@ module af_uop_cache_mon #(
     input wire                          dec_uq_entry_done,
     input wire [2:0]                    dec_uq_way,
     input wire                          dec_uq_first,
+    input wire                          dec_uq_evicted,
     input wire                          uq_dec_take,
     input wire [11:0]                   ftq_align_end_off,
     input wire                          ic_uc_inv_valid,
@@ -117,6 +118,7 @@ module af_uop_cache_mon #(
     input bit         entry_done,
     input bit [2:0]   way,
     input bit         first,
+    input bit         evicted,
     input bit [3:0]   end_off
   );
   import "DPI-C" function void af_uc_mon_trace(
@@ -148,7 +150,8 @@ module af_uop_cache_mon #(
                     fetch_uc_first, uc_fetch_hit, uc_fetch_spill);
     af_uc_mon_queue(uc_uq_valid, uq_uc_take, uc_uq_ftq_idx, uc_uq_pc, uc_uq_uop_valid, uc_uq_uop_ent, uc_uq_uop);
     af_uc_mon_decode(dec_uq_valid, uq_dec_take, dec_uq_uop_valid, dec_uq_uop, dec_uq_ftq_idx, dec_uq_pc,
-                     dec_uq_done, dec_uq_entry_done, dec_uq_way, dec_uq_first, ftq_align_end_off[3:0]);
+                     dec_uq_done, dec_uq_entry_done, dec_uq_way, dec_uq_first, dec_uq_evicted,
+                     ftq_align_end_off[3:0]);
     af_uc_mon_trace(uc_lk_valid, uc_lk_pc, uc_lk_end_off, uc_lk_priv, uc_lk_hit, uc_lk_way, uc_fill_valid,
                     uc_fill_pc, uc_fill_end_off, uc_fill_count, uc_fill_priv, uc_fill_ic_way, uc_fill_way,
                     uc_fill_drop);
