@@ -293,10 +293,14 @@ specification.
      - An eviction notice misses a fill that is still being collected, so
        an entry outlives its line.
      - medium
-     - The notice drops complete and collecting fills of its line. A read
-       of the old line that reaches the decode path after the notice can
-       still start a fill (listed as a known issue).
-     - Micro-op cache unit testbench (notice racing a fill).
+     - The notice drops complete and collecting fills of its line. Every
+       stage from the instruction cache's tag compare to decode marks a
+       block or group of the notice's line, and the fill buffer drops the
+       entry of a marked group.
+     - Micro-op cache unit testbench (notice racing a fill), the micro-op
+       cache smoke test (a marked group), and the micro-op cache checker,
+       which asserts in every run that no valid entry names a notice's line
+       two cycles after it.
    * - N12
      - The escape-point hit counters have no width, so the winner depends
        on the implementation.
