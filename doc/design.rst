@@ -997,9 +997,29 @@ notice's set bits 4:0, whose line_hi is its bit 5 and whose ic_way is its
 way. In the cycle in which it is presented it also drops every fill of that
 line, complete or still being collected, and no fill of that line is
 written in that cycle. Groups that arrive later for a dropped fill's entry
-are ignored. A FENCE.I or
-translation-change flush invalidates every entry in the cycle in which it is
-presented, and drops every fill. A clear wins over a fill in the same cycle.
+are ignored.
+
+A block read from the line before the notice can still be on its way to the
+fill buffer. The cache sends the notice in the cycle after the refill's
+first write, and from that write on no read hits the old line. Every stage
+that holds a block or group of the decode path compares each notice with
+the line that it carries (PC bits 11:6 and the way), and a match marks the
+block as evicted: the tag compare stage (by set alone, as its way is found
+in the same cycle), stage 3, the output and skid registers of the cache,
+predecode's open entry and output register, and decode's output register.
+The mark travels with the block and its groups (``ic_pd_evicted``,
+``pd_dec_evicted``, ``dec_uq_evicted``), and the fill buffer treats a
+marked group like a group that a notice meets at the port: the group is
+lost and its entry is not filled, without ``uc_fill_drop``.
+
+If a notice is presented in cycle n, then from cycle n + 2 on no valid
+entry has the notice's set bits, line_hi and way, until a block read from
+the line's new contents is filled. Such a fill takes far longer than two
+cycles, because its block must pass predecode, decode and the fill buffer.
+
+A FENCE.I or translation-change flush invalidates every entry in the cycle
+in which it is presented, and drops every fill. A clear wins over a fill in
+the same cycle.
 
 Timing is stated against a lookup's result cycle (``uc_lk_valid``). A fill
 takes effect at the end of the cycle in which it is written, a clear at the
@@ -1143,15 +1163,19 @@ to exactly one path, in FTQ order.
 * After a restart, fetch issues the first access to the instruction cache in
   cycle 1 as before and, in the same cycle, looks the target up with the end
   offset that P1 writes for entry 0. No later entry is sent to either path
-  before entry 0's result in cycle 2. On a hit in cycle 2, fetch asserts
-  ``fetch_ic_kill``, which makes the instruction cache drop the first entry's
-  accesses (those with ``fetch_ic_first``, its tail included), and the entry
-  goes to the micro-op cache path. On a miss the instruction cache access
-  goes on. A kill in the cycle of a new restart has no effect of its own:
-  the restart drops the old first entry's accesses anyway, and it opens the
-  refill priority window of the new restart, which wins over the kill's end
-  of the window. Fetch does not gate the kill with ``rs_valid``, to keep the
-  late restart input off the cache's drop logic.
+  before entry 0's result in cycle 2. On a hit in cycle 2, the entry goes to
+  the micro-op cache path, and fetch asserts ``fetch_ic_kill`` in cycle 3,
+  which makes the instruction cache drop the first entry's accesses (those
+  with ``fetch_ic_first``, its tail included). The kill is registered so
+  that the hit compare stays off the ITLB request and the cache's RAM
+  reads. An access of the first entry that is presented in cycle 2 or 3 is
+  therefore accepted or dropped by the kill, and none reaches predecode,
+  because the first block leaves the tag compare in cycle 3 at the
+  earliest. On a miss the instruction cache access goes on. A restart in
+  cycle 2 cancels the kill. A kill in the cycle of a new restart has no
+  effect of its own: the restart drops the old first entry's accesses
+  anyway, and it opens the refill priority window of the new restart, which
+  wins over the kill's end of the window.
 * Fetch registers the end offset that P1 writes for entry 0 by the end of
   cycle 1 and gives it to predecode (``fetch_first_end_off``), which uses it
   instead of 15 as the end of the first entry's access. The first entry's
@@ -1678,10 +1702,14 @@ ic_pd_first         1       ic
 ic_pd_fault         2       ic     0 none, 2 page fault, 3 access fault (ITLB access
                                    fault or AXI error). Data is zero with a fault.
 ic_pd_way           3       ic     Way that held the line, for micro-op cache fills.
+ic_pd_evicted       1       ic     A notice named the block's line after it was read.
 ic_uc_inv_valid     1       ic     A valid line was evicted (set, way).
 ic_uc_inv_set       6       ic
 ic_uc_inv_way       3       ic
 =================== ======= ====== =================================================
+
+Predecode and decode also take the eviction notice (``ic_uc_inv_*``), to
+mark the groups that they hold.
 
 Predecode to decode
 ~~~~~~~~~~~~~~~~~~~
@@ -1703,6 +1731,7 @@ pd_dec_done         1       pd     Last group of the access.
 pd_dec_entry_done   1       pd     Last group of the entry.
 pd_dec_way          3       pd
 pd_dec_first        1       pd
+pd_dec_evicted      1       pd     A notice named the group's line after its read.
 =================== ======= ====== =================================================
 
 Decode to the queue
@@ -1723,6 +1752,7 @@ dec_uq_done         1       dec
 dec_uq_entry_done   1       dec
 dec_uq_way          3       dec
 dec_uq_first        1       dec
+dec_uq_evicted      1       dec    A notice named the group's line after its read.
 =================== ======= ====== =================================================
 
 Queue and FTQ
@@ -1757,7 +1787,8 @@ uc_fetch_hit        2       uc     Result cycle: the lookups taken in the previo
 uc_fetch_spill      2       uc     Result cycle: the hit entry spills.
 fetch_ic_kill       1       fetch  Drop the first entry's demand accesses in the
                                    instruction cache, the one presented in this
-                                   cycle included.
+                                   cycle included (registered, the cycle after a
+                                   first hit).
 =================== ======= ====== =================================================
 
 ``uc_fetch_ready`` is low while the output toward the queue cannot take two
@@ -1780,6 +1811,8 @@ uc_uq_uop_valid     16      uc     Micro-ops valid, contiguous from lane 0.
 uc_uq_uop_ent       16      uc     The lane's micro-op belongs to entry 1.
 uc_uq_uop           16 x U  uc     Entry 0's micro-ops first, then entry 1's.
 =================== ======= ====== =================================================
+
+A lane whose valid bit is clear carries no defined micro-op.
 
 The micro-op cache offers a pair only when both entries' micro-ops fit in
 sixteen lanes and the second entry's index is the first's plus one (a miss
@@ -1884,7 +1917,7 @@ output and skid registers, and such an access presented in that cycle. A
 waiting demand MSHR request of such an access is withdrawn. Every other
 access goes on untouched, and so do MSHRs and refills. A kill has no FENCE.I
 effect and opens no demand-priority window, but it ends the window of the
-current restart. Fetch asserts the kill in cycle 2 of a restart, and never
+current restart. Fetch asserts the kill in cycle 3 of a restart, and never
 in cycle 1, where it would drop the new first access before its lookup
 (asserted).
 
@@ -1899,7 +1932,9 @@ requests already under way are kept.
 
 A tail access whose block lies in the page of its entry's access makes no
 ITLB lookup. It takes that access's translation, or its fault. A tail in the
-next page makes its own lookup.
+next page makes its own lookup. The demand side and the prefetcher can send
+a lookup in cycle 0 of a restart, because the restart is kept off the
+request. The response to such a lookup is not used.
 
 A line is never held in two ways of its set (asserted). A miss that asks for
 an MSHR joins the MSHR that holds its line, which stays busy until the done

@@ -46,6 +46,7 @@ module af_icache #(
     output wire                      ic_pd_first,
     output wire [   `AF_FAULT_W-1:0] ic_pd_fault,
     output wire [  `AF_IC_WAY_W-1:0] ic_pd_way,
+    output wire                      ic_pd_evicted,
 
     // Line invalidation to the micro-op cache
     output wire                    ic_uc_inv_valid,
@@ -191,6 +192,14 @@ module af_icache #(
   reg s3_stale_reg;
   reg s3_stale_next;
 
+  // A block read from a line before its eviction notice is marked, so that
+  // the micro-op cache does not fill from it. Stage R checks the set alone,
+  // because its way is found in the same cycle.
+  reg r_evicted_reg;
+  reg r_evicted_next;
+  reg s3_evicted_reg;
+  reg s3_evicted_next;
+
   // Block held in the skid register
   wire skid_valid;
 
@@ -310,7 +319,10 @@ module af_icache #(
   wire aq_unissued = aq_issued_reg != aq_count_reg;
   wire [AQ_PTR_W-1:0] iss_slot_q = aq_head_reg + aq_issued_reg[AQ_PTR_W-1:0];
 
-  wire cand_valid = aq_unissued ? ~aq_kill[iss_slot_q] : acc_keep;
+  // The restart stays off the issue and the ITLB request, because it arrives
+  // late and the request port has little time left. A lookup issued in
+  // cycle 0 is dropped with its access, and its response is never used.
+  wire cand_valid = aq_unissued ? ~aq_kill[iss_slot_q] : acc_fire & ~acc_kill;
   wire [AQ_PTR_W-1:0] cand_slot = aq_unissued ? iss_slot_q : acc_slot;
   wire [`AF_VPN_W-1:0] cand_vpn = aq_unissued ? aq_pc_reg[iss_slot_q][PAGE_LO+:`AF_VPN_W] :
                                    fetch_ic_pc[PAGE_LO+:`AF_VPN_W];
@@ -370,7 +382,7 @@ module af_icache #(
   // Issue, delay stages and RAM read stage A
   // ---------------------------------------------------------------------
 
-  wire issue_block = ~rst_n | rs_valid | s3_stuck;
+  wire issue_block = ~rst_n | s3_stuck;
 
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
@@ -618,23 +630,31 @@ module af_icache #(
   wire [  AQ_PTR_W-1:0] r_xlat_slot = r_shared ? r_slot_reg - 1'b1 : r_slot_reg;
   wire                  r_tlb_live = tlb_resp_demand & (tlb_resp_slot == r_slot_reg);
   wire [`AF_ITLB_W-1:0] r_status = r_tlb_live ? itlb_resp_status : aq_tlb_status_reg[r_xlat_slot];
-  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : aq_tlb_ppn_reg[r_xlat_slot];
   wire [     SET_W-1:0] r_set = aq_pc_reg[r_slot_reg][SET_LO+:SET_W];
   wire                  r_kill = aq_kill[r_slot_reg];
 
+  // Compare the tags with the ITLB response and with the stored translation
+  // at once, so the late response selects only the hit vector. A line sits
+  // in one way at most (asserted), so the block is an AND-OR of the ways.
+  reg  [      WAYS-1:0] r_hit_live;
+  reg  [      WAYS-1:0] r_hit_kept;
   reg  [      WAYS-1:0] r_hit_vec;
   reg  [       BLK-1:0] r_data;
   reg  [     WAY_W-1:0] r_way;
+  wire [     TAG_W-1:0] r_kept_ppn = aq_tlb_ppn_reg[r_xlat_slot];
+  wire [     TAG_W-1:0] r_ppn = r_tlb_live ? itlb_resp_ppn : r_kept_ppn;
   always @* begin
     r_data = {BLK{1'b0}};
     r_way  = {WAY_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      r_hit_vec[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == r_ppn);
+      r_hit_live[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == itlb_resp_ppn);
+      r_hit_kept[i] = r_vsnap_reg[i] & (tag_out[i*TAG_W+:TAG_W] == r_kept_ppn);
     end
-    for (i = WAYS - 1; i >= 0; i = i - 1) begin
+    r_hit_vec = r_tlb_live ? r_hit_live : r_hit_kept;
+    for (i = 0; i < WAYS; i = i + 1) begin
       if (r_hit_vec[i]) begin
-        r_data = r_par_reg ? data_out[(2*i+1)*BLK+:BLK] : data_out[(2*i)*BLK+:BLK];
-        r_way  = i[WAY_W-1:0];
+        r_data = r_data | (r_par_reg ? data_out[(2*i+1)*BLK+:BLK] : data_out[(2*i)*BLK+:BLK]);
+        r_way  = r_way | i[WAY_W-1:0];
       end
     end
   end
@@ -645,8 +665,13 @@ module af_icache #(
   wire r_stale = r_stale_reg | (r_seen_reg & (r_seen_tag_reg == r_ppn)) |
                  (fill_line_done & (mq_fill_line == {r_ppn, r_set}));
 
+  wire r_evicted = r_evicted_reg | (ic_uc_inv_valid & (r_set == ic_uc_inv_set));
+  wire s3_evicted = s3_evicted_reg |
+      (ic_uc_inv_valid & (s3_set == ic_uc_inv_set) & (s3_way_reg == ic_uc_inv_way));
+
   always @* begin
     r_valid_next = r_valid_reg & ~r_kill;
+    r_evicted_next = r_evicted;
     r_slot_next = r_slot_reg;
     r_par_next = r_par_reg;
     r_vsnap_next = r_vsnap_reg;
@@ -659,6 +684,7 @@ module af_icache #(
       r_par_next      = a_par;
       r_vsnap_next    = a_vsnap;
       r_stale_next    = 1'b0;
+      r_evicted_next  = 1'b0;
       r_seen_next     = fill_line_done & (fill_set == a_set);
       r_seen_tag_next = fill_tag;
     end
@@ -672,16 +698,17 @@ module af_icache #(
   // ---------------------------------------------------------------------
 
   always @* begin
-    s3_valid_next  = s3_valid_reg;
-    s3_mode_next   = s3_mode_reg;
-    s3_slot_next   = s3_slot_reg;
-    s3_hit_next    = s3_hit_reg;
-    s3_way_next    = s3_way_reg;
-    s3_status_next = s3_status_reg;
-    s3_ppn_next    = s3_ppn_reg;
-    s3_id_next     = s3_id_reg;
-    s3_data_next   = s3_data_reg;
-    s3_stale_next  = s3_stale_reg | (fill_line_done & (mq_fill_line == {s3_ppn_reg, s3_set}));
+    s3_valid_next   = s3_valid_reg;
+    s3_mode_next    = s3_mode_reg;
+    s3_slot_next    = s3_slot_reg;
+    s3_hit_next     = s3_hit_reg;
+    s3_way_next     = s3_way_reg;
+    s3_status_next  = s3_status_reg;
+    s3_ppn_next     = s3_ppn_reg;
+    s3_id_next      = s3_id_reg;
+    s3_data_next    = s3_data_reg;
+    s3_stale_next   = s3_stale_reg | (fill_line_done & (mq_fill_line == {s3_ppn_reg, s3_set}));
+    s3_evicted_next = s3_evicted;
 
     // Track the MSHR of a demand miss
     if (s3_req_fire) begin
@@ -707,6 +734,7 @@ module af_icache #(
       s3_ppn_next    = r_ppn;
       s3_data_next   = r_data;
       s3_stale_next  = r_stale;
+      s3_evicted_next = r_evicted;
     end
   end
 
@@ -739,6 +767,7 @@ module af_icache #(
       .s3_out_first   (s3_out_first),
       .s3_out_fault   (s3_out_fault),
       .s3_out_way     (s3_out_way),
+      .s3_out_evicted (s3_evicted),
       .skid_valid     (skid_valid),
       .ic_pd_valid    (ic_pd_valid),
       .pd_ic_ready    (pd_ic_ready),
@@ -750,7 +779,11 @@ module af_icache #(
       .ic_pd_tail     (ic_pd_tail),
       .ic_pd_first    (ic_pd_first),
       .ic_pd_fault    (ic_pd_fault),
-      .ic_pd_way      (ic_pd_way)
+      .ic_pd_way      (ic_pd_way),
+      .ic_pd_evicted  (ic_pd_evicted),
+      .inv_valid      (ic_uc_inv_valid),
+      .inv_set        (ic_uc_inv_set),
+      .inv_way        (ic_uc_inv_way)
   );
 
   // ---------------------------------------------------------------------
@@ -838,6 +871,7 @@ module af_icache #(
       r_par_reg        <= 1'b0;
       r_vsnap_reg      <= {WAYS{1'b0}};
       r_stale_reg      <= 1'b0;
+      r_evicted_reg    <= 1'b0;
       r_seen_reg       <= 1'b0;
       s3_valid_reg     <= 1'b0;
       s3_mode_reg      <= S3_LOOKUP;
@@ -847,6 +881,7 @@ module af_icache #(
       s3_status_reg    <= `AF_ITLB_HIT;
       s3_id_reg        <= {ID_W{1'b0}};
       s3_stale_reg     <= 1'b0;
+      s3_evicted_reg   <= 1'b0;
       first_window_reg <= 1'b1;
     end else begin
       aq_head_reg      <= aq_head_next;
@@ -859,6 +894,7 @@ module af_icache #(
       r_par_reg        <= r_par_next;
       r_vsnap_reg      <= r_vsnap_next;
       r_stale_reg      <= r_stale_next;
+      r_evicted_reg    <= r_evicted_next;
       r_seen_reg       <= r_seen_next;
       s3_valid_reg     <= s3_valid_next;
       s3_mode_reg      <= s3_mode_next;
@@ -868,6 +904,7 @@ module af_icache #(
       s3_status_reg    <= s3_status_next;
       s3_id_reg        <= s3_id_next;
       s3_stale_reg     <= s3_stale_next;
+      s3_evicted_reg   <= s3_evicted_next;
       first_window_reg <= first_window_next;
     end
   end

@@ -22,6 +22,7 @@ module af_uc_fill (
     input wire                               dec_uq_entry_done,
     input wire [           `AF_IC_WAY_W-1:0] dec_uq_way,
     input wire                               dec_uq_first,
+    input wire                               dec_uq_evicted,
     input wire                               uq_dec_take,
     input wire [              `AF_OFF_W-1:0] align_end_off,
 
@@ -32,6 +33,7 @@ module af_uc_fill (
 
     // Oldest fill, written from the back of the fill sequence
     input  wire                                   head_write,
+    input  wire                                   head_due,
     output wire [                `AF_BLOCK_W-1:0] head_block,
     output wire [                  `AF_OFF_W-1:0] head_start,
     output wire [                  `AF_OFF_W-1:0] head_end,
@@ -59,8 +61,8 @@ module af_uc_fill (
     output wire fill_drop
 );
 
-  localparam U = `AF_UOP_W;
-  localparam I = `AF_FTQ_PTR_W;
+  localparam UOP_W = `AF_UOP_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
   localparam LANES = `AF_DEC_LANES;
   localparam ENTRY_UOPS = `AF_UC_ENTRY_UOPS;
   localparam SLOTS = 4;
@@ -80,7 +82,7 @@ module af_uc_fill (
 
   // Collection state, declared here for the notice compare of new groups
   reg collect_active_reg;
-  reg [I-1:0] collect_idx_reg;
+  reg [PTR_W-1:0] collect_idx_reg;
   reg [BLOCK_W-1:0] collect_block_reg;
   reg [WAY_W-1:0] collect_way_reg;
 
@@ -92,8 +94,8 @@ module af_uc_fill (
   reg group_valid_reg;
   reg group_lost_reg;
   reg [LANES-1:0] group_uop_valid_reg;
-  reg [LANES*U-1:0] group_uop_reg;
-  reg [I-1:0] group_idx_reg;
+  reg [LANES*UOP_W-1:0] group_uop_reg;
+  reg [PTR_W-1:0] group_idx_reg;
   reg [BLOCK_W-1:0] group_block_reg;
   reg group_entry_done_reg;
   reg [WAY_W-1:0] group_way_reg;
@@ -104,15 +106,15 @@ module af_uc_fill (
   wire port_take = dec_uq_valid && uq_dec_take;
   wire port_new = !(group_valid_reg && group_idx_reg == dec_uq_ftq_idx) &&
       !(collect_active_reg && collect_idx_reg == dec_uq_ftq_idx);
-  wire port_evicted = inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
-      dec_uq_way == inv_way;
+  wire port_evicted = (inv_valid && port_new && dec_uq_block[6:1] == inv_set &&
+      dec_uq_way == inv_way) || dec_uq_evicted;
 
   // Remember the first override after a restart. Only it can name the first
   // entry, whose groups then arrive, marked first, after the override, and
   // whose fill is dropped.
   reg ovr_seen_reg;
   reg first_ovr_reg;
-  reg [I-1:0] first_ovr_idx_reg;
+  reg [PTR_W-1:0] first_ovr_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n || rs_valid) begin
@@ -164,18 +166,18 @@ module af_uc_fill (
   reg collect_bad_reg;
   reg [OFF_W-1:0] collect_start_reg;
   reg [COUNT_W-1:0] collect_count_reg;
-  reg [ENTRY_UOPS*U-1:0] collect_uops_reg;
-  reg [U-1:0] collect_last_reg;
+  reg [ENTRY_UOPS*UOP_W-1:0] collect_uops_reg;
+  reg [UOP_W-1:0] collect_last_reg;
 
   reg collect_active_next;
   reg collect_bad_next;
-  reg [I-1:0] collect_idx_next;
+  reg [PTR_W-1:0] collect_idx_next;
   reg [BLOCK_W-1:0] collect_block_next;
   reg [WAY_W-1:0] collect_way_next;
   reg [OFF_W-1:0] collect_start_next;
   reg [COUNT_W-1:0] collect_count_next;
-  reg [ENTRY_UOPS*U-1:0] collect_uops_next;
-  reg [U-1:0] collect_last_next;
+  reg [ENTRY_UOPS*UOP_W-1:0] collect_uops_next;
+  reg [UOP_W-1:0] collect_last_next;
 
   // Micro-ops of the group at or below the entry's end, a prefix of the lanes
   reg [LANES-1:0] kept;
@@ -186,10 +188,10 @@ module af_uc_fill (
     kept_count = {COUNT_W{1'b0}};
     kept_exc   = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      kept[i] = group_uop_valid_reg[i] && (group_uop_reg[i*U+102+:OFF_W] <= group_end_reg);
+      kept[i] = group_uop_valid_reg[i] && (group_uop_reg[i*UOP_W+102+:OFF_W] <= group_end_reg);
       if (kept[i]) begin
         kept_count = kept_count + 1'b1;
-        if (group_uop_reg[i*U+106+:2] != `AF_EXC_NONE) begin
+        if (group_uop_reg[i*UOP_W+106+:2] != `AF_EXC_NONE) begin
           kept_exc = 1'b1;
         end
       end
@@ -210,9 +212,10 @@ module af_uc_fill (
       collect_way_reg == inv_way;
 
   reg fill_complete;
+  reg fill_ready;
   reg fill_killed;
   reg drop_now;
-  reg [ENTRY_UOPS*U-1:0] append;
+  reg [ENTRY_UOPS*UOP_W-1:0] append;
   reg [COUNT_W:0] total;
 
   always @(*) begin
@@ -226,6 +229,7 @@ module af_uc_fill (
     collect_uops_next   = collect_uops_reg;
     collect_last_next   = collect_last_reg;
     fill_complete       = 1'b0;
+    fill_ready          = 1'b0;
     fill_killed         = 1'b0;
     append              = collect_uops_reg;
     total               = {1'b0, collect_count_reg};
@@ -256,13 +260,13 @@ module af_uc_fill (
       for (i = 0; i < ENTRY_UOPS; i = i + 1) begin
         for (j = 0; j < LANES; j = j + 1) begin
           if (kept[j] && i[4:0] == {1'b0, collect_count_next} + j[4:0]) begin
-            append[i*U+:U] = group_uop_reg[j*U+:U];
+            append[i*UOP_W+:UOP_W] = group_uop_reg[j*UOP_W+:UOP_W];
           end
         end
       end
       for (j = 0; j < LANES; j = j + 1) begin
         if (kept[j]) begin
-          collect_last_next = group_uop_reg[j*U+:U];
+          collect_last_next = group_uop_reg[j*UOP_W+:UOP_W];
         end
       end
       collect_uops_next = append;
@@ -285,7 +289,10 @@ module af_uc_fill (
       collect_bad_next = 1'b1;
     end
 
-    // A restart discards the entry
+    // A restart discards the entry. The buffer takes the fill without this
+    // term and clears its valid bits instead, to keep the restart off the
+    // slot select.
+    fill_ready = fill_complete;
     if (rs_valid) begin
       collect_active_next = 1'b0;
       fill_killed         = fill_killed || fill_complete;
@@ -323,12 +330,12 @@ module af_uc_fill (
   reg [SLOTS-1:0] slot_valid_reg;
   reg [SLOTS*3-1:0] slot_age_reg;
   reg [SLOTS*META_W-1:0] slot_meta_reg;
-  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_reg;
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] slot_uops_reg;
 
   reg [SLOTS-1:0] slot_valid_next;
   reg [SLOTS*3-1:0] slot_age_next;
   reg [SLOTS*META_W-1:0] slot_meta_next;
-  reg [SLOTS*ENTRY_UOPS*U-1:0] slot_uops_next;
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] slot_uops_next;
 
   // New fill: block, start, end, count, spill, priv, way
   wire [META_W-1:0] new_meta = {
@@ -346,6 +353,8 @@ module af_uc_fill (
   reg [SLOTS-1:0] slot_leave;
   reg [2:0] live_count;
   reg drop_any;
+  reg head_leaves;
+  integer version;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -355,47 +364,67 @@ module af_uc_fill (
   end
 
   always @(*) begin
-    slot_valid_next = {SLOTS{1'b0}};
-    slot_age_next   = slot_age_reg;
-    slot_meta_next  = slot_meta_reg;
-    slot_uops_next  = slot_uops_reg;
-    live_count      = 3'd0;
-    drop_any        = 1'b0;
-
+    drop_any = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      slot_leave[i] = kill_all || slot_inv[i] || (i == 0 && head_write);
-      if (slot_valid_reg[i] && slot_leave[i] && !(i == 0 && head_write && !kill_all && !slot_inv[i])) begin
+      if (slot_valid_reg[i] && (kill_all || slot_inv[i])) begin
         drop_any = 1'b1;
       end
     end
-
-    // Keep the survivors in order
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (slot_valid_reg[i] && !slot_leave[i]) begin
-        slot_valid_next[live_count[1:0]] = 1'b1;
-        slot_age_next[live_count[1:0]*3+:3]                    = slot_age_reg[i*3+:3] == AGE_URGENT ?
-            AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
-        slot_meta_next[live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] =
-            slot_uops_reg[i*ENTRY_UOPS*U+:ENTRY_UOPS*U];
-        live_count = live_count + 3'd1;
-      end
-    end
-
-    // Append a completed fill, or drop it when the buffer is full
     if (fill_killed) begin
       drop_any = 1'b1;
     end
-    if (fill_complete) begin
-      if (live_count < SLOTS) begin
-        slot_valid_next[live_count[1:0]]                           = 1'b1;
-        slot_age_next[live_count[1:0]*3+:3]                        = 3'd0;
-        slot_meta_next[live_count[1:0]*META_W+:META_W]             = new_meta;
-        slot_uops_next[live_count[1:0]*ENTRY_UOPS*U+:ENTRY_UOPS*U] = collect_uops_next;
-      end else begin
-        drop_any = 1'b1;
+    if (fill_complete && !kill_all && slot_valid_reg == {SLOTS{1'b1}} &&
+        !(head_write || slot_inv != {SLOTS{1'b0}})) begin
+      drop_any = 1'b1;
+    end
+  end
+
+  // Build the next buffer twice, with and without the head written this
+  // cycle, and pick one by the write that is due. The due write leaves out
+  // the restart, the override and the first lookup, which arrive late: the
+  // first two clear every valid bit, and a first lookup never meets a due
+  // write. So the slot select waits for none of them.
+  reg [SLOTS-1:0] keep_valid[0:1];
+  reg [SLOTS*3-1:0] keep_age[0:1];
+  reg [SLOTS*META_W-1:0] keep_meta[0:1];
+  reg [SLOTS*ENTRY_UOPS*UOP_W-1:0] keep_uops[0:1];
+
+  always @(*) begin
+    for (version = 0; version < 2; version = version + 1) begin
+      keep_valid[version] = {SLOTS{1'b0}};
+      keep_age[version]   = slot_age_reg;
+      keep_meta[version]  = slot_meta_reg;
+      keep_uops[version]  = slot_uops_reg;
+      live_count          = 3'd0;
+
+      // Keep the survivors in order
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_leave[i] = slot_inv[i] || (i == 0 && version == 1);
+        if (slot_valid_reg[i] && !slot_leave[i]) begin
+          keep_valid[version][live_count[1:0]] = 1'b1;
+          keep_age[version][live_count[1:0]*3+:3] = slot_age_reg[i*3+:3] == AGE_URGENT ?
+              AGE_URGENT : slot_age_reg[i*3+:3] + 3'd1;
+          keep_meta[version][live_count[1:0]*META_W+:META_W] = slot_meta_reg[i*META_W+:META_W];
+          keep_uops[version][live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] =
+              slot_uops_reg[i*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
+          live_count = live_count + 3'd1;
+        end
+      end
+
+      // Append a completed fill, which is lost when the buffer is full
+      if (fill_ready && live_count < SLOTS) begin
+        keep_valid[version][live_count[1:0]] = 1'b1;
+        keep_age[version][live_count[1:0]*3+:3] = 3'd0;
+        keep_meta[version][live_count[1:0]*META_W+:META_W] = new_meta;
+        keep_uops[version][live_count[1:0]*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W] = collect_uops_next;
       end
     end
+
+    head_leaves     = head_due && !slot_inv[0];
+    slot_valid_next = keep_valid[head_leaves] & {SLOTS{!kill_all}};
+    slot_age_next   = keep_age[head_leaves];
+    slot_meta_next  = keep_meta[head_leaves];
+    slot_uops_next  = keep_uops[head_leaves];
   end
 
   always @(posedge clk) begin
@@ -421,13 +450,13 @@ module af_uc_fill (
 
   assign {head_block, head_start, head_end, head_count, head_spill, head_priv, head_ic_way} =
       head_meta;
-  assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*U];
+  assign head_uops = slot_uops_reg[0+:ENTRY_UOPS*UOP_W];
   assign fill_drop = drop_any;
 
   // Fill entering the sequence
   wire [BLOCK_W+OFF_W-1:0] issue_key = slot_meta_reg[issue_index*META_W+META_W-BLOCK_W-OFF_W+:
       BLOCK_W+OFF_W];
-  wire [ENTRY_UOPS*U-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*U+:ENTRY_UOPS*U];
+  wire [ENTRY_UOPS*UOP_W-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
 
   assign slot_drop = slot_valid_reg & (slot_inv | {SLOTS{kill_all}});
   assign issue_valid = slot_valid_reg[issue_index];
@@ -460,11 +489,11 @@ module af_uc_fill (
     below = {HW * ENTRY_UOPS{1'b0}};
     for (i = 0; i < HW; i = i + 1) begin
       for (j = 0; j < ENTRY_UOPS; j = j + 1) begin
-        uop_pc_off = issue_uops[j*U+102+:OFF_W];
-        uop_after  = {2'b00, uop_pc_off} + {3'b000, issue_uops[j*U+99+:3]};
+        uop_pc_off = issue_uops[j*UOP_W+102+:OFF_W];
+        uop_after  = {2'b00, uop_pc_off} + {3'b000, issue_uops[j*UOP_W+99+:3]};
         if (j < issue_count && uop_pc_off <= i[OFF_W-1:0]) begin
           below[i*ENTRY_UOPS+j] = 1'b1;
-          if (issue_uops[j*U+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
+          if (issue_uops[j*UOP_W+`AF_UOP_FUSED] && uop_after > i[OFF_W+1:0] + 6'd1) begin
             cut[i] = 1'b1;
           end
         end

@@ -51,6 +51,7 @@ module af_uop_cache #(
     input wire dec_uq_entry_done,
     input wire [2:0] dec_uq_way,
     input wire dec_uq_first,
+    input wire dec_uq_evicted,
     input wire uq_dec_take,
     input wire [11:0] ftq_align_end_off,  // port 0 (bits 3:0) is the decode-path group's entry
 
@@ -65,9 +66,9 @@ module af_uop_cache #(
     output wire [7:0] uc_status_epoch
 );
 
-  localparam P = `AF_PC_W;
-  localparam I = `AF_FTQ_PTR_W;
-  localparam U = `AF_UOP_W;
+  localparam PC_W = `AF_PC_W;
+  localparam PTR_W = `AF_FTQ_PTR_W;
+  localparam UOP_W = `AF_UOP_W;
   localparam WAYS = `AF_UC_WAYS;
   localparam WAY_W = `AF_UC_WAY_W;
   localparam SETS = `AF_UC_SETS;
@@ -90,7 +91,7 @@ module af_uop_cache #(
   // Data row fields: six micro-ops, then for a first way the cut and
   // count tables indexed by the requested end
   localparam DATA_W = 768;
-  localparam DATA_CUT = WAY_UOPS * U;
+  localparam DATA_CUT = WAY_UOPS * UOP_W;
   localparam DATA_UPTO = DATA_CUT + HW;
   localparam DATA_USED = DATA_UPTO + HW * OFF_W;
 
@@ -138,7 +139,7 @@ module af_uop_cache #(
   wire [1:0] head_priv;
   wire [IC_WAY_W-1:0] head_ic_way;
   wire [OFF_W-1:0] head_count;
-  wire [ENTRY_UOPS*U-1:0] head_uops;
+  wire [ENTRY_UOPS*UOP_W-1:0] head_uops;
   wire [1:0] issue_index;
   wire issue_valid;
   wire issue_drop;
@@ -150,6 +151,7 @@ module af_uop_cache #(
   wire [3:0] slot_drop;
   wire [1:0] urgent_banks;
   wire fill_write;
+  wire fill_due;
   wire fill_drop;
 
   reg inv_valid_reg;
@@ -168,16 +170,18 @@ module af_uop_cache #(
       .dec_uq_uop_valid (dec_uq_uop_valid),
       .dec_uq_uop       (dec_uq_uop),
       .dec_uq_ftq_idx   (dec_uq_ftq_idx),
-      .dec_uq_block     (dec_uq_pc[P-1:5]),
+      .dec_uq_block     (dec_uq_pc[PC_W-1:5]),
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
+      .dec_uq_evicted   (dec_uq_evicted),
       .uq_dec_take      (uq_dec_take),
       .align_end_off    (ftq_align_end_off[3:0]),
       .inv_valid        (ic_uc_inv_valid),
       .inv_set          (ic_uc_inv_set),
       .inv_way          (ic_uc_inv_way),
       .head_write       (fill_write),
+      .head_due         (fill_due),
       .head_block       (head_block),
       .head_start       (head_start),
       .head_end         (head_end),
@@ -216,8 +220,8 @@ module af_uop_cache #(
   reg write_reg;
   reg w_bank_reg;
 
-  wire [1:0] lk_bank = {fetch_uc_pc[P+5], fetch_uc_pc[5]};
-  wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[P+6+:SET_W], fetch_uc_pc[6+:SET_W]};
+  wire [1:0] lk_bank = {fetch_uc_pc[PC_W+5], fetch_uc_pc[5]};
+  wire [2*SET_W-1:0] lk_set = {fetch_uc_pc[PC_W+6+:SET_W], fetch_uc_pc[6+:SET_W]};
 
   // A fill that has waited four cycles holds its bank against lookups, and
   // so does a fill in its write cycle, which a lookup would otherwise send
@@ -284,6 +288,7 @@ module af_uop_cache #(
   assign fill_write = write_reg && !slot_drop[0] && !rs_valid && !first_in_bank &&
       ctrl_coarse_dis == coarse_dis_reg;
   wire w_abort = write_reg && !fill_write;
+  assign fill_due = write_reg && ctrl_coarse_dis == coarse_dis_reg;
 
   // Choice: waits while an epoch closes, so that it sees the new escape point
   wire [1:0] v_slot = {1'b0, write_reg};
@@ -343,16 +348,16 @@ module af_uop_cache #(
   end
 
   // Lookup stage registers; the late end offset of a first lookup is used only from here
-  reg [2*P-1:0] lk_pc_reg;
+  reg [2*PC_W-1:0] lk_pc_reg;
   reg [2*OFF_W-1:0] lk_end_reg;
-  reg [2*I-1:0] lk_idx_reg;
+  reg [2*PTR_W-1:0] lk_idx_reg;
   reg [1:0] lk_priv_reg;
   reg lk_follow_reg;
 
   // Lookup 1 starts at 0 in the block after lookup 0's
-  wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[P-1:5] + 1'b1;
-  wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[P+1+:OFF_W] == {OFF_W{1'b0}} &&
-      fetch_uc_pc[2*P-1:P+5] == lk_next_block;
+  wire [BLOCK_W-1:0] lk_next_block = fetch_uc_pc[PC_W-1:5] + 1'b1;
+  wire lk_follow = fetch_uc_valid[1] && fetch_uc_pc[PC_W+1+:OFF_W] == {OFF_W{1'b0}} &&
+      fetch_uc_pc[2*PC_W-1:PC_W+5] == lk_next_block;
 
   // Decode each end offset for the hit compare. The hit takes its own copy,
   // so the count and fit selects do not load the registers the hit path
@@ -372,16 +377,16 @@ module af_uop_cache #(
     end
   end
 
+  // Load these every cycle. They are read only in the cycle after an
+  // accepted lookup, and an enable would bring the late restart to them.
   always @(posedge clk) begin
-    if (lk_accept) begin
-      lk_pc_reg <= fetch_uc_pc;
-      lk_end_reg <= fetch_uc_end_off;
-      lk_end_hot_reg <= end_hot;
-      lk_end_le_reg <= end_le;
-      lk_idx_reg <= fetch_uc_ftq_idx;
-      lk_priv_reg <= cur_priv;
-      lk_follow_reg <= lk_follow;
-    end
+    lk_pc_reg <= fetch_uc_pc;
+    lk_end_reg <= fetch_uc_end_off;
+    lk_end_hot_reg <= end_hot;
+    lk_end_le_reg <= end_le;
+    lk_idx_reg <= fetch_uc_ftq_idx;
+    lk_priv_reg <= cur_priv;
+    lk_follow_reg <= lk_follow;
   end
 
   // ---------------------------------------------------------------------
@@ -395,11 +400,11 @@ module af_uop_cache #(
   wire [WAYS*DATA_W-1:0] data_wr_data;
 
   // Point the data RAM at the write set while a write is due in its bank.
-  // Only a first lookup, whose bank comes from the restart target, can read
-  // such a bank, and it cancels the write. Selecting on these early terms
-  // keeps the late lookup valid off the data RAM address.
-  wire [1:0] first_bank = {2{fetch_uc_first}} & {lk_bank[0], !lk_bank[0]};
-  wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg} & ~first_bank;
+  // No write is due when a first lookup comes, because the restart before it
+  // dropped every fill and only the first entry's own groups can make a new
+  // one (asserted). The pick therefore uses registers alone, which keeps the
+  // restart and the lookup valid off the data RAM address.
+  wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg};
 
   wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {issue_bank, !issue_bank});
   wire [2*SET_W-1:0] tag_rd_set = {
@@ -436,12 +441,12 @@ module af_uop_cache #(
   wire [1:0] hit_two;
   wire [1:0] hit_fits;
   wire [2*OFF_W-1:0] hit_count;
-  wire [2*ENTRY_UOPS*U-1:0] hit_uops;
-  wire [2*P-1:0] lk_key_pc;
+  wire [2*ENTRY_UOPS*UOP_W-1:0] hit_uops;
+  wire [2*PC_W-1:0] lk_key_pc;
 
   // Valid bits of each lookup's set as they were before this cycle
   wire [2*WAYS-1:0] lk_row_valid = {
-    valid_reg[{lk_pc_reg[P+5], lk_pc_reg[P+6+:SET_W]}*WAYS+:WAYS],
+    valid_reg[{lk_pc_reg[PC_W+5], lk_pc_reg[PC_W+6+:SET_W]}*WAYS+:WAYS],
     valid_reg[{lk_pc_reg[5], lk_pc_reg[6+:SET_W]}*WAYS+:WAYS]
   };
 
@@ -507,7 +512,7 @@ module af_uop_cache #(
   // Hits are applied in the cycle after their result cycle
   reg [1:0] rep_hit_reg;
   reg [1:0] rep_bank_reg;
-  reg [2*SET_W-1:0] rep_set_reg;
+  reg [2*SET_W-1:0] rep_bank_set_reg;
   reg [2*WAY_W-1:0] rep_first_reg;
   reg [2*WAY_W-1:0] rep_second_reg;
   reg [1:0] rep_two_reg;
@@ -521,11 +526,21 @@ module af_uop_cache #(
   end
 
   always @(posedge clk) begin
-    rep_bank_reg   <= {lk_pc_reg[P+5], lk_pc_reg[5]};
-    rep_set_reg    <= {lk_pc_reg[P+6+:SET_W], lk_pc_reg[6+:SET_W]};
-    rep_first_reg  <= hit_first;
+    rep_bank_reg <= {lk_pc_reg[PC_W+5], lk_pc_reg[5]};
+  end
+
+  // Pick each bank's hit set a cycle early. Two lookups in one bank are of
+  // one block, so lookup 0's set serves a bank that it reads, and lookup 1's
+  // set the other, whatever the hits.
+  wire [2*SET_W-1:0] rep_bank_set_next = lk_pc_reg[5] ?
+      {lk_pc_reg[6+:SET_W], lk_pc_reg[PC_W+6+:SET_W]} :
+      {lk_pc_reg[PC_W+6+:SET_W], lk_pc_reg[6+:SET_W]};
+
+  always @(posedge clk) begin
+    rep_bank_set_reg <= rep_bank_set_next;
+    rep_first_reg <= hit_first;
     rep_second_reg <= hit_second;
-    rep_two_reg    <= hit_two;
+    rep_two_reg <= hit_two;
   end
 
   // Count the micro-ops at or below each requested end over two cycles; the
@@ -627,7 +642,8 @@ module af_uop_cache #(
           .clk           (clk),
           .rst_n         (rst_n),
           .hit_valid     (hit_here),
-          .hit_set       (hit_here[0] ? rep_set_reg[0+:SET_W] : rep_set_reg[SET_W+:SET_W]),
+          .hit_set       (rep_bank_set_reg[bank_index*SET_W+:SET_W]),
+          .hit_set_next  (rep_bank_set_next[bank_index*SET_W+:SET_W]),
           .hit_first     (rep_first_reg),
           .hit_two       (rep_two_reg),
           .hit_second    (rep_second_reg),
@@ -682,10 +698,10 @@ module af_uop_cache #(
     w_two_reg, head_count, head_priv, head_spill, head_end, head_start, head_addr
   };
   wire [DATA_W-1:0] fill_first_row = {
-    {DATA_W - DATA_USED{1'b0}}, w_upto_reg, w_cut_reg, head_uops[0+:WAY_UOPS*U]
+    {DATA_W - DATA_USED{1'b0}}, w_upto_reg, w_cut_reg, head_uops[0+:WAY_UOPS*UOP_W]
   };
   wire [DATA_W-1:0] fill_second_row = {
-    {DATA_W - WAY_UOPS * U{1'b0}}, head_uops[WAY_UOPS*U+:WAY_UOPS*U]
+    {DATA_W - WAY_UOPS * UOP_W{1'b0}}, head_uops[WAY_UOPS*UOP_W+:WAY_UOPS*UOP_W]
   };
 
   genvar way_index;
@@ -813,13 +829,13 @@ module af_uop_cache #(
   // ---------------------------------------------------------------------
 
   wire [1:0] uc_lk_valid = lk_valid_reg;
-  wire [2*P-1:0] uc_lk_pc = lk_key_pc;
+  wire [2*PC_W-1:0] uc_lk_pc = lk_key_pc;
   wire [2*OFF_W-1:0] uc_lk_end_off = lk_end_reg;
   wire [1:0] uc_lk_priv = lk_priv_reg;
   wire [1:0] uc_lk_hit = lk_hit;
   wire [2*WAY_W-1:0] uc_lk_way = hit_first;
   wire uc_fill_valid = fill_write;
-  wire [P-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
+  wire [PC_W-1:0] uc_fill_pc = {head_block, head_start, 1'b0};
   wire [OFF_W-1:0] uc_fill_end_off = head_end;
   wire [OFF_W-1:0] uc_fill_count = head_count;
   wire [1:0] uc_fill_priv = head_priv;
