@@ -273,52 +273,66 @@ module tb_af_tage;
     end
   endfunction
 
-  // One clock cycle with the planned stimulus
+  // Request one clock cycle with the planned stimulus
+  bit step_request;
+
   task automatic step();
+    step_request = 1'b1;
+    wait (!step_request);
+  endtask
+
+  // Serve every cycle from one process. Verilator inlines a task at each
+  // call, and the inlined copies of this body made the coverage build one
+  // function of 60 MB of C++.
+  initial begin : step_server
     writes_t w;
-    drive();
-    #1;
-    if (rst_n) check_outputs();
-    else if (reset_taken && |{bim_wr_en, tag_wr_en, useful_wr_en, useful_clear} !== 1'b0) begin
-      mismatch("table write during reset", {bim_wr_en, tag_wr_en, useful_wr_en, useful_clear}, 0);
-    end
-    @(posedge clk);
-    reset_taken = !rst_n;
-    if (!rst_n) begin
-      model.reset();
-      cond_trained = 0;
-      dirty[0] = 1'b1;
-      dirty[1] = 1'b1;
-    end else begin
-      if (trn_v) model.train(trn_b, trn_rec.off, trn_rec.kind, trn_rec.taken, trn_rec.btb_hit);
-      if (walk) begin
+    forever begin
+      wait (step_request);
+      drive();
+      #1;
+      if (rst_n) check_outputs();
+      else if (reset_taken && |{bim_wr_en, tag_wr_en, useful_wr_en, useful_clear} !== 1'b0) begin
+        mismatch("table write during reset", {bim_wr_en, tag_wr_en, useful_wr_en, useful_clear}, 0);
+      end
+      @(posedge clk);
+      reset_taken = !rst_n;
+      if (!rst_n) begin
+        model.reset();
+        cond_trained = 0;
         dirty[0] = 1'b1;
         dirty[1] = 1'b1;
-      end
-      if (trn_w && model.hold.active) begin
-        w = model.train_writes();
-        if (w.clear) begin
+      end else begin
+        if (trn_v) model.train(trn_b, trn_rec.off, trn_rec.kind, trn_rec.taken, trn_rec.btb_hit);
+        if (walk) begin
           dirty[0] = 1'b1;
           dirty[1] = 1'b1;
         end
-        if (w.bim_en != 0 || w.tag_en != 0 || w.use_en != 0) dirty[model.hold.bank] = 1'b1;
-      end
-      model.apply_write(walk, walk_at, trn_w);
+        if (trn_w && model.hold.active) begin
+          w = model.train_writes();
+          if (w.clear) begin
+            dirty[0] = 1'b1;
+            dirty[1] = 1'b1;
+          end
+          if (w.bim_en != 0 || w.tag_en != 0 || w.use_en != 0) dirty[model.hold.bank] = 1'b1;
+        end
+        model.apply_write(walk, walk_at, trn_w);
 
-      // A lookup never meets a write of its bank, so only a useful clear of
-      // this cycle differs, and the unit takes the useful bits after it
-      for (int b = 0; b < 2; b++) begin
-        if (rd_en[b]) begin
-          model.lookup(b, rd_block[b], rd_hist[b]);
-          dirty[b] = 1'b0;
-          lookups++;
+        // A lookup never meets a write of its bank, so only a useful clear of
+        // this cycle differs, and the unit takes the useful bits after it
+        for (int b = 0; b < 2; b++) begin
+          if (rd_en[b]) begin
+            model.lookup(b, rd_block[b], rd_hist[b]);
+            dirty[b] = 1'b0;
+            lookups++;
+          end
         end
       end
+      cycle++;
+      #1;
+      clear_inputs();
+      step_request = 1'b0;
     end
-    cycle++;
-    #1;
-    clear_inputs();
-  endtask
+  end
 
   // P1 reads of random pool blocks, never in a bank that is written this cycle
   function automatic void random_reads(bit [1:0] allowed);
