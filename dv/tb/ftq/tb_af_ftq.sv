@@ -872,6 +872,29 @@ module tb_af_ftq;
     check(model.updq.size() + model.live() == UPDQ_DEPTH - 2,
           "reservation fills the update queue up to the restart pair");
     check(ftq_alloc_ok === 1'b0, "allocation stops while the update queue is reserved");
+
+    // Flush at the tail and commit the restart pair, which takes the last two slots
+    s          = idle_stim();
+    s.rs_valid = 1;
+    s.rs_flush = 1;
+    s.rs_idx   = 5'(model.tail);
+    step(s);
+    settle();
+    check(ftq_restart_ok === 1'b1, "restart pair allowed into the reserved slots");
+    s          = idle_stim();
+    s.wr_valid = 2'b11;
+    step(s);
+    for (int i = 0; i < 20 && model.live() > 0; i++) begin
+      s = idle_stim();
+      if (model.verified < model.tail) s.verify = 2'((model.tail - model.verified > 1) ? 2 : 1);
+      s.fetch_take = 2'(fetch_offered());
+      n = committable();
+      add_commits(s, (n > 2) ? 2 : n);
+      step(s);
+    end
+    settle();
+    check(model.updq.size() == UPDQ_DEPTH, $sformatf(
+          "restart pair fills the update queue (%0d records)", model.updq.size()));
     drain();
   endtask
 
