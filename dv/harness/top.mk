@@ -3,6 +3,7 @@
 -include tools/tools.mk
 
 TOP_DIR      ?= build/top
+TOP_PROG_DIR ?= build/top/progs
 TOP_CASES    := dv/tests/cases
 TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps satp fusion crack \
                 dual_taken ras_full fencei_live redirect_refill \
@@ -87,8 +88,8 @@ TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_m
                 $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
 # Reference-model monitors, bound into the design through DPI
 TOP_MONITORS := $(wildcard dv/monitor/*.sv)
-TOP_LOGS     := $(patsubst %,$(TOP_DIR)/progs/%.log,$(TOP_PROGS) $(TOP_MEASURE))
-TOP_ELFS     := $(patsubst %,$(TOP_DIR)/progs/%.elf,$(TOP_PROGS) $(TOP_MEASURE))
+TOP_LOGS     := $(patsubst %,$(TOP_PROG_DIR)/%.log,$(TOP_PROGS) $(TOP_MEASURE))
+TOP_ELFS     := $(patsubst %,$(TOP_PROG_DIR)/%.elf,$(TOP_PROGS) $(TOP_MEASURE))
 TOP_MODELS   := $(patsubst %,$(TOP_DIR)/%/obj/Vaf_ifu,$(TOP_BUILDS))
 
 # Waveform of one run, off unless top-trace is made:
@@ -101,7 +102,8 @@ TOP_TRACE_TO    ?= 100000
 $(foreach build,$(TOP_BUILDS),$(eval TOP_PARAMS_trace_$(build) := --trace $(TOP_PARAMS_$(build))))
 $(foreach build,$(TOP_BUILDS),$(eval TOP_DEFS_trace_$(build) := $(TOP_DEFS_$(build))))
 
-.PHONY: top-progs top-model top-test top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS))
+.PHONY: top-progs top-model top-test top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS)) \
+        $(addprefix top-run-,$(TOP_BUILDS))
 
 # Keep the programs, which the testbench loads at run time
 .SECONDARY: $(TOP_ELFS) $(TOP_LOGS)
@@ -109,13 +111,13 @@ $(foreach build,$(TOP_BUILDS),$(eval TOP_DEFS_trace_$(build) := $(TOP_DEFS_$(bui
 top-progs: $(TOP_LOGS)
 
 # Build a test program
-$(TOP_DIR)/progs/%.elf: $(TOP_CASES)/%.S $(TOP_CASES)/common.h $(TOP_CASES)/paging.h $(TOP_CASES)/link.ld
+$(TOP_PROG_DIR)/%.elf: $(TOP_CASES)/%.S $(TOP_CASES)/common.h $(TOP_CASES)/paging.h $(TOP_CASES)/link.ld
 	@mkdir -p $(dir $@)
 	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles -I$(TOP_CASES) \
 	  -T $(TOP_CASES)/link.ld $< -o $@
 
 # Run the oracle, which exits once the program writes tohost
-$(TOP_DIR)/progs/%.log: $(TOP_DIR)/progs/%.elf
+$(TOP_PROG_DIR)/%.log: $(TOP_PROG_DIR)/%.elf
 	@test -x $(SPIKE) || (echo "Spike not found at $(SPIKE)" && false)
 	timeout 120 $(SPIKE) --isa=rv64gc -l --log-commits $< 2> $@.part
 	mv $@.part $@
@@ -133,36 +135,50 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*)" \
 	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu
 
+# Options of one build's suite: build
+top_args = --dir $(TOP_PROG_DIR) $(addprefix --fast ,$(TOP_RUNFAST_$(1))) \
+  $(addprefix --measure ,$(TOP_RUNMEASURE_$(1))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
+  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --known ,$(TOP_KNOWN_$(1))) \
+  $(TOP_RUN_$(1))
+
 # Run one build's programs, keeping its log beside the model
 $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
 	@echo "== suite $*"
-	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu --dir $(TOP_DIR)/progs $(addprefix --fast ,$(TOP_RUNFAST_$*)) \
-	  $(addprefix --measure ,$(TOP_RUNMEASURE_$*)) $(addprefix --toggle ,$(TOP_TOGGLE)) \
-	  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --known ,$(TOP_KNOWN_$*)) \
-	  $(TOP_RUN_$*) | tee $(TOP_DIR)/$*/suite.log
+	@set -o pipefail; $(TOP_DIR)/$*/obj/Vaf_ifu $(call top_args,$*) | tee $(TOP_DIR)/$*/suite.log
 
-# Run every build, then sum the summary lines. A build that stops without its
-# summary line counts as one failure.
-top-test: $(TOP_MODELS) $(TOP_ELFS) $(TOP_LOGS)
-	@start=$$(date +%s); status=0; for build in $(TOP_BUILDS); do \
-	  $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory TOP_DIR=$(TOP_DIR) top-test-$$build || status=1; \
-	done; \
-	passed=0; failed=0; \
+# Run one build's programs for top-test, which judges them all together, so
+# that one failing build does not stop the others under make -j
+$(addprefix top-run-,$(TOP_BUILDS)): top-run-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
+	@echo "== suite $* started"
+	@start=$$(date +%s); \
+	$(TOP_DIR)/$*/obj/Vaf_ifu $(call top_args,$*) > $(TOP_DIR)/$*/suite.log 2>&1; \
+	echo $$? > $(TOP_DIR)/$*/suite.status; \
+	grep -E "^(FAIL|KNOWN ISSUE)" $(TOP_DIR)/$*/suite.log | sed 's/^/$*: /'; \
+	echo "== suite $* ended after $$(( $$(date +%s) - start )) s"
+
+# Sum the summary lines of every build. A build that stops without its
+# summary line, or exits non-zero, counts as one failure.
+top-test: $(addprefix top-run-,$(TOP_BUILDS))
+	@status=0; passed=0; failed=0; \
 	for build in $(TOP_BUILDS); do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(TOP_DIR)/$$build/suite.log 2>/dev/null | tail -1); \
 	  if [ -z "$$line" ]; then echo "$$build: no summary line"; failed=$$((failed + 1)); status=1; continue; fi; \
 	  echo "$$build: $$line"; \
 	  passed=$$((passed + $$(echo "$$line" | cut -d' ' -f1))); \
 	  failed=$$((failed + $$(echo "$$line" | cut -d' ' -f3))); \
+	  if [ "$$(cat $(TOP_DIR)/$$build/suite.status)" != 0 ]; then \
+	    echo "$$build: exit status $$(cat $(TOP_DIR)/$$build/suite.status)"; status=1; \
+	    [ "$$(echo "$$line" | cut -d' ' -f3)" != 0 ] || failed=$$((failed + 1)); \
+	  fi; \
 	done; \
-	echo "all builds: $$passed passed, $$failed failed ($$(( $$(date +%s) - start )) s of runs)"; \
-	exit $$status
+	echo "all builds: $$passed passed, $$failed failed"; \
+	test $$status = 0 -a $$failed = 0
 
 # Trace one run of a build into a VCD file under the build folder, with the
 # build's own run list so that the seeds match its suite
 top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
 	@mkdir -p $(TOP_DIR)/waves
-	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_DIR)/progs --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
+	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_PROG_DIR) --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
 	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
 	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) \
 	  $(addprefix --measure ,$(TOP_RUNMEASURE_$(TOP_TRACE_BUILD))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
