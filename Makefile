@@ -17,12 +17,11 @@ PARAMS_no_uc     := -GUOP_CACHE_EN=0
 PARAMS_no_dual   := -GDUAL_TAKEN_EN=0
 PARAMS_no_coarse := -GCOARSE_REPLACE_EN=0
 
-.PHONY: all lint test elab clean help mutants mutant-build
+.PHONY: all lint test elab clean help mutants mutant-build coverage
 
 # Bind every unit checker in the top-level runs
 TOP_CHECKERS := $(CHK_SRC)
 include dv/harness/top.mk
-include dv/coverage.mk
 include formal/formal.mk
 
 all: lint test elab
@@ -175,11 +174,27 @@ test-bpu-fetch:
 	  tail -1 $(BUILD)/bpu_fetch/seed$$seed.log; \
 	done
 
-test-icache:
+# Instruction cache testbenches, independent of each other for make -j
+ICACHE_RUNS := test-icache-base test-icache-l2 test-icache-l3 test-icache-miss test-icache-override
+
+.PHONY: $(ICACHE_RUNS)
+
+test-icache: $(ICACHE_RUNS)
+
+test-icache-base:
 	$(call sim_runs,icache,dv/tb/icache/tb_af_icache.f,tb_af_icache,)
+
+test-icache-l2:
 	$(call sim_runs,icache_l2,dv/tb/icache/tb_af_icache.f,tb_af_icache,-G ITLB_LATENCY=2)
+
+test-icache-l3:
 	$(call sim_runs,icache_l3,dv/tb/icache/tb_af_icache.f,tb_af_icache,-G ITLB_LATENCY=3)
+
+test-icache-miss:
 	$(call sim_runs,icache_miss,dv/tb/icache/tb_af_icache_miss.f,tb_af_icache_miss,)
+
+test-icache-override:
+	@mkdir -p $(BUILD)/icache
 	@set -e; for seed in 1 2 3; do \
 	  echo "== icache override seed $$seed"; \
 	  $(SIM) -f dv/tb/icache_smoke/tb_icache_smoke.f --top tb_icache_smoke --seed $$seed +seed=$$seed \
@@ -222,66 +237,79 @@ UC_MONITOR       := dv/monitor/af_uop_cache_mon.sv
 UC_CHECKERS      := $(wildcard rtl/checkers/af_uop_cache_chk.sv rtl/checkers/af_uc_replace_chk.sv)
 UC_MODEL_SRC     := dv/model/ref_uc.cpp dv/model/ref_uc_monitor.cpp dv/model/ref_decode.cpp
 
-test-uc:
+test-uc: test-uc-selftest $(addprefix test-uc-,$(UC_BUILDS))
+
+.PHONY: test-uc-selftest $(addprefix test-uc-,$(UC_BUILDS))
+
+test-uc-selftest:
 	@mkdir -p $(UC_DIR)
 	@echo "== micro-op cache model self-check"
 	g++ -std=c++17 -O2 -Idv/model dv/model/ref_uc.cpp dv/model/ref_decode.cpp dv/model/ref_uc_selftest.cpp \
 	  -o $(UC_DIR)/ref_uc_selftest
 	@$(UC_DIR)/ref_uc_selftest > $(UC_DIR)/selftest.log 2>&1 || { cat $(UC_DIR)/selftest.log; exit 1; }
 	@tail -1 $(UC_DIR)/selftest.log
-	@status=0; for build in $(UC_BUILDS); do \
-	  echo "== micro-op cache unit build $$build"; \
-	  case $$build in coarse) params="$(UC_PARAMS_coarse)"; defs="$(UC_DEFS_coarse)"; known="$(UC_KNOWN_coarse)";; \
-	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
-	  $(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_uop_cache --assert --x-assign unique --x-initial unique \
-	    -Wno-fatal -f $(RTL_F) $(UC_CHECKERS) $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
-	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
-	    --Mdir $(UC_DIR)/$$build -o tb_uop_cache > $(UC_DIR)/$$build.build.log 2>&1 \
-	    || { tail -30 $(UC_DIR)/$$build.build.log; echo "micro-op cache unit build $$build failed"; status=1; continue; }; \
-	  for seed in $(UC_SEEDS); do \
-	    echo "== micro-op cache $$build seed $$seed"; \
-	    log=$(UC_DIR)/$$build.seed$$seed.log; \
-	    $(UC_DIR)/$$build/tb_uop_cache +seed=$$seed $$(for id in $$known; do echo "+known=$$id"; done) > $$log 2>&1; \
-	    grep -E "^(FAIL|KNOWN)" $$log; \
-	    grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -1; \
-	    grep -qE "^[0-9]+ passed, 0 failed" $$log || { echo "micro-op cache $$build seed $$seed failed"; status=1; }; \
-	  done; \
+
+# One build of the unit, then its seeds
+$(addprefix test-uc-,$(UC_BUILDS)): test-uc-%:
+	@mkdir -p $(UC_DIR)
+	@echo "== micro-op cache unit build $*"
+	@$(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_uop_cache --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -f $(RTL_F) $(UC_CHECKERS) $(UC_MONITOR) $(UC_PARAMS_$*) -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $(UC_DEFS_$*)" \
+	  $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
+	  --Mdir $(UC_DIR)/$* -o tb_uop_cache > $(UC_DIR)/$*.build.log 2>&1 \
+	  || { tail -30 $(UC_DIR)/$*.build.log; echo "micro-op cache unit build $* failed"; exit 1; }
+	@status=0; for seed in $(UC_SEEDS); do \
+	  echo "== micro-op cache $* seed $$seed"; \
+	  log=$(UC_DIR)/$*.seed$$seed.log; \
+	  $(UC_DIR)/$*/tb_uop_cache +seed=$$seed $(foreach id,$(UC_KNOWN_$*),+known=$(id)) > $$log 2>&1; \
+	  grep -E "^(FAIL|KNOWN)" $$log; \
+	  grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -1; \
+	  grep -qE "^[0-9]+ passed, 0 failed" $$log || { echo "micro-op cache $* seed $$seed failed"; status=1; }; \
 	done; exit $$status
 
-
-# Line and branch coverage of the micro-op cache unit test, merged by make coverage
-COV_UC := $(COV_DIR)/uop_cache
-
-coverage-uc:
-	@status=0; for build in $(UC_BUILDS); do \
-	  echo "== coverage build uop_cache $$build"; \
-	  case $$build in coarse) params="$(UC_PARAMS_coarse)"; defs="$(UC_DEFS_coarse)"; known="$(UC_KNOWN_coarse)";; \
-	    lru) params="$(UC_PARAMS_lru)"; defs="$(UC_DEFS_lru)"; known="$(UC_KNOWN_lru)";; esac; \
-	  mkdir -p $(COV_UC)/$$build; rm -f $(COV_UC)/$$build/seed*.dat; \
-	  $(COV_VL) --cc --exe --build -j 2 $(COV_FLAGS) $(INC) --top-module af_uop_cache -f $(RTL_F) $(UC_CHECKERS) \
-	    $(UC_MONITOR) $$params -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $$defs" \
-	    $(CURDIR)/dv/tb/uop_cache/tb_uop_cache.cpp $(addprefix $(CURDIR)/,$(UC_MODEL_SRC)) \
-	    --Mdir $(COV_UC)/$$build/obj -o tb_uop_cache > $(COV_UC)/$$build/build.log 2>&1 \
-	    || { tail -30 $(COV_UC)/$$build/build.log; exit 1; }; \
-	  for seed in $(UC_SEEDS); do \
-	    echo "== coverage uop_cache $$build seed $$seed"; \
-	    log=$(COV_UC)/$$build/seed$$seed.log; \
-	    $(COV_UC)/$$build/obj/tb_uop_cache +seed=$$seed +coverage=$(COV_UC)/$$build/seed$$seed.dat \
-	      $$(for id in $$known; do echo "+known=$$id"; done) > $$log 2>&1; \
-	    grep -qE "$(COV_SUMMARY)" $$log || { echo "uop_cache $$build seed $$seed: no clean summary line"; status=1; }; \
-	    test -s $(COV_UC)/$$build/seed$$seed.dat || { echo "uop_cache $$build seed $$seed: no coverage file"; status=1; }; \
-	  done; \
-	done; exit $$status
+# Line and branch coverage, after the unit test settings that it reuses
+include dv/coverage.mk
 
 # Build check of a mutated copy
 mutant-build:
 	verilator --lint-only -Wno-fatal -Wno-lint -Wno-style $(INC) -f $(RTL_F) --top-module af_ifu
 
-mutants:
-	bash dv/mutants/run.sh
+# Mutants, one make job each so that they share the job slots of make -j.
+# The rows of the top-level suite come first because they take longest.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS   := $(shell awk -F'\t' 'NR > 1 && $$6 ~ /^top-/ { print $$1 }' $(MUTANT_TABLE)) \
+                $(shell awk -F'\t' 'NR > 1 && $$6 !~ /^top-/ { print $$1 }' $(MUTANT_TABLE))
+
+.PHONY: $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@echo "== mutants summary"
+	bash dv/mutants/run.sh summary
+
+# The programs and oracle logs are built once and linked into every copy
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: top-progs
+	+@bash dv/mutants/run.sh one $*
 
 clean:
 	rm -rf $(BUILD)
+
+# Continuous integration steps after lint and elab, one sub-make and one log
+# each, sharing the job slots of make -j. Each step's exit status is kept in
+# its own file, so a failing step does not stop the others.
+CI_STEPS := test coverage formal mutants
+
+.PHONY: ci-steps $(addprefix ci-,$(CI_STEPS))
+
+ci-steps: $(addprefix ci-,$(CI_STEPS))
+
+# Build the programs and oracle logs first, which test, coverage and the
+# mutants all read
+$(addprefix ci-,$(CI_STEPS)): ci-%: top-progs
+	@mkdir -p $(BUILD)
+	@echo "== $* started"
+	+@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $* > $(BUILD)/ci_$*.log 2>&1; echo $$? > $(BUILD)/ci_$*.status; \
+	echo "== $* ended with exit status $$(cat $(BUILD)/ci_$*.status) after $$(( $$(date +%s) - start )) s"
 
 # Synthesis and layout, outside the per-landing CI
 include tools/synth.mk
