@@ -303,12 +303,14 @@ CI_STEPS := test coverage formal mutants
 ci-steps: $(addprefix ci-,$(CI_STEPS))
 
 # Build the programs and oracle logs first, which test, coverage and the
-# mutants all read
+# mutants all read. Every proof has a wall-clock limit, so the other steps
+# run at a lower priority than the proofs.
 $(addprefix ci-,$(CI_STEPS)): ci-%: top-progs
 	@mkdir -p $(BUILD)
 	@echo "== $* started"
 	+@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $* > $(BUILD)/ci_$*.log 2>&1; echo $$? > $(BUILD)/ci_$*.status; \
+	$(if $(filter formal,$*),,nice -n 10) $(MAKE) --no-print-directory $* > $(BUILD)/ci_$*.log 2>&1; \
+	echo $$? > $(BUILD)/ci_$*.status; \
 	echo "== $* ended with exit status $$(cat $(BUILD)/ci_$*.status) after $$(( $$(date +%s) - start )) s"
 
 # Synthesis and layout, outside the per-landing CI
