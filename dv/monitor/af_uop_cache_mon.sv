@@ -41,9 +41,7 @@ module af_uop_cache_mon #(
     input wire                          dec_uq_entry_done,
     input wire [2:0]                    dec_uq_way,
     input wire                          dec_uq_first,
-`ifdef AF_UC_EVICTED_MARK
     input wire                          dec_uq_evicted,
-`endif
     input wire                          uq_dec_take,
     input wire [11:0]                   ftq_align_end_off,
     input wire                          ic_uc_inv_valid,
@@ -143,12 +141,8 @@ module af_uop_cache_mon #(
 
   initial af_uc_mon_config(COARSE_REPLACE_EN, EPOCH_FILLS, HOLD_EPOCHS);
 
-  // Take the eviction mark of a decode group where the design carries one
-`ifdef AF_UC_EVICTED_MARK
+  // Take the eviction mark of a decode group
   wire dec_evicted = dec_uq_evicted;
-`else
-  wire dec_evicted = 1'b0;
-`endif
 
   // Hand the cycle's values over at the clock edge, before any register updates
   always @(posedge clk) begin

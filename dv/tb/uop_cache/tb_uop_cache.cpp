@@ -20,9 +20,6 @@ using namespace afref;
 #ifndef TB_COARSE_REPLACE_EN
 #define TB_COARSE_REPLACE_EN 1
 #endif
-#ifndef TB_UC_EVICTED_MARK
-#define TB_UC_EVICTED_MARK 0
-#endif
 #ifndef TB_EPOCH_FILLS
 #define TB_EPOCH_FILLS 256
 #endif
@@ -245,9 +242,7 @@ class Bench {
       }
       unsigned align = rng.below(4096);
       presented_evicted_ = group_now && groups.front().evicted;
-#if TB_UC_EVICTED_MARK
       dut->dec_uq_evicted = presented_evicted_;
-#endif
       if (group_now) {
         const GroupReq &group = groups.front();
         dut->dec_uq_valid = 1;
