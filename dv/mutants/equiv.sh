@@ -66,6 +66,45 @@ if yosys -p "read_rtlil $work/gold.il; rename $top gold; read_rtlil $work/gate.i
   exit 0
 fi
 
+# Prove a miter of the two units by k-induction where one is written for the
+# mutant. It models the neighbors that the unit's outputs feed back through,
+# and states the relation between the two copies' registers.
+miter=$root/dv/mutants/miter/$id.sv
+if [ -f "$miter" ]; then
+  echo "== equivalence $id, miter proof by induction"
+  sed "s/^module $top\b/module ${top}_mutant/" "$work/gate/$(basename "$file")" > "$work/${top}_mutant.v"
+  cat > "$work/$id.sby" <<SBY
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I. --top ${top}_miter af_defines.vh $(basename "$file") ${top}_mutant.v $id.sv
+prep -top ${top}_miter
+flatten
+memory_map
+opt -fast
+setundef -anyseq
+
+[files]
+$root/rtl/include/af_defines.vh
+$root/$file
+$work/${top}_mutant.v
+$miter
+SBY
+  if (cd "$work" && TMPDIR=/tmp timeout 900 sby -f -d miter "$id.sby" > miter.log 2>&1) &&
+    grep -q "DONE (PASS" "$work/miter.log"; then
+    echo "$id EQUIVALENT (miter proved by induction)"
+    exit 0
+  fi
+  grep -E "failed assertion|DONE|ERROR" "$work/miter.log" | head -5
+  echo "$id NOT PROVED"
+  exit 1
+fi
+
 cat > "$work/$id.eqy" <<EQY
 [gold]
 read_slang -I $root/rtl/include --top $top $gold_files
