@@ -37,9 +37,9 @@ module af_icache_pf_miter (
   always @* if (a_read) assume (a_want);
   wire tag_free = ~a_want & ~r_hold;
 
-  wire             gold_probe_valid;
+  wire gold_probe_valid;
   wire [SET_W-1:0] gold_probe_set;
-  wire             gate_probe_valid;
+  wire gate_probe_valid;
   wire [SET_W-1:0] gate_probe_set;
 
   // The valid snapshot is a function of the probed set in each cycle, so
@@ -50,28 +50,28 @@ module af_icache_pf_miter (
   // the same address for both copies. A probe reads each copy's own set.
   wire [SET_W-1:0] gold_addr = a_want ? a_set : gold_probe_set;
   wire [SET_W-1:0] gate_addr = a_want ? a_set : gate_probe_set;
-  wire             gold_read = a_read | gold_probe_valid;
-  wire             gate_read = a_read | gate_probe_valid;
-  reg              same_read_reg;
+  wire gold_read = a_read | gold_probe_valid;
+  wire gate_read = a_read | gate_probe_valid;
+  reg same_read_reg;
   always @(posedge clk) begin
     if (gold_read || gate_read) same_read_reg <= gold_read && gate_read && (gold_addr == gate_addr);
   end
   wire [`AF_IC_WAYS*`AF_IC_TAG_W-1:0] tag_gate = same_read_reg ? tag_gold : tag_other;
 
-  wire                  gold_pf_take;
-  wire                  gold_tlb_valid;
-  wire [ `AF_VPN_W-1:0] gold_tlb_vpn;
-  wire [`AF_PRIV_W-1:0] gold_tlb_priv;
-  wire                  gold_req_valid;
-  wire [`AF_LINE_W-1:0] gold_req_line;
-  wire [`AF_PRIV_W-1:0] gold_req_priv;
-  wire                  gate_pf_take;
-  wire                  gate_tlb_valid;
-  wire [ `AF_VPN_W-1:0] gate_tlb_vpn;
-  wire [`AF_PRIV_W-1:0] gate_tlb_priv;
-  wire                  gate_req_valid;
-  wire [`AF_LINE_W-1:0] gate_req_line;
-  wire [`AF_PRIV_W-1:0] gate_req_priv;
+  wire                                gold_pf_take;
+  wire                                gold_tlb_valid;
+  wire [               `AF_VPN_W-1:0] gold_tlb_vpn;
+  wire [              `AF_PRIV_W-1:0] gold_tlb_priv;
+  wire                                gold_req_valid;
+  wire [              `AF_LINE_W-1:0] gold_req_line;
+  wire [              `AF_PRIV_W-1:0] gold_req_priv;
+  wire                                gate_pf_take;
+  wire                                gate_tlb_valid;
+  wire [               `AF_VPN_W-1:0] gate_tlb_vpn;
+  wire [              `AF_PRIV_W-1:0] gate_tlb_priv;
+  wire                                gate_req_valid;
+  wire [              `AF_LINE_W-1:0] gate_req_line;
+  wire [              `AF_PRIV_W-1:0] gate_req_priv;
 
   af_icache_pf gold (
       .clk             (clk),
