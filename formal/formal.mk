@@ -7,7 +7,9 @@ FORMAL_RUNS   := $(addprefix formal-,$(FORMAL_PROOFS))
 .PHONY: formal $(FORMAL_RUNS)
 
 # Print one line per proof, then fail on anything but a pass. Each proof has
-# its own folder, log and result file, so make -j runs them in parallel.
+# its own folder, log and result file, so make -j runs them in parallel. A
+# proof in prove mode passes only when its induction closes. Run times are in
+# the README.
 formal: $(FORMAL_RUNS)
 	@echo "== formal summary"
 	@cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
@@ -28,7 +30,8 @@ $(FORMAL_RUNS): formal-%: formal/%.sby
 	engine=$$(sed -n '/^\[engines\]/{n;p;}' $<); \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(FORMAL_DIR)/$*.log | tail -1); \
 	if [ $$rc -ne 0 ] || [ "$$status" != PASS ]; then status="FAIL($${status:-NO_RESULT})"; fi; \
-	line="$$status $* mode=$$mode depth=$${depth:-none} engine='$$engine' time=$${seconds}s"; \
+	if [ "$$mode" = prove ]; then kind=induction; else kind=bounded; fi; \
+	line="$$status $* $$kind mode=$$mode depth=$${depth:-none} engine='$$engine' time=$${seconds}s"; \
 	echo "$$line" > $(FORMAL_DIR)/$*.result; \
 	echo "$$line"; \
 	if [ "$$status" != PASS ]; then grep -E "failed assertion|ERROR|TIMEOUT" $(FORMAL_DIR)/$*.log | head -5; fi
