@@ -1,10 +1,10 @@
 [options]
-mode bmc
+mode prove
 timeout 900
-depth 30
+depth 4
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -I. --top af_ftq_props af_defines.vh af_ftq_updq.v af_ftq.v af_ftq_props.sv
