@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 900
-depth 7
+depth 6
 
 [engines]
 abc bmc3

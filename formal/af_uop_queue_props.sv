@@ -5,35 +5,46 @@
 module af_uop_queue_props #(
     parameter SEQ_W = 10
 ) (
-    input wire                                     clk,
-    input wire                                     rst_n,
-    input wire                                     rs_valid,
-    input wire [                `AF_FTQ_PTR_W-1:0] ftq_tail,
-    input wire                                     bpu_ovr_valid,
-    input wire [                `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
-    input wire                                     dec_uq_valid,
-    input wire [                `AF_DEC_LANES-1:0] dec_uq_uop_valid,
-    input wire [      `AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
-    input wire [                `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
-    input wire [                     `AF_PC_W-1:0] dec_uq_pc,
-    input wire                                     dec_uq_done,
-    input wire                                     dec_uq_entry_done,
-    input wire [                 `AF_IC_WAY_W-1:0] dec_uq_way,
-    input wire                                     dec_uq_first,
-    input wire [                  3*`AF_OFF_W-1:0] ftq_align_end_off,
-    input wire [                              2:0] ftq_align_taken,
-    input wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
-    input wire [     `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
-    input wire                                     m_uop_ready,
-    input wire [                        SEQ_W-1:0] tag_seq
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire                                 rs_valid,
+    input wire                                 rs_internal,
+    input wire [            `AF_FTQ_PTR_W-1:0] ftq_tail,
+    input wire                                 bpu_ovr_valid,
+    input wire [            `AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
+    input wire [                `AF_OFF_W-1:0] bpu_ovr_end_off,
+    input wire                                 bpu_ovr_taken,
+    input wire                                 dec_uq_valid,
+    input wire [            `AF_DEC_LANES-1:0] dec_uq_uop_valid,
+    input wire [  `AF_DEC_LANES*`AF_UOP_W-1:0] dec_uq_uop,
+    input wire [            `AF_FTQ_PTR_W-1:0] dec_uq_ftq_idx,
+    input wire [                 `AF_PC_W-1:0] dec_uq_pc,
+    input wire                                 dec_uq_done,
+    input wire                                 dec_uq_entry_done,
+    input wire [             `AF_IC_WAY_W-1:0] dec_uq_way,
+    input wire                                 dec_uq_first,
+    input wire [                          1:0] uc_uq_valid,
+    input wire [          2*`AF_FTQ_PTR_W-1:0] uc_uq_ftq_idx,
+    input wire [               2*`AF_PC_W-1:0] uc_uq_pc,
+    input wire [          2*`AF_DEC_LANES-1:0] uc_uq_uop_valid,
+    input wire [          2*`AF_DEC_LANES-1:0] uc_uq_uop_ent,
+    input wire [2*`AF_DEC_LANES*`AF_UOP_W-1:0] uc_uq_uop,
+    input wire [              3*`AF_OFF_W-1:0] ftq_align_end_off,
+    input wire [                          2:0] ftq_align_taken,
+    input wire [ `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_start_pc,
+    input wire [ `AF_GRP_ENTRIES*`AF_PC_W-1:0] ftq_grp_target,
+    input wire                                 m_uop_ready,
+    input wire [                    SEQ_W-1:0] tag_seq
 );
 
   localparam L = `AF_DEC_LANES;
+  localparam W = 2 * `AF_DEC_LANES;
   localparam U = `AF_UOP_W;
   localparam I = `AF_FTQ_PTR_W;
   localparam X = `AF_FTQ_IDX_W;
   localparam G = `AF_GRP_ENTRIES;
   localparam P = `AF_PC_W;
+  localparam O = `AF_OFF_W;
   localparam DEPTH = `AF_UQ_DEPTH;
   localparam PCOFF_LSB = 102;
 
@@ -42,6 +53,8 @@ module af_uop_queue_props #(
   wire           uq_uc_take;
   wire [3*I-1:0] uq_align_idx;
   wire [G*I-1:0] uq_grp_idx;
+  wire           uq_bnd_valid;
+  wire [  X-1:0] uq_bnd_ftq_idx;
   wire [  L-1:0] m_uop_valid;
   wire [L*U-1:0] m_uop_data;
   wire [L*X-1:0] m_uop_ftq_idx;
@@ -53,15 +66,18 @@ module af_uop_queue_props #(
   wire [G*P-1:0] m_grp_target;
 
   af_uop_queue #(
-      .UOP_CACHE_EN(0)
+      .UOP_CACHE_EN(1)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
-      .rs_internal      (1'b0),
+      .rs_internal      (rs_internal),
       .ftq_tail         (ftq_tail),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
+      .bpu_ovr_end_off  (bpu_ovr_end_off),
+      .bpu_ovr_taken    (bpu_ovr_taken),
+      .bpu_ovr_target   ({P{1'b0}}),
       .dec_uq_valid     (dec_uq_valid),
       .uq_dec_ready     (uq_dec_ready),
       .uq_dec_take      (uq_dec_take),
@@ -73,21 +89,21 @@ module af_uop_queue_props #(
       .dec_uq_entry_done(dec_uq_entry_done),
       .dec_uq_way       (dec_uq_way),
       .dec_uq_first     (dec_uq_first),
-      .uc_uq_valid      (2'b00),
+      .uc_uq_valid      (uc_uq_valid),
       .uq_uc_take       (uq_uc_take),
-      .uc_uq_ftq_idx    ({2 * I{1'b0}}),
-      .uc_uq_pc         ({2 * P{1'b0}}),
-      .uc_uq_uop_valid  ({2 * L{1'b0}}),
-      .uc_uq_uop_ent    ({2 * L{1'b0}}),
-      .uc_uq_uop        ({2 * L * U{1'b0}}),
+      .uc_uq_ftq_idx    (uc_uq_ftq_idx),
+      .uc_uq_pc         (uc_uq_pc),
+      .uc_uq_uop_valid  (uc_uq_uop_valid),
+      .uc_uq_uop_ent    (uc_uq_uop_ent),
+      .uc_uq_uop        (uc_uq_uop),
       .uq_align_idx     (uq_align_idx),
       .ftq_align_end_off(ftq_align_end_off),
       .ftq_align_taken  (ftq_align_taken),
       .uq_grp_idx       (uq_grp_idx),
       .ftq_grp_start_pc (ftq_grp_start_pc),
       .ftq_grp_target   (ftq_grp_target),
-      .uq_bnd_valid     (),
-      .uq_bnd_ftq_idx   (),
+      .uq_bnd_valid     (uq_bnd_valid),
+      .uq_bnd_ftq_idx   (uq_bnd_ftq_idx),
       .uq_bnd_target    (),
       .m_uop_valid      (m_uop_valid),
       .m_uop_ready      (m_uop_ready),
@@ -110,42 +126,89 @@ module af_uop_queue_props #(
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
   wire check = rst_n && reset_seen;
 
+  // Keep the restart bus idle in reset
+  always @* if (!rst_n) assume (!rs_valid);
+
+  // Raise the internal restart only for the queue's own request, and let
+  // every request be taken by it or by a port restart
+  always @* begin
+    if (rs_internal) assume (rs_valid && uq_bnd_valid);
+    if (uq_bnd_valid) assume (rs_valid);
+  end
+
+  // The FTQ tail after an internal restart is the failing entry
+  reg         internal_last;
+  reg [X-1:0] internal_idx;
+  always @(posedge clk) begin
+    internal_last <= rst_n && rs_valid && rs_internal;
+    internal_idx  <= uq_bnd_ftq_idx;
+  end
+  always @* if (internal_last) assume (ftq_tail[X-1:0] == internal_idx);
+
   // Decode lanes are contiguous from lane 0 and in program order
   integer order_lane;
   always @* begin
     assume ((dec_uq_uop_valid & (dec_uq_uop_valid + 1'b1)) == {L{1'b0}});
     for (order_lane = 1; order_lane < L; order_lane = order_lane + 1) begin
       if (dec_uq_uop_valid[order_lane]) begin
-        assume (dec_uq_uop[order_lane*U+PCOFF_LSB+:`AF_OFF_W] >= dec_uq_uop[(order_lane-1)*U+PCOFF_LSB+:`AF_OFF_W]);
+        assume (dec_uq_uop[order_lane*U+PCOFF_LSB+:O] >= dec_uq_uop[(order_lane-1)*U+PCOFF_LSB+:O]);
       end
     end
   end
 
-  // Number the micro-ops that the queue keeps. Only the fields that
-  // alignment reads stay free, so the payload below them carries the number.
-  // The micro-op cache path is idle here, so only the decode lanes are kept
-  wire [L-1:0] keep = dut.keep[L-1:0];
-  wire         grp_write = dut.grp_write;
-  reg  [SEQ_W-1:0] in_seq;
-  reg  [L*SEQ_W-1:0] lane_seq;
-  reg  [3:0] keep_count;
+  // Micro-op cache offers: a pair only with entry 0 and for the next index,
+  // lanes contiguous from lane 0, entry 0's lanes first, each entry in
+  // program order
+  wire [I-1:0] uc_idx0 = uc_uq_ftq_idx[I-1:0];
+  wire [I-1:0] uc_idx1 = uc_uq_ftq_idx[2*I-1:I];
+  always @* begin
+    if (uc_uq_valid[1]) assume (uc_uq_valid[0] && uc_idx1 == uc_idx0 + 1'b1);
+    assume ((uc_uq_uop_valid & (uc_uq_uop_valid + 1'b1)) == {W{1'b0}});
+    for (order_lane = 0; order_lane < W; order_lane = order_lane + 1) begin
+      if (uc_uq_uop_valid[order_lane] && uc_uq_uop_ent[order_lane]) assume (uc_uq_valid[1]);
+    end
+    for (order_lane = 1; order_lane < W; order_lane = order_lane + 1) begin
+      if (uc_uq_uop_valid[order_lane]) begin
+        assume (uc_uq_uop_ent[order_lane] || !uc_uq_uop_ent[order_lane-1]);
+        if (uc_uq_uop_ent[order_lane] == uc_uq_uop_ent[order_lane-1]) begin
+          assume (uc_uq_uop[order_lane*U+PCOFF_LSB+:O] >= uc_uq_uop[(order_lane-1)*U+PCOFF_LSB+:O]);
+        end
+      end
+    end
+  end
+
+  // Number the micro-ops that the queue keeps, on whichever path it takes.
+  // Only the fields that alignment reads stay free, so the payload below
+  // them carries the number.
+  wire [W-1:0] keep = dut.keep;
+  wire [W-1:0] in_valid = dut.in_valid;
+  wire [W*U-1:0] in_uop = dut.in_uop;
+  wire [W*I-1:0] in_idx = dut.in_idx;
+  wire any_write = dut.any_write;
+  reg [SEQ_W-1:0] in_seq;
+  reg [W*SEQ_W-1:0] lane_seq;
+  reg [4:0] keep_count;
   integer lane;
   always @* begin
-    keep_count = 4'd0;
-    for (lane = 0; lane < L; lane = lane + 1) begin
+    keep_count = 5'd0;
+    for (lane = 0; lane < W; lane = lane + 1) begin
       lane_seq[lane*SEQ_W+:SEQ_W] = in_seq + keep_count;
-      assume (dec_uq_uop[lane*U+SEQ_W+:`AF_UOP_LAST-SEQ_W] == {(`AF_UOP_LAST - SEQ_W) {1'b0}});
-      assume (dec_uq_uop[lane*U+:SEQ_W] == lane_seq[lane*SEQ_W+:SEQ_W]);
-      assume (dec_uq_uop[lane*U+`AF_UOP_EXCHI] == 1'b0);
+      if (in_valid[lane]) begin
+        assume (in_uop[lane*U+SEQ_W+:`AF_UOP_LAST-SEQ_W] == {(`AF_UOP_LAST - SEQ_W) {1'b0}});
+        assume (in_uop[lane*U+:SEQ_W] == lane_seq[lane*SEQ_W+:SEQ_W]);
+        assume (in_uop[lane*U+`AF_UOP_EXCHI] == 1'b0);
+      end
       keep_count = keep_count + keep[lane];
     end
   end
 
-  // Count what is delivered
-  wire       transfer = check && m_uop_valid[0] && m_uop_ready;
-  reg  [SEQ_W-1:0] out_seq;
-  reg  [3:0] out_count;
-  reg  [SEQ_W-1:0] expect_seq;
+  // Count what is delivered. A port restart drops everything queued, the
+  // internal restart nothing.
+  wire port_restart = rs_valid && !rs_internal;
+  wire transfer = check && m_uop_valid[0] && m_uop_ready;
+  reg [SEQ_W-1:0] out_seq;
+  reg [3:0] out_count;
+  reg [SEQ_W-1:0] expect_seq;
   always @* begin
     out_count = 4'd0;
     for (lane = 0; lane < L; lane = lane + 1) begin
@@ -158,8 +221,8 @@ module af_uop_queue_props #(
       in_seq  <= {SEQ_W{1'b0}};
       out_seq <= {SEQ_W{1'b0}};
     end else begin
-      if (grp_write) in_seq <= in_seq + keep_count;
-      if (rs_valid) begin
+      if (any_write) in_seq <= in_seq + keep_count;
+      if (port_restart) begin
         out_seq <= in_seq;
       end else if (transfer) begin
         out_seq <= out_seq + out_count;
@@ -184,6 +247,7 @@ module af_uop_queue_props #(
       assert (dut.count_reg <= DEPTH);
       assert ((m_uop_valid & (m_uop_valid + 1'b1)) == {L{1'b0}});
       assert (!uq_dec_ready || dut.count_reg <= DEPTH - L);
+      assert (!dut.ready_wide_reg || dut.count_reg <= DEPTH - W);
       assert (in_seq - out_seq <= DEPTH + L);
     end
   end
@@ -196,14 +260,27 @@ module af_uop_queue_props #(
 
   reg tag_in;
   reg tag_out;
+  reg [X-1:0] tag_idx;
   reg tag_accept;
+  reg [X-1:0] tag_accept_idx;
   reg tag_deliver;
+  reg [X-1:0] tag_deliver_idx;
   always @* begin
-    tag_accept  = 1'b0;
-    tag_deliver = 1'b0;
+    tag_accept      = 1'b0;
+    tag_accept_idx  = {X{1'b0}};
+    tag_deliver     = 1'b0;
+    tag_deliver_idx = {X{1'b0}};
+    for (lane = 0; lane < W; lane = lane + 1) begin
+      if (any_write && keep[lane] && lane_seq[lane*SEQ_W+:SEQ_W] == tag_seq) begin
+        tag_accept     = 1'b1;
+        tag_accept_idx = in_idx[lane*I+:X];
+      end
+    end
     for (lane = 0; lane < L; lane = lane + 1) begin
-      if (grp_write && keep[lane] && lane_seq[lane*SEQ_W+:SEQ_W] == tag_seq) tag_accept = 1'b1;
-      if (transfer && m_uop_valid[lane] && m_uop_data[lane*U+:SEQ_W] == tag_seq) tag_deliver = 1'b1;
+      if (transfer && m_uop_valid[lane] && m_uop_data[lane*U+:SEQ_W] == tag_seq) begin
+        tag_deliver     = 1'b1;
+        tag_deliver_idx = m_uop_ftq_idx[lane*X+:X];
+      end
     end
   end
 
@@ -212,17 +289,21 @@ module af_uop_queue_props #(
       tag_in  <= 1'b0;
       tag_out <= 1'b0;
     end else begin
-      if (tag_accept) tag_in <= 1'b1;
+      if (tag_accept) begin
+        tag_in  <= 1'b1;
+        tag_idx <= tag_accept_idx;
+      end
       if (tag_deliver) tag_out <= 1'b1;
-      if (rs_valid && !tag_deliver) tag_in <= 1'b0;
+      if (port_restart && !tag_deliver) tag_in <= 1'b0;
     end
   end
 
-  // The tag leaves once, after it was accepted
+  // The tag leaves once, after it was accepted, with its own FTQ entry
   always @* begin
     if (tag_deliver) begin
       assert (tag_in);
       assert (!tag_out);
+      assert (tag_deliver_idx == tag_idx);
     end
   end
 
