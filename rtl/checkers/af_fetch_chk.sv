@@ -429,3 +429,223 @@ bind af_fetch af_fetch_chk #(
     .push_first          (push_first),
     .push_second         (push_second)
 );
+
+// ---------------------------------------------------------------------------
+// Path switch properties, as proved by the formal wrapper of af_fetch
+// ---------------------------------------------------------------------------
+
+module af_fetch_path_sva #(
+    parameter int LEAVE_BOUND = 16
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rs_valid,
+    input logic                       direct,
+    input logic [`AF_FTQ_PTR_W-1:0]   ftq_tail,
+    input logic [`AF_FTQ_PTR_W-1:0]   ftq_fetch_idx,
+    input logic [              1:0]   fetch_ftq_take,
+    input logic                       bpu_ovr_valid,
+    input logic [`AF_FTQ_PTR_W-1:0]   bpu_ovr_idx,
+    input logic [              1:0]   fetch_uc_valid,
+    input logic                       uc_fetch_ready,
+    input logic [2*`AF_FTQ_PTR_W-1:0] fetch_uc_ftq_idx,
+    input logic                       fetch_uc_first,
+    input logic [              1:0]   uc_fetch_hit,
+    input logic                       fetch_ic_kill,
+    input logic                       fetch_ic_valid,
+    input logic                       ic_fetch_ready,
+    input logic [`AF_FTQ_PTR_W-1:0]   fetch_ic_ftq_idx,
+    input logic                       fetch_ic_tail,
+    input logic                       fetch_ic_first
+);
+
+  localparam int I = `AF_FTQ_PTR_W;
+  localparam int N = 1 << `AF_FTQ_PTR_W;
+
+  logic [1:0] look_reg;
+  logic [2*I-1:0] look_idx_reg;
+  logic [N-1:0] ic_seen;
+  logic [N-1:0] ic_first_seen;
+  logic [N-1:0] uc_seen;
+  logic [N-1:0] waiting;
+  int unsigned wait_cycles[N];
+  logic ic_last_valid;
+  logic [I-1:0] ic_last;
+  logic uc_last_valid;
+  logic [I-1:0] uc_last;
+
+  // Deliveries of this cycle
+  wire ic_take = fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail && !rs_valid;
+  wire [1:0] uc_take = {2{!rs_valid}} & look_reg & uc_fetch_hit;
+  wire kill = fetch_ic_kill && !rs_valid;
+  wire [I-1:0] uc_idx0 = look_idx_reg[0+:I];
+  wire [I-1:0] uc_idx1 = look_idx_reg[I+:I];
+  wire live = ic_fetch_ready && uc_fetch_ready && !rs_valid && !bpu_ovr_valid;
+
+  function automatic logic forward(input logic [I-1:0] from, input logic [I-1:0] to);
+    logic [I-1:0] step;
+    step = to - from;
+    return step != '0 && !step[I-1];
+  endfunction
+
+  // Count each entry's deliveries since it left the FTQ
+  logic [N-1:0] ic_now;
+  logic [N-1:0] uc_now;
+  logic once_ok;
+  always_comb begin
+    ic_now = ic_seen;
+    uc_now = uc_seen;
+    once_ok = 1'b1;
+    if (ic_take) begin
+      if (ic_now[fetch_ic_ftq_idx]) once_ok = 1'b0;
+      ic_now[fetch_ic_ftq_idx] = 1'b1;
+    end
+    if (kill) ic_now = ic_now & ~ic_first_seen & ~({N{ic_take && fetch_ic_first}} & (N'(1) << fetch_ic_ftq_idx));
+    for (int k = 0; k < 2; k++) begin
+      if (uc_take[k]) begin
+        if (uc_now[look_idx_reg[k*I+:I]]) once_ok = 1'b0;
+        uc_now[look_idx_reg[k*I+:I]] = 1'b1;
+      end
+    end
+    if ((ic_now & uc_now) != '0) once_ok = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_reg <= 2'b00;
+    end else begin
+      look_reg <= (uc_fetch_ready || fetch_uc_first) ? fetch_uc_valid : 2'b00;
+    end
+    look_idx_reg <= fetch_uc_ftq_idx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rs_valid) begin
+      ic_seen       <= '0;
+      ic_first_seen <= '0;
+      uc_seen       <= '0;
+      waiting       <= '0;
+      ic_last_valid <= 1'b0;
+      uc_last_valid <= 1'b0;
+    end else begin
+      ic_seen <= ic_now;
+      uc_seen <= uc_now;
+      if (kill) ic_first_seen <= '0;
+      else if (ic_take && fetch_ic_first) ic_first_seen[fetch_ic_ftq_idx] <= 1'b1;
+      for (int x = 0; x < N; x++) begin
+        if (ic_now[x] || uc_now[x]) waiting[x] <= 1'b0;
+        if (waiting[x] && !live) waiting[x] <= 1'b0;
+        if (waiting[x]) wait_cycles[x] <= wait_cycles[x] + 1;
+      end
+      // A new life of an index starts when it leaves the FTQ
+      if (direct) begin
+        ic_seen[ftq_tail] <= ic_now[ftq_tail] && ic_take && fetch_ic_ftq_idx == ftq_tail;
+        uc_seen[ftq_tail] <= 1'b0;
+        waiting[ftq_tail] <= live && !(ic_take && fetch_ic_ftq_idx == ftq_tail);
+        wait_cycles[ftq_tail] <= 1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (fetch_ftq_take > k) begin
+          ic_seen[I'(ftq_fetch_idx + k)] <= 1'b0;
+          uc_seen[I'(ftq_fetch_idx + k)] <= 1'b0;
+          waiting[I'(ftq_fetch_idx + k)] <= live;
+          wait_cycles[I'(ftq_fetch_idx + k)] <= 1;
+        end
+      end
+      // Keep each path's last entry within half the index range of the FTQ
+      // read, because the other path can take more than that many entries
+      // in between. Fetch holds far fewer than 16 entries, so no entry
+      // older than that reaches a path.
+      if (fetch_ftq_take != 2'b00) begin
+        if (ic_last_valid && forward(ic_last, I'(ftq_fetch_idx - 16))) begin
+          ic_last <= I'(ftq_fetch_idx - 16);
+        end
+        if (uc_last_valid && forward(uc_last, I'(ftq_fetch_idx - 16))) begin
+          uc_last <= I'(ftq_fetch_idx - 16);
+        end
+      end
+
+      // An override discards every younger entry, which the FTQ then hands
+      // out again under the same index, so each path steps back to the
+      // overridden entry
+      if (ic_take) begin
+        ic_last_valid <= 1'b1;
+        ic_last       <= fetch_ic_ftq_idx;
+      end
+      if (bpu_ovr_valid && (ic_last_valid || ic_take) &&
+          forward(bpu_ovr_idx, ic_take ? fetch_ic_ftq_idx : ic_last)) begin
+        ic_last <= bpu_ovr_idx;
+      end
+      if (uc_take != 2'b00) begin
+        uc_last_valid <= 1'b1;
+        uc_last       <= uc_take[1] ? uc_idx1 : uc_idx0;
+      end
+      if (bpu_ovr_valid && (uc_last_valid || uc_take != 2'b00) &&
+          forward(bpu_ovr_idx, (uc_take != 2'b00) ? (uc_take[1] ? uc_idx1 : uc_idx0) : uc_last)) begin
+        uc_last <= bpu_ovr_idx;
+      end
+    end
+  end
+
+  // Every entry goes to one path at most once
+  a_path_once :
+  assert property (@(posedge clk) disable iff (!rst_n) once_ok)
+  else $error("af_fetch_path_sva: an FTQ entry reached a path twice, or both paths");
+
+  // Each path sees its entries in FTQ order
+  a_path_ic_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_take && ic_last_valid |-> forward(ic_last, fetch_ic_ftq_idx))
+  else $error("af_fetch_path_sva: decode-path access out of FTQ order");
+
+  a_path_uc_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uc_take[0] && uc_last_valid |-> forward(uc_last, uc_idx0))
+  else $error("af_fetch_path_sva: micro-op cache hit out of FTQ order");
+
+  a_path_uc_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_take[1] |-> forward(uc_idx0, uc_idx1))
+  else $error("af_fetch_path_sva: micro-op cache pair out of FTQ order");
+
+  // An entry reaches a path within the bound when both paths stay ready and
+  // no restart or override comes from the cycle it leaves the FTQ on. An
+  // entry that sees any other cycle is no longer followed. The bound allows
+  // two accesses, its own and a tail, for each of the eight entries that
+  // fetch can hold. The formal proof reaches only the first entries after a
+  // restart, where it shows six cycles, and the simulator has seen eight.
+  logic within_bound;
+  always_comb begin
+    within_bound = 1'b1;
+    for (int x = 0; x < N; x++) begin
+      if (live && waiting[x] && !ic_now[x] && !uc_now[x] && wait_cycles[x] >= LEAVE_BOUND) within_bound = 1'b0;
+    end
+  end
+
+  a_path_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) within_bound)
+  else $error("af_fetch_path_sva: an FTQ entry waited past the bound with both paths ready");
+
+endmodule
+
+bind af_fetch af_fetch_path_sva u_fetch_path_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rs_valid        (rs_valid),
+    .direct          (direct && !rs_valid),
+    .ftq_tail        (ftq_tail),
+    .ftq_fetch_idx   (ftq_fetch_idx),
+    .fetch_ftq_take  (fetch_ftq_take),
+    .bpu_ovr_valid   (bpu_ovr_valid),
+    .bpu_ovr_idx     (bpu_ovr_idx),
+    .fetch_uc_valid  (fetch_uc_valid),
+    .uc_fetch_ready  (uc_fetch_ready),
+    .fetch_uc_ftq_idx(fetch_uc_ftq_idx),
+    .fetch_uc_first  (fetch_uc_first),
+    .uc_fetch_hit    (uc_fetch_hit),
+    .fetch_ic_kill   (fetch_ic_kill),
+    .fetch_ic_valid  (fetch_ic_valid),
+    .ic_fetch_ready  (ic_fetch_ready),
+    .fetch_ic_ftq_idx(fetch_ic_ftq_idx),
+    .fetch_ic_tail   (fetch_ic_tail),
+    .fetch_ic_first  (fetch_ic_first)
+);
