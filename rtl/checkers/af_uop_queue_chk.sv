@@ -368,3 +368,101 @@ bind af_uop_queue af_uop_queue_chk u_uop_queue_chk (
     .window           (window_reg),
     .head_slots       (rd_data)
 );
+
+// ---------------------------------------------------------------------------
+// Order across both paths and the internal restart, as proved by the formal
+// wrapper of af_uop_queue
+// ---------------------------------------------------------------------------
+
+module af_uop_queue_order_sva #(
+    parameter int WIDE = 2 * `AF_DEC_LANES
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 rs_valid,
+    input logic                                 rs_internal,
+    input logic                                 any_write,
+    input logic [                     WIDE-1:0] keep,
+    input logic [           WIDE*`AF_UOP_W-1:0] in_uop,
+    input logic [      WIDE*`AF_FTQ_PTR_W-1:0] in_idx,
+    input logic [            `AF_DEC_LANES-1:0] m_uop_valid,
+    input logic                                 m_uop_ready,
+    input logic [  `AF_DEC_LANES*`AF_UOP_W-1:0] m_uop_data,
+    input logic [`AF_DEC_LANES*`AF_FTQ_IDX_W-1:0] m_uop_ftq_idx
+);
+
+  localparam int L = `AF_DEC_LANES;
+  localparam int U = `AF_UOP_W;
+  localparam int I = `AF_FTQ_PTR_W;
+  localparam int X = `AF_FTQ_IDX_W;
+
+  typedef struct packed {
+    logic [U-1:0] uop;
+    logic [X-1:0] idx;
+  } kept_t;
+
+  kept_t kept[$];
+  logic  transfer;
+  logic  order_match;
+
+  assign transfer = m_uop_valid[0] && m_uop_ready;
+
+  // Record kept micro-ops with their FTQ entry, and retire delivered ones. A
+  // port restart drops what is queued, the internal restart nothing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept.delete();
+    end else begin
+      if (transfer) begin
+        for (int lane = 0; lane < L; lane++) begin
+          if (m_uop_valid[lane] && kept.size() != 0) void'(kept.pop_front());
+        end
+      end
+      if (rs_valid && !rs_internal) begin
+        kept.delete();
+      end else if (any_write) begin
+        for (int lane = 0; lane < WIDE; lane++) begin
+          if (keep[lane]) kept.push_back('{uop: in_uop[lane*U+:U], idx: in_idx[lane*I+:X]});
+        end
+      end
+    end
+  end
+
+  // Delivered lanes are the oldest kept micro-ops, each with its own entry
+  always_comb begin
+    int position;
+    order_match = 1'b1;
+    position    = 0;
+    for (int lane = 0; lane < L; lane++) begin
+      if (transfer && m_uop_valid[lane]) begin
+        if (position >= kept.size() || m_uop_data[lane*U+:U] !== kept[position].uop ||
+            m_uop_ftq_idx[lane*X+:X] !== kept[position].idx) begin
+          order_match = 1'b0;
+        end
+        position++;
+      end
+    end
+  end
+
+  a_uop_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_match)
+  else $error("af_uop_queue_order_sva: micro-op lost, duplicated, out of order or with another FTQ entry");
+
+endmodule
+
+bind af_uop_queue af_uop_queue_order_sva #(
+    .WIDE((UOP_CACHE_EN != 0) ? 2 * `AF_DEC_LANES : `AF_DEC_LANES)
+) u_uop_queue_order_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rs_valid     (rs_valid),
+    .rs_internal  (rs_internal),
+    .any_write    (any_write),
+    .keep         (keep),
+    .in_uop       (in_uop),
+    .in_idx       (in_idx),
+    .m_uop_valid  (m_uop_valid),
+    .m_uop_ready  (m_uop_ready),
+    .m_uop_data   (m_uop_data),
+    .m_uop_ftq_idx(m_uop_ftq_idx)
+);
