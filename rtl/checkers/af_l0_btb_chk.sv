@@ -382,3 +382,63 @@ bind af_l0_btb af_l0_btb_chk #(
     .link            (link_reg),
     .rr_ptr          (rr_ptr_reg)
 );
+
+// ---------------------------------------------------------------------------
+// Block ownership and links, as stated for the formal proof of af_l0_btb
+// ---------------------------------------------------------------------------
+
+module af_l0_btb_owner_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [`AF_L0_ENTRIES-1:0] valid,
+    input logic [   `AF_BLOCK_W-1:0] block     [`AF_L0_ENTRIES],
+    input logic [     `AF_OFF_W-1:0] end_off   [`AF_L0_ENTRIES],
+    input logic                    l0_hit1,
+    input logic                    l0_e1_link_valid,
+    input logic [  `AF_L0_IDX_W-1:0] l0_e1_link
+);
+
+  localparam int ENTRIES = `AF_L0_ENTRIES;
+  localparam int STARTS = 1 << `AF_OFF_W;
+
+  // The start offsets that hit an entry, which are those at or below its end
+  function automatic logic [STARTS-1:0] start_range(input logic [`AF_OFF_W-1:0] end_off);
+    for (int start = 0; start < STARTS; start++) start_range[start] = start <= end_off;
+  endfunction
+
+  // Two valid entries of one block never share a start offset
+  logic overlap;
+  always_comb begin
+    overlap = 1'b0;
+    for (int a = 0; a < ENTRIES; a++) begin
+      for (int b = a + 1; b < ENTRIES; b++) begin
+        if (valid[a] && valid[b] && block[a] == block[b] &&
+            (start_range(end_off[a]) & start_range(end_off[b])) != '0) begin
+          overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_owner_one_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !overlap)
+  else $error("af_l0_btb_owner_sva: two valid entries of one block share a start offset");
+
+  // A link that port 1 hands on names a valid entry
+  a_owner_link_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_hit1 && l0_e1_link_valid |-> valid[l0_e1_link])
+  else $error("af_l0_btb_owner_sva: port 1 followed a link to invalid entry %0d", l0_e1_link);
+
+endmodule
+
+bind af_l0_btb af_l0_btb_owner_sva u_l0_btb_owner_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .valid           (valid_reg),
+    .block           (block_reg),
+    .end_off         (end_off_reg),
+    .l0_hit1         (l0_hit1),
+    .l0_e1_link_valid(l0_e1_link_valid),
+    .l0_e1_link      (l0_e1_link)
+);
