@@ -1,7 +1,7 @@
 [options]
-mode prove
+mode bmc
 timeout 900
-depth 2
+depth 4
 
 [engines]
 smtbmc bitwuzla
