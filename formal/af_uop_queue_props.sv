@@ -177,6 +177,16 @@ module af_uop_queue_props #(
     end
   end
 
+  // Fetch sends each FTQ entry down one path only, so the two paths never
+  // offer one entry. The queue relies on it, because it takes the micro-op
+  // cache's lanes whenever that path's entry is the one expected.
+  always @* begin
+    if (dec_uq_valid && uc_uq_valid[0]) begin
+      assume (dec_uq_ftq_idx != uc_idx0);
+      if (uc_uq_valid[1]) assume (dec_uq_ftq_idx != uc_idx1);
+    end
+  end
+
   // Number the micro-ops that the queue keeps, on whichever path it takes.
   // Only the fields that alignment reads stay free, so the payload below
   // them carries the number.
