@@ -85,9 +85,6 @@ TOP_KNOWN_itlb3 := latency
 #   default uop-rate:threeblock: fetch never looks an entry up together with
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
-#   default uc_evict:1048, uc_evict:1049, uc_switch:1046: a decode group read
-#   from a line before its eviction fills an entry of that line after the
-#   eviction notice, which the micro-op cache check fails
 TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
 #   ret checks: P1 pushes the next block's halfword 0 for a 4-byte call at
 #   halfword 15, because the L0 keeps the exit's length cut at the block end
