@@ -7,7 +7,7 @@ SYNTH_THREADS  ?= $(shell nproc)
 SYNTH          ?= gatesyn
 PNR            ?= laypnr
 
-.PHONY: synth pnr
+.PHONY: synth
 
 # Synthesize the whole design at the slow corner
 synth:
@@ -25,15 +25,3 @@ synth:
 	@cat $(SYNTH_OUT)/units.txt
 	@echo "== worst paths"
 	@cat $(SYNTH_OUT)/worst_paths.txt
-
-# Place and route the synthesized netlist under the stock flow
-# The flow's own synthesis step is skipped: it copies the netlist above.
-pnr: synth
-	@mkdir -p $(PNR_OUT)
-	@echo "== pnr af_ifu (asap7, corners WC and BC)"
-	cd $(PNR_OUT) && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_OUT) \
-	  OPENROAD_EXE=$(shell command -v $(PNR)) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_OUT)/af_ifu.v \
-	  NUM_CORES=$(SYNTH_THREADS)
