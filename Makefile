@@ -285,3 +285,4 @@ clean:
 
 # Synthesis and layout, outside the per-landing CI
 include tools/synth.mk
+include tools/layout.mk

@@ -1,6 +1,9 @@
 # Anoa-IFU layout settings for asap7
 
-export DESIGN_NAME     = af_ifu
+# Design or unit to lay out
+UNIT ?= af_ifu
+
+export DESIGN_NAME     = $(UNIT)
 export PLATFORM        = asap7
 
 # Design sources
@@ -23,6 +26,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+
+# Let the final GDS merge leave the macros empty
+# The PDK's RAMs are abstracts with a LEF and a timing model but no layout.
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners
@@ -35,4 +41,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+# Keep 2 um clear around every macro
+# Without the halo, standard cells are placed against the macro pins and the
+# router cannot reach them.
 export MACRO_PLACE_HALO = 2 2
+
+# Report timing at each corner after the final report
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_report.tcl

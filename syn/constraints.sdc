@@ -1,19 +1,30 @@
 # Anoa-IFU timing constraints
 
-current_design af_ifu
-
 # Clock
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets (ps)
-# Inputs come from registers in the back end, L2 interface, ITLB and rename,
-# so 40% of the period (1000 ps) is spent outside the block at most and
-# 50 ps at least. Outputs leave 40% of the period (1000 ps) to the logic that
-# reads them, and 50 ps is held back for the receiving registers' hold.
-set in_max  [expr {0.40 * $clk_period}]
+# At the top level, inputs come from registers in the back end, L2 interface,
+# ITLB and rename, so 40% of the period (1000 ps) is spent outside the block
+# at most and 50 ps at least. Outputs leave 40% of the period to the logic
+# that reads them, and 50 ps is held back for the receiving registers' hold.
+# A unit laid out alone sees the logic of its neighbours at its ports. Most
+# unit ports are a few gates from a register on the other side, so a quarter
+# of the period (625 ps) is kept outside the unit at each side. Paths that
+# cross units are timed whole only by the synthesis of the whole design.
+set design af_ifu
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
+if {$design eq "af_ifu"} {
+  set outside_share 0.40
+} else {
+  set outside_share 0.25
+}
+set in_max  [expr {$outside_share * $clk_period}]
 set in_min  50
-set out_max [expr {0.40 * $clk_period}]
+set out_max [expr {$outside_share * $clk_period}]
 set out_min 50
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
@@ -30,13 +41,16 @@ set_load 2.0 [all_outputs]
 # Static reset vector
 # reset_pc is tied at the core boundary and only changes while rst_n is
 # asserted and the clock has run for many cycles, so paths from it are false.
-set_false_path -from [get_ports reset_pc*]
+set static_inputs [get_ports -quiet reset_pc*]
+if {[llength $static_inputs] > 0} {
+  set_false_path -from $static_inputs
+}
 
 # Reset before placement
 # The reset net reaches every register and is buffered only by placement, so
 # before placement its paths carry an unbuffered fan-out of tens of thousands
 # of loads and say nothing about the design. Synthesis sets pre_layout and
-# leaves them out; the layout times them.
+# leaves them out; the layout times them like any other input.
 if {[info exists pre_layout] && $pre_layout} {
   set_false_path -from [get_ports rst_n]
 }
