@@ -47,5 +47,8 @@ export PLACE_DENSITY    = 0.55
 # router cannot reach them.
 export MACRO_PLACE_HALO = 2 2
 
+# Time the reset from the clock tree on
+export PRE_CTS_TCL = $(DESIGN_DIR)/time_reset.tcl
+
 # Report timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_report.tcl

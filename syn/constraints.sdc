@@ -49,8 +49,7 @@ if {[llength $static_inputs] > 0} {
 # Reset before placement
 # The reset net reaches every register and is buffered only by placement, so
 # before placement its paths carry an unbuffered fan-out of tens of thousands
-# of loads and say nothing about the design. Synthesis sets pre_layout and
-# leaves them out; the layout times them like any other input.
-if {[info exists pre_layout] && $pre_layout} {
-  set_false_path -from [get_ports rst_n]
-}
+# of loads and say nothing about the design. Cut them for synthesis and
+# placement. The layout takes the cut back before the clock tree is built, so
+# from then on the reset is timed like any other input.
+set_false_path -from [get_ports rst_n]
