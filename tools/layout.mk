@@ -97,9 +97,9 @@ GATE_NETLIST ?= $(SYNTH_OUT)/af_ifu.v
 GATE_CELLS   := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_MACROS  := $(wildcard dv/gate/fakeram7_*.v dv/gate/fakeregfile_*.v)
 
-.PHONY: gate gate-reset
+.PHONY: gate gate-reset gate-top
 
-gate: gate-reset
+gate: gate-reset gate-top
 
 # Leave reset from unknown state with every control output known
 gate-reset:
@@ -112,3 +112,34 @@ gate-reset:
 	grep -E "^(gate reset|cycle )" $(GATE_OUT)/reset.log; \
 	echo "gate-reset: exit $$status, $$(( $$(date +%s) - start )) s"; \
 	test $$status -eq 0 && grep -qE "^1 passed, 0 failed" $(GATE_OUT)/reset.log
+
+# Run one top-level program on the netlist in the C++ harness
+# The flip-flops come from the flow's two-state models, because the kit's
+# sequential models are tables that the C++ build cannot take. The reference
+# monitors, their checks and the bound checkers need the unit modules, which
+# the flat netlist lacks, so the run compares the micro-op stream at the ports
+# with the oracle alone, and the micro-op cache restart latency, which only the
+# performance monitor measures, is listed as known.
+GATE_PROGRAM ?= straight
+GATE_SOURCES := $(filter-out dv/harness/check_%.cpp,$(TOP_SOURCES))
+GATE_FLOPS   := $(ASAP7_DIR)/verilog/stdcell/dff.v
+GATE_2STATE  := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(GATE_FLOPS)
+
+$(GATE_OUT)/obj/Vaf_ifu: $(GATE_NETLIST) $(GATE_MACROS) $(GATE_SOURCES) dv/harness/tb.h
+	@mkdir -p $(dir $@)
+	@echo "== build the netlist in the C++ harness"
+	@start=$$(date +%s); \
+	$(VERILATE) --cc --exe --build -j $(PNR_CORES) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module af_ifu $(GATE_2STATE) $(GATE_MACROS) $(GATE_NETLIST) \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
+	  $(addprefix $(CURDIR)/,$(GATE_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu > $(GATE_OUT)/build.log 2>&1 \
+	  || { tail -30 $(GATE_OUT)/build.log; exit 1; }; \
+	echo "gate build: $$(( $$(date +%s) - start )) s"
+
+gate-top: $(GATE_OUT)/obj/Vaf_ifu $(TOP_DIR)/progs/$(GATE_PROGRAM).elf $(TOP_DIR)/progs/$(GATE_PROGRAM).log
+	@echo "== gate-level program $(GATE_PROGRAM)"
+	@start=$$(date +%s); \
+	$(GATE_OUT)/obj/Vaf_ifu --dir $(TOP_DIR)/progs --known uc-latency $(GATE_PROGRAM) > $(GATE_OUT)/top.log 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL|KNOWN) |^[0-9]+ passed, [0-9]+ failed" $(GATE_OUT)/top.log; \
+	echo "gate-top: exit $$status, $$(( $$(date +%s) - start )) s"; \
+	test $$status -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(GATE_OUT)/top.log
