@@ -61,7 +61,7 @@ equiv-%:
 	@for name in $(MACRO_LIBS); do cp $(ASAP7_DIR)/lib/NLDM/$$name.lib $(UNIT_OUT)/$*/equiv/in/lib/; done
 	@cp $(UNIT_OUT)/$*/flow/results/asap7/$*/base/6_final.v $(UNIT_OUT)/$*/equiv/in/routed.v
 	@cp -r $(UNIT_OUT)/$*/synth/stages $(UNIT_OUT)/$*/equiv/in/stages
-	@cd $(UNIT_OUT)/$*/equiv && TMPDIR=/tmp $(SYNTH) ref --top $* $(foreach lib,$(wildcard $(UNIT_OUT)/$*/equiv/in/lib/*.lib),--lib in/lib/$(notdir $(lib))) \
+	@cd $(UNIT_OUT)/$*/equiv && TMPDIR=/tmp $(SYNTH) ref --top $* $$(for lib in in/lib/*.lib; do printf -- '--lib %s ' $$lib; done) \
 	  -I $(CURDIR)/rtl/include -D AF_ASAP7_MACROS --ignore-assertions --findings in/findings.txt -o in/ref.v \
 	  $(addprefix $(CURDIR)/,$(RTL_SRC)) > ref.log 2>&1 || { tail -20 ref.log; exit 1; }
 	@echo "equiv $*: reference written, findings: $$(cut -d' ' -f1 $(UNIT_OUT)/$*/equiv/in/findings.txt | sort | uniq -c | tr '\n' ' ')"
