@@ -143,3 +143,16 @@ gate-top: $(GATE_OUT)/obj/Vaf_ifu $(TOP_DIR)/progs/$(GATE_PROGRAM).elf $(TOP_DIR
 	grep -E "^(PASS|FAIL|KNOWN) |^[0-9]+ passed, [0-9]+ failed" $(GATE_OUT)/top.log; \
 	echo "gate-top: exit $$status, $$(( $$(date +%s) - start )) s"; \
 	test $$status -eq 0 && grep -qE "^[0-9]+ passed, 0 failed" $(GATE_OUT)/top.log
+
+# Run layout, equivalence, whole-design synthesis and the gate-level runs
+# Every step runs even when an earlier one fails, so one call gives every
+# result, and the call fails if any step did.
+.PHONY: signoff
+signoff:
+	@failed=""; \
+	$(MAKE) --no-print-directory pnr || failed="$$failed pnr"; \
+	$(MAKE) --no-print-directory equiv || failed="$$failed equiv"; \
+	$(MAKE) --no-print-directory synth SYNTH_THREADS=$(PNR_CORES) || failed="$$failed synth"; \
+	$(MAKE) --no-print-directory gate || failed="$$failed gate"; \
+	if [ -n "$$failed" ]; then echo "signoff failed:$$failed"; exit 1; fi; \
+	echo "signoff passed"
