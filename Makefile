@@ -321,3 +321,4 @@ $(addprefix ci-,$(CI_STEPS)): ci-%: top-progs
 
 # Synthesis and layout, outside the per-landing CI
 include tools/synth.mk
+include tools/layout.mk
