@@ -94,10 +94,6 @@ L0_BUILDS       := dual no_dual
 L0_DUAL_dual    := 1
 L0_DUAL_no_dual := 0
 L0_SOURCES      := dv/tb/l0_btb/tb_l0_btb.cpp dv/model/ref_pred.cpp
-# Cycles from an L0 write request to its write, as the design specification
-# gives them (Prediction, Training). 2 also limits port 2 to a port-1 read
-# through a link. The top-level prediction check takes the same value.
-L0_WRITE_CYCLES ?= 2
 L0_CHK          := $(wildcard rtl/checkers/af_l0_btb_chk.sv)
 # Tests whose failure is reported but not counted, each in the README's known issues.
 #   two_allocs: the bound L0 checker fires on an update write whose only change
@@ -109,7 +105,7 @@ $(L0_DIR)/%/tb_l0_btb: $(L0_SOURCES) dv/model/ref_pred.h rtl/af_l0_btb.v $(L0_CH
 	@echo "== verilate L0 unit, build $*"
 	@mkdir -p $(dir $@)
 	$(VERILATE) --cc --exe --build -j 2 $(INC) --top-module af_l0_btb --assert --x-assign unique --x-initial unique \
-	  -GDUAL_TAKEN_EN=$(L0_DUAL_$*) -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -DTB_DUAL_TAKEN_EN=$(L0_DUAL_$*) -DTB_L0_WRITE_CYCLES=$(L0_WRITE_CYCLES)" \
+	  -GDUAL_TAKEN_EN=$(L0_DUAL_$*) -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -DTB_DUAL_TAKEN_EN=$(L0_DUAL_$*)" \
 	  rtl/af_l0_btb.v $(L0_CHK) $(addprefix $(CURDIR)/,$(L0_SOURCES)) --Mdir $(dir $@) -o tb_l0_btb \
 	  > $(L0_DIR)/build_$*.log 2>&1 || { cat $(L0_DIR)/build_$*.log; exit 1; }
 

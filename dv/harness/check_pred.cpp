@@ -15,10 +15,6 @@
 #define TB_TAGE_U_RESET_LOG 14
 #endif
 
-#ifndef TB_L0_WRITE_CYCLES
-#define TB_L0_WRITE_CYCLES 1
-#endif
-
 namespace {
 
 using namespace afref;
@@ -119,7 +115,6 @@ class PredCheck : public TbCheck {
  public:
   PredCheck() : model_(TB_DUAL_TAKEN_EN != 0) {
     model_.tables = RefTables(TB_TAGE_U_RESET_LOG);
-    model_.set_l0_write_cycles(TB_L0_WRITE_CYCLES);
   }
 
   void begin(const RunConfig &, Memory &memory) override {
@@ -840,11 +835,10 @@ class PredCheck : public TbCheck {
       }
     }
     L0Request written[3];
-    for (unsigned i = 0; i < 3; i++) written[i] = model_.l0.writing(requests)[i];
+    for (unsigned i = 0; i < 3; i++) written[i] = model_.l0.writing()[i];
     count_l0_hazards(expected, written);
-    const bool delayed = model_.l0.write_cycles() > 1;
     for (unsigned i = 0; i < 3; i++) {
-      writing_start_[i] = delayed ? pending_start_[i] : starts[i];
+      writing_start_[i] = pending_start_[i];
       pending_start_[i] = starts[i];
     }
     model_.l0.step(requests);

@@ -152,7 +152,7 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 	@mkdir -p $(dir $@)
 	$(VERILATE) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  --top-module af_ifu -Irtl/include -f $(TOP_RTL_F) $(TOP_CHECKERS) $(TOP_MONITORS) $(UC_MARK_VFLAGS) $(TOP_PARAMS_$*) \
-	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*) -DTB_L0_WRITE_CYCLES=$(L0_WRITE_CYCLES)" \
+	  -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness $(TOP_DEFS_$*)" \
 	  $(TOP_VFLAGS) $(addprefix $(CURDIR)/,$(TOP_SOURCES)) --Mdir $(dir $@) -o Vaf_ifu
 
 # Run one build's programs, keeping its log beside the model

@@ -171,8 +171,6 @@ L0Cycle RefL0::evaluate(const L0Request requests[3]) const {
 }
 
 L0Cycle RefL0::outcome(const L0Request requests[3]) const {
-  if (write_cycles_ < 2) return evaluate(requests);
-
   // Writes of last cycle's requests, judged on the entries as they are now
   L0Cycle result = evaluate(pending_);
   for (int i = 0; i < 2; i++) result.change[i] = would_change(requests[i]);
@@ -180,7 +178,6 @@ L0Cycle RefL0::outcome(const L0Request requests[3]) const {
 }
 
 L0Cycle RefL0::step(const L0Request requests[3]) {
-  if (write_cycles_ < 2) return apply(requests);
   L0Request presented[3] = {requests[0], requests[1], requests[2]};
 
   // Record 1 is taken only when record 0 changes nothing as judged in the request cycle
@@ -898,11 +895,11 @@ unsigned RefPredictor::predict(bool dual_disabled, FtqWrite out[2]) const {
   const uint64_t stored_target = out[0].target;
   if (out[0].op == kRasPop) out[0].target = ras.top();
 
-  // A return's link was made for its stored target. With the pipelined L0 a
-  // cycle that compares all blocks writes one entry.
+  // Use port 2 only after a port-1 read through the last entry's link, because
+  // a cycle that compares all blocks writes one entry. A return's link was
+  // made for its stored target.
   const bool link_usable = out[0].op != kRasPop || stored_target == out[0].target;
-  const bool port1_linked = l0.write_cycles() < 2 || follow_valid_;
-  const L0Lookup second = l0.follow(first, dual_built_ && !dual_disabled && link_usable && port1_linked);
+  const L0Lookup second = l0.follow(first, dual_built_ && !dual_disabled && link_usable && follow_valid_);
   if (!second.hit) return 1;
   const uint64_t block1 = l0.entry(first.index).block;
   const uint64_t block2 = l0.entry(second.index).block;

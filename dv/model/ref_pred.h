@@ -78,16 +78,12 @@ class RefL0 {
   bool would_change(const L0Request &request) const;
   L0Cycle evaluate(const L0Request requests[3]) const;
 
-  // Cycles from a write request to its write: 1, or 2 when the L0 compares in
-  // the request cycle and writes in the next
-  void set_write_cycles(unsigned cycles) { write_cycles_ = cycles; }
-  unsigned write_cycles() const { return write_cycles_; }
+  // Requests are compared in their own cycle and written at the end of the
+  // next, judged on the entries as they are then.
   // Change flags of the requests presented, and the writes made at the end of this cycle
   L0Cycle outcome(const L0Request requests[3]) const;
   // The requests whose writes take effect at the end of this cycle
-  const L0Request *writing(const L0Request requests[3]) const {
-    return write_cycles_ > 1 ? pending_ : requests;
-  }
+  const L0Request *writing() const { return pending_; }
   // Make this cycle's writes and register the requests presented
   L0Cycle step(const L0Request requests[3]);
 
@@ -97,7 +93,6 @@ class RefL0 {
  private:
   L0Entry entries_[kL0Entries];
   unsigned pointer_ = 0;
-  unsigned write_cycles_ = 1;
   L0Request pending_[3];
 
   L0Cycle apply(const L0Request requests[3]);
@@ -356,9 +351,6 @@ class RefPredictor {
   RefRas ras;
   RefTables tables;
 
-  // With 2, the L0 writes one cycle after each request and port 2 follows
-  // only an entry that port 1 read through the last entry's link
-  void set_l0_write_cycles(unsigned cycles) { l0.set_write_cycles(cycles); }
   // An L0 write at the end of this cycle, after which port 1 compares all blocks
   void note_l0_write() { follow_valid_ = false; }
   bool follows_link() const { return follow_valid_; }

@@ -31,11 +31,23 @@ UpdateRecord record(uint64_t start_pc, unsigned off, unsigned hw_len, unsigned k
   return result;
 }
 
+// Present requests in one cycle and make their writes in the next, with the
+// change flags of the request cycle
+L0Cycle write_now(RefL0 &l0, const L0Request requests[3]) {
+  const bool change[2] = {l0.would_change(requests[0]), l0.would_change(requests[1])};
+  const L0Request none[3];
+  l0.step(requests);
+  L0Cycle cycle = l0.step(none);
+  cycle.change[0] = change[0];
+  cycle.change[1] = change[1];
+  return cycle;
+}
+
 L0Cycle train(RefL0 &l0, const UpdateRecord &first, const UpdateRecord *second = nullptr) {
   L0Request requests[3];
   requests[0] = training_request(first);
   if (second) requests[1] = training_request(*second);
-  return l0.step(requests);
+  return write_now(l0, requests);
 }
 
 L0Request request(uint64_t block, unsigned end_off, bool taken, uint64_t target) {
@@ -75,7 +87,7 @@ void training_cases() {
   RefL0 l0;
   l0.reset();
   L0Request requests[3] = {straddle, L0Request(), L0Request()};
-  l0.step(requests);
+  write_now(l0, requests);
   check(exit_pc(l0.entry(0)) == 0x8000001e, "straddling exit folds the history at halfword 15");
   L0Request through = training_request(record(0x80000000, 14, 2, 1, false, 0x80000020));
   check(through.valid && through.end_off == 15 && !through.taken && through.kind == 0 &&
@@ -118,32 +130,40 @@ void l0_cases() {
   check(second.hit && second.index == 1, "port 2 follows A's link to B");
   check(!l0.follow(l0.lookup(0x4000000, 0), false).hit, "port 2 disabled");
 
-  // Pair of different parity, then a flush back to A
+  // Pair of different parity. Start at B, whose compare of all blocks writes one entry.
   RefPredictor predictor(true);
-  predictor.reset(0x80000000);
+  predictor.reset(0x80000120);
   predictor.l0 = l0;
   FtqWrite pair[2];
   unsigned count = predictor.predict(false, pair);
+  check(count == 1 && pair[0].start_pc == 0x80000120 && pair[0].meta == 3,
+        "a compare of all blocks writes B alone");
+  predictor.advance(pair, count, 29);
+  // B's exit at halfword 3: pc 0x80000126 folds 2:1 = 3, 4:3 = 0, 6:5 = 1, 8:7 = 2, 32:31 = 1, so 1
+  check(predictor.follows_link() && predictor.pc() == 0x80000000 && predictor.history() == 1,
+        "B's link is followed next, from A with B's exit in the history");
+  count = predictor.predict(false, pair);
   check(count == 2, "A and B form a pair");
   check(pair[0].start_pc == 0x80000000 && pair[0].end_off == 7 && pair[0].taken && pair[0].kind == 2 &&
-            pair[0].target == 0x80000120 && pair[0].meta == 1 && pair[0].hist == 0,
+            pair[0].target == 0x80000120 && pair[0].meta == 1 && pair[0].hist == 1,
         "first entry of the pair");
   // The exit of A starts at halfword 6: pc 0x8000000c folds to pair 4:3 = 1, 2:1 = 2, 32:31 = 1, so 2
   check(pair[1].start_pc == 0x80000120 && pair[1].end_off == 3 && pair[1].target == 0x80000000 &&
-            pair[1].meta == (3 | kMetaHistAdj) && pair[1].hist == 2,
+            pair[1].meta == (3 | kMetaHistAdj) && pair[1].hist == ((1ull << 2) | 2),
         "second entry starts at A's target with A's exit in its checkpoint");
   predictor.advance(pair, count, 30);
   check(predictor.pc() == 0x80000000, "next P1 PC is the last target");
-  // B's exit at halfword 3: pc 0x80000126 folds 2:1 = 3, 4:3 = 0, 6:5 = 1, 8:7 = 2, 32:31 = 1, so 1
-  check(predictor.history() == ((2ull << 2) | 1), "history after the pair");
-  check(predictor.checkpoint(30) == 0 && predictor.checkpoint(31) == 2, "checkpoints at the tail slots");
+  check(predictor.history() == ((6ull << 2) | 1), "history after the pair");
+  check(predictor.checkpoint(30) == 1 && predictor.checkpoint(31) == 6, "checkpoints at the tail slots");
   count = predictor.predict(true, pair);
-  check(count == 1 && pair[0].meta == 1, "CTRL bit 1 leaves one entry");
+  check(count == 1 && pair[0].meta == 1 && predictor.follows_link(), "CTRL bit 1 leaves one entry");
   RefPredictor single(false);
-  single.reset(0x80000000);
+  single.reset(0x80000120);
   single.l0 = l0;
   count = single.predict(false, pair);
-  check(count == 1, "build without the second port leaves one entry");
+  single.advance(pair, count, 0);
+  count = single.predict(false, pair);
+  check(count == 1 && single.follows_link(), "build without the second port leaves one entry");
 
   // Miss and the flush before the first write
   RefPredictor fresh(true);
@@ -172,40 +192,53 @@ void pair_cases() {
   // One-block loop: C at 0x80000040 jumps to its own offset 2
   L0Request requests[3];
   requests[0] = request(0x4000002, 9, true, 0x80000044);
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   check(!predictor.l0.entry(0).link_valid, "a new loop block has no link");
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   check(predictor.l0.entry(0).link_valid && predictor.l0.entry(0).link == 0, "retrained loop links to itself");
   FtqWrite pair[2];
   unsigned count = predictor.predict(false, pair);
+  check(count == 1, "the first lookup compares all blocks and writes one entry");
+  predictor.advance(pair, count, 0);
+  count = predictor.predict(false, pair);
   check(count == 2 && pair[1].start_pc == 0x80000044 && pair[1].meta == (1 | kMetaHistAdj), "same block twice gives two entries");
 
-  // Equal parity: D (block 0x4000004) jumps to E (block 0x4000006)
+  // Equal parity: D (block 0x4000004) jumps to E (block 0x4000006), and F
+  // (block 0x4000003) jumps to D so that D is read through a link
   requests[0] = request(0x4000006, 15, false, 0x800000e0);
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   requests[0] = request(0x4000004, 4, true, 0x800000c0);
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   check(predictor.l0.entry(2).link_valid && predictor.l0.entry(2).link == 1, "D links to E");
-  predictor.flush(0x80000080, 0, 0);
+  requests[0] = request(0x4000003, 4, true, 0x80000080);
+  write_now(predictor.l0, requests);
+  predictor.flush(0x80000060, 0, 0);
   count = predictor.predict(false, pair);
-  check(count == 1 && pair[0].target == 0x800000c0, "equal parity blocks give one entry");
+  predictor.advance(pair, count, 1);
+  count = predictor.predict(false, pair);
+  check(predictor.follows_link() && count == 1 && pair[0].target == 0x800000c0, "equal parity blocks give one entry");
 
-  // Port 2 misses when the target offset is above the linked entry's end
+  // Port 2 misses when the target offset is above the linked entry's end. G
+  // (block 0x4000005) targets E at offset 4, and F now jumps to G.
   requests[0] = request(0x4000006, 2, true, 0x80000000);
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   requests[0] = request(0x4000005, 0, true, 0x800000c8);
-  predictor.l0.step(requests);
-  predictor.flush(0x800000a0, 0, 0);
+  write_now(predictor.l0, requests);
+  requests[0] = request(0x4000003, 4, true, 0x800000a0);
+  write_now(predictor.l0, requests);
+  predictor.flush(0x80000060, 0, 0);
   count = predictor.predict(false, pair);
-  check(count == 1 && pair[0].meta == ((3u << 1) | 1), "target offset above the linked end misses port 2");
+  predictor.advance(pair, count, 2);
+  count = predictor.predict(false, pair);
+  check(predictor.follows_link() && count == 1 && pair[0].meta == ((4u << 1) | 1),
+        "target offset above the linked end misses port 2");
 }
 
-// L0 written one cycle after each request, as in the pipelined design
-void two_cycle_cases() {
-  printf("== two-cycle L0 writes\n");
+// L0 written at the end of the cycle after each request
+void write_timing_cases() {
+  printf("== L0 write timing\n");
   RefL0 l0;
   l0.reset();
-  l0.set_write_cycles(2);
   const L0Request none[3];
 
   // A request writes at the end of the next cycle, and a lookup in between sees the old entries
@@ -222,7 +255,6 @@ void two_cycle_cases() {
 
   // Fill the L0 with blocks 0x100 to 0x13f, so victims come from the pointer
   l0.reset();
-  l0.set_write_cycles(2);
   for (unsigned i = 0; i < kL0Entries; i++) {
     L0Request fill[3];
     fill[0] = request(0x100 + i, 5, true, block_pc(0x100 + (i + 1) % kL0Entries, 0));
@@ -300,9 +332,8 @@ void two_cycle_cases() {
   const L0Lookup source = l0.lookup(0x500, 0);
   check(source.hit && !l0.entry(source.index).link_valid, "link to an entry replaced in between is none");
 
-  // With two-cycle writes, port 2 follows only a port-1 read through the last entry's link
+  // Port 2 follows only a port-1 read through the last entry's link
   RefPredictor predictor(true);
-  predictor.set_l0_write_cycles(2);
   predictor.reset(0x80000000);
   L0Request loop[3];
   loop[0] = request(0x4000000, 3, true, 0x80000020);
@@ -336,36 +367,36 @@ void victim_cases() {
   // Fill every entry, block i at entry i, each linked to block i + 1
   for (unsigned i = 0; i < kL0Entries; i++) {
     requests[0] = request(0x100 + i, 5, true, block_pc(0x100 + i + 1, 0));
-    l0.step(requests);
+    write_now(l0, requests);
   }
   for (unsigned i = 0; i < kL0Entries; i++) {
     requests[0] = request(0x100 + i, 5, true, block_pc(0x100 + i + 1, 0));
-    l0.step(requests);
+    write_now(l0, requests);
   }
   check(l0.entry(10).link_valid && l0.entry(10).link == 11, "links after retraining");
   check(!l0.entry(63).link_valid, "the last block has nothing to link to");
   requests[0] = request(0x13f, 5, true, block_pc(0x100, 0));
-  l0.step(requests);
+  write_now(l0, requests);
   check(l0.entry(63).link_valid && l0.entry(63).link == 0, "the last block links back to the first");
   requests[0] = request(0x200, 5, true, block_pc(0x100, 0));
-  L0Cycle cycle = l0.step(requests);
+  L0Cycle cycle = write_now(l0, requests);
   check(cycle.write[0].alloc && cycle.write[0].index == 0 && l0.pointer() == 1, "full L0 replaces at the pointer");
   check(!l0.entry(63).link_valid, "link to the victim cleared");
   check(l0.entry(0).block == 0x200 && !l0.entry(0).link_valid, "new link to the victim itself is none");
   requests[0] = request(0x201, 5, true, block_pc(0x200, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[0].index == 1 && l0.pointer() == 2 && l0.entry(1).link_valid && l0.entry(1).link == 0,
         "second replacement links to the first");
 
   // Two records: record 0 without a change lets record 1 write
   requests[0] = request(0x201, 5, true, block_pc(0x200, 0));
   requests[1] = request(0x105, 7, true, block_pc(0x106, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(!cycle.change[0] && cycle.change[1] && cycle.update_source == 1 && cycle.write[0].index == 5,
         "record 1 writes when record 0 changes nothing");
   requests[0] = request(0x105, 8, true, block_pc(0x106, 0));
   requests[1] = request(0x106, 8, true, block_pc(0x107, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.change[0] && cycle.change[1] && cycle.update_source == 0 && l0.entry(6).end_off == 5,
         "record 1 waits when record 0 writes");
   requests[1] = L0Request();
@@ -373,36 +404,36 @@ void victim_cases() {
   // P2 beats an update of the same block, both apply on different blocks
   requests[0] = request(0x107, 9, true, block_pc(0x108, 0));
   requests[2] = request(0x107, 10, true, block_pc(0x108, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.update_lost && !cycle.write[0].valid && cycle.write[1].valid && l0.entry(7).end_off == 10,
         "P2 wins on the same block");
   requests[0] = request(0x108, 11, true, block_pc(0x109, 0));
   requests[2] = request(0x109, 11, true, block_pc(0x10a, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[0].index == 8 && cycle.write[1].index == 9 && !cycle.conflict, "both apply on two blocks");
 
   // Placement of two writes in a full L0, pointer at 2: P2 first, then the update
   requests[0] = request(0x102, 9, true, block_pc(0x103, 0));
   requests[2] = request(0x300, 9, true, block_pc(0x103, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[0].index == 2 && !cycle.write[0].alloc && cycle.write[1].index == 3 && cycle.write[1].alloc &&
             l0.pointer() == 4,
         "P2 victim skips the pointer entry that the update hits");
   check(!l0.entry(2).link_valid, "a new link that names the other port's victim is none");
   requests[0] = request(0x301, 9, true, block_pc(0x103, 0));
   requests[2] = request(0x302, 9, true, block_pc(0x103, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[1].index == 4 && cycle.write[0].index == 5 && l0.pointer() == 6,
         "two victims from the pointer, P2 first");
   requests[0] = request(0x303, 9, true, block_pc(0x107, 0));
   requests[2] = request(0x106, 9, true, block_pc(0x107, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[1].index == 6 && !cycle.write[1].alloc && cycle.write[0].index == 7 && l0.pointer() == 8,
         "update victim skips the pointer entry that P2 hits");
   check(!l0.entry(6).link_valid, "P2's new link to the update's victim is none");
   requests[0] = request(0x109, 9, true, block_pc(0x10a, 0));
   requests[2] = request(0x304, 9, true, block_pc(0x10a, 0));
-  cycle = l0.step(requests);
+  cycle = write_now(l0, requests);
   check(cycle.write[1].index == 8 && cycle.write[0].index == 9 && !cycle.write[0].alloc && l0.pointer() == 9,
         "pointer ends one past the last victim it supplied");
 
@@ -412,11 +443,11 @@ void victim_cases() {
   requests[2] = L0Request();
   for (unsigned i = 0; i < 2; i++) {
     requests[0] = request(0x400 + i, 3, true, block_pc(0x500, 0));
-    small.step(requests);
+    write_now(small, requests);
   }
   requests[0] = request(0x402, 3, true, block_pc(0x500, 0));
   requests[2] = request(0x403, 3, true, block_pc(0x500, 0));
-  cycle = small.step(requests);
+  cycle = write_now(small, requests);
   check(cycle.write[1].index == 2 && cycle.write[0].index == 3 && small.pointer() == 0,
         "P2 takes the lowest invalid entry, the update the next");
 }
@@ -833,11 +864,19 @@ void return_stack_cases() {
   L0Request requests[3];
   requests[0] = request(0x202, 5, true, block_pc(0x300, 0));
   requests[0].kind = kKindRet;
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   requests[0] = request(0x201, 3, true, block_pc(0x202, 2));
   requests[0].kind = kKindCall;
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
+
+  // Reach the call block through the link of a jump from block 0x200
+  requests[0] = request(0x200, 3, true, block_pc(0x201, 0));
+  write_now(predictor.l0, requests);
+  predictor.flush(block_pc(0x200, 0), 0, 0);
   FtqWrite out[2];
+  predictor.advance(out, predictor.predict(false, out), 31);
+  check(predictor.follows_link() && predictor.pc() == block_pc(0x201, 0) && predictor.ras.state.pack() == 0,
+        "jump to the call block leaves the stack as it was");
   check(predictor.predict(false, out) == 2, "call block and return block form a pair");
   check(out[0].kind == kKindCall && out[0].ras == 0 && out[1].ras == RasCheckpoint{0, 1, 1}.pack(),
         "entry 1 checkpoint after the push");
@@ -849,10 +888,15 @@ void return_stack_cases() {
   // Return whose stored target differs from the top uses one port
   predictor.reset(block_pc(0x202, 0));
   requests[0] = request(0x301, 5, true, block_pc(0x302, 0));
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
   requests[0] = request(0x202, 5, true, block_pc(0x301, 0));
   requests[0].kind = kKindRet;
-  predictor.l0.step(requests);
+  write_now(predictor.l0, requests);
+  requests[0] = request(0x200, 3, true, block_pc(0x202, 0));
+  write_now(predictor.l0, requests);
+  predictor.flush(block_pc(0x200, 0), 0, 0);
+  predictor.advance(out, predictor.predict(false, out), 0);
+  check(predictor.follows_link() && predictor.pc() == block_pc(0x202, 0), "return block read through a link");
   check(predictor.predict(false, out) == 1 && out[0].target == 0, "return to the stack top, port 2 off");
   predictor.ras.committed[0] = block_pc(0x301, 0);
   check(predictor.predict(false, out) == 2 && out[0].target == block_pc(0x301, 0), "stored target equals the top");
@@ -867,7 +911,7 @@ int main() {
   training_cases();
   l0_cases();
   pair_cases();
-  two_cycle_cases();
+  write_timing_cases();
   victim_cases();
   index_cases();
   decision_cases();

@@ -22,10 +22,6 @@
 #define TB_DUAL_TAKEN_EN 1
 #endif
 
-#ifndef TB_L0_WRITE_CYCLES
-#define TB_L0_WRITE_CYCLES 1
-#endif
-
 using namespace afref;
 
 namespace {
@@ -119,9 +115,7 @@ struct ReadOut {
 class Bench {
  public:
   Bench(VerilatedContext *context, uint64_t seed)
-      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {
-    model.set_write_cycles(TB_L0_WRITE_CYCLES);
-  }
+      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {}
   ~Bench() { top_->final(); }
 
   RefL0 model;
@@ -258,8 +252,8 @@ class Bench {
         }
       }
 
-      // Port 2 is tied low when not built, and with two-cycle writes follows only an indexed read
-      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && (TB_L0_WRITE_CYCLES < 2 || !stimulus.cam);
+      // Port 2 is tied low when not built, and follows only an indexed read
+      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && !stimulus.cam;
       const L0Lookup second = model.follow(first, port2);
       const bool hit2 = top_->l0_hit2;
       if (ok && (hit2 != second.hit || (second.hit && top_->l0_hit2_idx != second.index))) {
