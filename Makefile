@@ -95,11 +95,8 @@ L0_DUAL_dual    := 1
 L0_DUAL_no_dual := 0
 L0_SOURCES      := dv/tb/l0_btb/tb_l0_btb.cpp dv/model/ref_pred.cpp
 L0_CHK          := $(wildcard rtl/checkers/af_l0_btb_chk.sv)
-# Tests whose failure is reported but not counted, each in the README's known issues.
-#   two_allocs: the bound L0 checker fires on an update write whose only change
-#   is a link to P2's victim of the same cycle, which the RTL and the model both
-#   write, and the specification does not say which is right
-L0_KNOWN        ?= two_allocs
+# Tests whose failure is reported but not counted, each in the README's known issues
+L0_KNOWN        ?=
 
 $(L0_DIR)/%/tb_l0_btb: $(L0_SOURCES) dv/model/ref_pred.h rtl/af_l0_btb.v $(L0_CHK)
 	@echo "== verilate L0 unit, build $*"
