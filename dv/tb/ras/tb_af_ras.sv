@@ -567,6 +567,71 @@ module tb_af_ras;
     drain_commits();
   endtask
 
+  // Three restores in consecutive cycles, each presented while the one before
+  // is held: a redirect of the newest entry, a redirect of the entry whose
+  // top is the call's slot, and a flush of that entry. With free_top the call
+  // commits in the cycle of the second restore, which frees that slot.
+  task automatic restore_chain(bit free_top);
+    bit [PC_W-1:0] a;
+    ras_op_t ops[3];
+    ops = '{OP_PUSH, OP_POP, OP_NONE};
+    for (int v = 0; v < 3; v++) begin
+      if (free_top) drain_commits();
+      while (path.size() + 4 > MAX_LIVE) begin
+        plan_commit(2);
+        step();
+      end
+      a = new_addr();
+      push1(a);
+      plan_p1(2, OP_NONE, '0, OP_PUSH, new_addr());
+      step();
+
+      // Redirect of the newest entry, P1's pair in the same cycle dropped
+      plan_fix(path.size() - 1, 1'b1, ops[v], new_addr());
+      plan_p1(2, OP_POP, '0, OP_POP, '0);
+      step();
+
+      // Redirect of the entry after the call, the call committing with it
+      if (free_top) plan_commit(1);
+      plan_fix(path.size() - 2, 1'b1, ops[(v + 1) % 3], new_addr());
+      plan_p1(1, OP_PUSH, new_addr(), OP_NONE, '0);
+      step();
+
+      // Flush of that entry while the redirect is held
+      plan_fix(path.size() - 1, 1'b0, OP_NONE, '0);
+      plan_p1(1, OP_POP, '0, OP_NONE, '0);
+      step();
+      expect_addr("ras_top after three restores", ras_top, a);
+
+      // One entry in the held cycle, then pairs
+      plan_p1(2, OP_PUSH, new_addr(), OP_POP, '0);
+      step();
+      expect_addr("ras_top after the held cycle's call", ras_top, last_addr);
+      plan_p1(2, OP_POP, '0, OP_POP, '0);
+      step();
+    end
+  endtask
+
+  // Restore chains with the stack empty, then wrapped at the live limit
+  task automatic case_restore_chain();
+    reset_cycles(1);
+    restore_chain(1'b0);
+    restore_chain(1'b1);
+    drain_commits();
+    for (int i = 0; i < 34; i++) begin
+      push1(new_addr());
+      plan_commit(1);
+      step();
+    end
+    drain_commits();
+    while (path.size() + 6 <= MAX_LIVE) push1(new_addr());
+    restore_chain(1'b0);
+    drain_commits();
+    while (path.size() + 6 <= MAX_LIVE) push1(new_addr());
+    restore_chain(1'b1);
+    drain_commits();
+  endtask
+
   task automatic case_reset_traffic();
     reset_cycles(1);
     for (int i = 0; i < 300; i++) random_cycle(45, 30);
@@ -606,6 +671,7 @@ module tb_af_ras;
       "commit_interleave": case_commit_interleave();
       "freed_top":         case_freed_top();
       "restore_op":        case_restore_op();
+      "restore_chain":     case_restore_chain();
       "reset_traffic":     case_reset_traffic();
       "random":            case_random();
       "random_resets":     case_random_resets();
@@ -649,7 +715,7 @@ module tb_af_ras;
     drive();
     $display("tb_af_ras: seed %0d", seed);
     names = '{"first_cycle", "nested_restore", "wrap", "pair", "commit_interleave", "freed_top",
-              "restore_op", "reset_traffic", "random", "random_resets"};
+              "restore_op", "restore_chain", "reset_traffic", "random", "random_resets"};
     foreach (names[i]) run_case(names[i]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_af_ras: %0d cases failed", failed);
