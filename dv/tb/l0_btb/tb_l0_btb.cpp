@@ -121,7 +121,7 @@ class Bench {
   RefL0 model;
   std::string error;
   uint64_t cycle = 0;
-  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0;
+  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0, cam_next_checks = 0;
   std::mt19937_64 &rng() { return rng_; }
 
   // Drive one cycle, compare the same-cycle outputs, then clock both sides
@@ -249,6 +249,22 @@ class Bench {
                    next.e2_after_ret, next.e1_next_link);
           fail(text);
           ok = false;
+        }
+      }
+
+      // After a compare of all blocks the next cycle follows the hit's link, so
+      // the link of that link is checked there too
+      if (ok && TB_DUAL_TAKEN_EN && next.present && first.hit && stimulus.cam) {
+        const L0Entry &entry = model.entry(first.index);
+        const L0Entry &linked = model.entry(entry.link);
+        if (entry.link_valid && linked.link_valid) {
+          cam_next_checks++;
+          if (next.e1_next_link != linked.link) {
+            snprintf(text, sizeof text, "next link after a compare hit on entry %u: expected %u, seen %u",
+                     first.index, linked.link, next.e1_next_link);
+            fail(text);
+            ok = false;
+          }
         }
       }
 
@@ -774,9 +790,9 @@ int main(int argc, char **argv) {
     if (bench.error.empty()) {
       passed++;
       printf("PASS %-14s %-36s %6llu cycles, %lu lookups, %lu port-1 hits, %lu port-2 hits, %lu writes, "
-             "%lu allocations, %lu next-state checks\n",
+             "%lu allocations, %lu next-state checks (%lu after a compare)\n",
              test.slug, test.name, (unsigned long long)bench.cycle, bench.lookups, bench.hits1, bench.hits2,
-             bench.writes, bench.allocs, bench.next_checks);
+             bench.writes, bench.allocs, bench.next_checks + bench.cam_next_checks, bench.cam_next_checks);
     } else if (is_known) {
       known_failed++;
       printf("KNOWN %-13s %s: %s\n", test.slug, test.name, bench.error.c_str());
