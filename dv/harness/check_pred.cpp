@@ -140,7 +140,7 @@ class PredCheck : public TbCheck {
   // Taken exits at af_l0_exit_at_NAME symbols, which no later L0 write may hide
   void program(const Program &program) override {
     exit_checks_.clear();
-    cover_calls_ = program.symbols.count("af_cover_call15") != 0;
+    cover_calls_ = program.symbols.count("af_straddling_calls") != 0;
     for (const auto &symbol : program.symbols) {
       if (symbol.first.compare(0, 14, "af_l0_exit_at_") != 0) continue;
       ExitCheck check;

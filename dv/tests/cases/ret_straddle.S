@@ -111,7 +111,7 @@ done:
 
   .globl af_cover_spill_hit
   .set af_cover_spill_hit, 1
-  .globl af_cover_call15
-  .set af_cover_call15, 1
+  .globl af_straddling_calls
+  .set af_straddling_calls, 1
 
 TEST_END
