@@ -566,3 +566,105 @@ the review, and each changed a rule of these sections.
        restarts a seed, whose model keeps the queued micro-ops across them)
        and the port checker's stability assertion in every top-level run.
        Program ``l0_stale`` in the no_dual build reached the case.
+
+Review of the restructured P1 loop
+----------------------------------
+
+The P1 loop was restructured for timing, and its new rules (Prediction:
+Lookup, P1 loop and Training, and Return stack) were reviewed in the same
+way. These rules are a compare of all blocks that writes one entry, port 2
+read at a registered index, L0 write requests compared in one cycle and
+written at the end of the next, and return-stack restores held for one cycle.
+The cases worked through were restarts, flushes and overrides in the cycle of
+a held restore or of a pending L0 write, two requests to one block in
+consecutive cycles, a request whose victim is the entry that P1 follows, a
+link to an entry that the pending write replaces, full and empty return
+stacks, and pairs of equal parity after a compare cycle. None of them breaks
+the rule of one entry per block, the block compare of port 2 or an exact
+return-stack restore.
+
+The taken-per-cycle and restart budgets still hold. In a loop that the L0
+holds, every cycle follows a link and writes a pair, so the rate is 2.0 taken
+predictions per cycle until a restart, an override or an L0 write. The compare
+cycle after a restart or an L0 write costs one entry, so the 1.8 target allows
+one of them every five cycles, and an override costs about four entries (T1).
+A loop that has settled has none of them. The restart limits are unchanged,
+because P1 still runs on the target in cycle 1 with the held restore applied,
+and fetch control starts the first block in that cycle without the FTQ. With
+these rules the ``perf_taken`` run of ``make top-test-default`` measured 2.00
+taken predictions per cycle with no override, and the worst restarts of that
+suite took 5 cycles on a micro-op cache hit and 8 on an instruction cache hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - T1
+     - An override costs its bubble and two single-block cycles, where the
+       P1 loop section states one: the override's own compare cycle, and the
+       cycle after its L0 write, which lands at the end of the cycle after
+       the override. In a loop of two blocks A and C whose L0 entry of A
+       holds another exit than P2's decision, P1 compares all blocks at C in
+       the override's cycle and follows C's link in the next one, where it
+       reads the old entry of A because P2's write lands only at the end of
+       that cycle. P2 then overrides A a second time. With the one-cycle
+       write rule the second override did not happen.
+     - low
+     - None. The cost falls once for each change of an L0 entry, which in
+       most loops happens only while they settle (T5 is a block whose entry
+       changes on most passes), and the loop of the 1.8 target has no
+       override once it has settled. Passing P2's pending write to port 1
+       would lengthen the P1 loop.
+     - Not covered. No test counts repeated overrides. The prediction check
+       compares every override with the model, which follows the rule.
+   * - T2
+     - A block that ends in a 4-byte instruction at offset 14 and whose L0
+       entry exits taken at a branch that P2 predicts not taken. P2's write
+       gives the fall-through entry hw_len 1, and the next update record of
+       the block gives it the record's hw_len 2, which counts as a change.
+       Every such override is therefore followed by a second L0 write, and
+       the cycle after it compares all blocks, although hw_len is not used
+       for a fall-through entry.
+     - low
+     - None yet. Leaving hw_len out of the change test of a fall-through
+       entry, in the RTL and the model, would remove the write.
+     - Not covered.
+   * - T3
+     - Restores in consecutive cycles, each presented while the one before
+       is held, with the call of the restored top committing in the cycle of
+       the second restore, on an empty stack and on a wrapped stack with up
+       to 40 entries live. No failing case was found.
+     - none
+     - None.
+     - Return-stack unit testbench (``make test-ras``, case
+       ``restore_chain``).
+   * - T4
+     - After a compare of all blocks, port 2 of the next cycle reads at the
+       link of the hit's link, which the L0 unit testbench checked only after
+       a read by index. No failing case was found.
+     - none
+     - None.
+     - L0 unit testbench (``make test-l0``), which now checks
+       ``l0_e1_next_link`` after every compare hit whose links are valid.
+   * - T5
+     - The ``physics`` kernel of the ``perf_uops`` measurement, whose first
+       block holds a taken branch at offset 8 and falls through from the
+       branch's target at offset 12, so that the update records and P2
+       rewrite the block's one L0 entry on most passes. It ran at 3.43
+       micro-ops per cycle in ``make top-test-default``, where it ran at 6.00
+       before the restructure, and the whole ``perf_uops`` run made 206
+       overrides and 848 L0 writes. Under the
+       new rules each of these writes is followed by a compare cycle that
+       writes one entry, and P1 can read the block's entry in the cycle
+       before a pending write lands (T1). Which of the two causes most of the
+       loss was not traced.
+     - medium
+     - None yet. The kernel already missed the 7.0 target with one L0 entry
+       per block.
+     - Kernel ``physics`` of the ``perf_uops`` measurement, a known issue
+       (``uop-rate:physics``).
