@@ -637,8 +637,8 @@ suite took 5 cycles on a micro-op cache hit and 8 on an instruction cache hit.
    * - T3
      - Restores in consecutive cycles, each presented while the one before
        is held, with the call of the restored top committing in the cycle of
-       the second restore, on an empty stack and on a wrapped stack with up
-       to 40 entries live. No failing case was found.
+       the second restore, on an empty stack and on a wrapped stack with 39
+       entries live. No failing case was found.
      - none
      - None.
      - Return-stack unit testbench (``make test-ras``, case

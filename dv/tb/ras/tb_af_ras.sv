@@ -568,12 +568,17 @@ module tb_af_ras;
   endtask
 
   // Three restores in consecutive cycles, each presented while the one before
-  // is held: a redirect of the newest entry, a redirect of the entry whose
-  // top is the call's slot, and a flush of that entry. With free_top the call
-  // commits in the cycle of the second restore, which frees that slot.
-  task automatic restore_chain(bit free_top);
+  // is held: a redirect of the newest entry, a redirect of the entry after a
+  // call, whose top is the call's slot, and a flush of that entry. With
+  // free_top the call commits in the cycle of the second restore, which frees
+  // that slot. With fill, calls after the pair bring the live entries to the
+  // limit before the first restore.
+  int chain_live;
+
+  task automatic restore_chain(bit free_top, bit fill);
     bit [PC_W-1:0] a;
     ras_op_t ops[3];
+    int after_call;
     ops = '{OP_PUSH, OP_POP, OP_NONE};
     for (int v = 0; v < 3; v++) begin
       if (free_top) drain_commits();
@@ -585,6 +590,9 @@ module tb_af_ras;
       push1(a);
       plan_p1(2, OP_NONE, '0, OP_PUSH, new_addr());
       step();
+      after_call = path.size() - 2;
+      while (fill && path.size() + 2 <= MAX_LIVE) push1(new_addr());
+      if (path.size() > chain_live) chain_live = path.size();
 
       // Redirect of the newest entry, P1's pair in the same cycle dropped
       plan_fix(path.size() - 1, 1'b1, ops[v], new_addr());
@@ -592,8 +600,11 @@ module tb_af_ras;
       step();
 
       // Redirect of the entry after the call, the call committing with it
-      if (free_top) plan_commit(1);
-      plan_fix(path.size() - 2, 1'b1, ops[(v + 1) % 3], new_addr());
+      if (free_top) begin
+        plan_commit(1);
+        after_call--;
+      end
+      plan_fix(after_call, 1'b1, ops[(v + 1) % 3], new_addr());
       plan_p1(1, OP_PUSH, new_addr(), OP_NONE, '0);
       step();
 
@@ -612,11 +623,12 @@ module tb_af_ras;
     end
   endtask
 
-  // Restore chains with the stack empty, then wrapped at the live limit
+  // Restore chains with the stack empty, then wrapped with the live entries
+  // at the limit
   task automatic case_restore_chain();
     reset_cycles(1);
-    restore_chain(1'b0);
-    restore_chain(1'b1);
+    restore_chain(1'b0, 1'b0);
+    restore_chain(1'b1, 1'b0);
     drain_commits();
     for (int i = 0; i < 34; i++) begin
       push1(new_addr());
@@ -624,12 +636,12 @@ module tb_af_ras;
       step();
     end
     drain_commits();
-    while (path.size() + 6 <= MAX_LIVE) push1(new_addr());
-    restore_chain(1'b0);
+    chain_live = 0;
+    restore_chain(1'b0, 1'b1);
     drain_commits();
-    while (path.size() + 6 <= MAX_LIVE) push1(new_addr());
-    restore_chain(1'b1);
+    restore_chain(1'b1, 1'b1);
     drain_commits();
+    $display("  wrapped stack: up to %0d entries live at the first restore of a chain", chain_live);
   endtask
 
   task automatic case_reset_traffic();
