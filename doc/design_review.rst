@@ -682,6 +682,20 @@ suite took 5 cycles on a micro-op cache hit and 8 on an instruction cache hit.
        before P2's write lands.
      - none
      - None.
-     - Not covered yet. The prediction model and the L0 unit testbench end
-       link following on every L0 write, and have to follow this rule when
-       the RTL does.
+     - Not covered yet. The prediction check covers it in every top-level
+       run once the model ends link following only on a write to the
+       followed entry.
+   * - T7
+     - A later change writes each return-stack slot one cycle after the push
+       that makes it, and reads the pool through the pending writes. The
+       cases worked through were a pop or a pair in the cycle after the push,
+       a slot freed in the cycle in which a pending write links to it, a
+       held restore whose top or whose push meets a pending write, and the
+       two pushes of a pair. The rule that the order of operations is
+       unchanged covers each of them, provided that a free also clears the
+       link of a pending write. No failing case was found.
+     - none
+     - None.
+     - Return-stack unit testbench (``make test-ras``), which compares the
+       checkpoint and both top addresses in every cycle with a model that
+       writes at once, and passed on the RTL with the delayed writes.
