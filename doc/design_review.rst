@@ -669,23 +669,6 @@ suite took 5 cycles on a micro-op cache hit and 8 on an instruction cache hit.
      - Kernel ``physics`` of the ``perf_uops`` measurement, a known issue
        (``uop-rate:physics``).
    * - T6
-     - A later change keeps the link usable after an L0 write to any entry
-       other than the one that the link names. The same cases were worked
-       through this rule. A write that replaces the entry named by the
-       followed entry's link clears that link, so port 2 misses in the next
-       cycle and never takes the new block, and a write to the followed
-       entry, in the cycle of P1's read or in any cycle before P1 follows
-       it, still forces a compare. No failing case was found. The rule
-       removes the compare cycle after the writes of T1, T2 and T5 whenever
-       the written entry is not the one that P1 follows next, but not the
-       second override of T1, which comes from port 1 reading A in the cycle
-       before P2's write lands.
-     - none
-     - None.
-     - Not covered yet. The prediction check covers it in every top-level
-       run once the model ends link following only on a write to the
-       followed entry.
-   * - T7
      - A later change writes each return-stack slot one cycle after the push
        that makes it, and reads the pool through the pending writes. The
        cases worked through were a pop or a pair in the cycle after the push,
