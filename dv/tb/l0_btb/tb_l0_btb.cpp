@@ -22,10 +22,6 @@
 #define TB_DUAL_TAKEN_EN 1
 #endif
 
-#ifndef TB_L0_WRITE_CYCLES
-#define TB_L0_WRITE_CYCLES 1
-#endif
-
 using namespace afref;
 
 namespace {
@@ -119,15 +115,13 @@ struct ReadOut {
 class Bench {
  public:
   Bench(VerilatedContext *context, uint64_t seed)
-      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {
-    model.set_write_cycles(TB_L0_WRITE_CYCLES);
-  }
+      : context_(context), top_(new Vaf_l0_btb(context)), rng_(seed) {}
   ~Bench() { top_->final(); }
 
   RefL0 model;
   std::string error;
   uint64_t cycle = 0;
-  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0;
+  unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0, cam_next_checks = 0;
   std::mt19937_64 &rng() { return rng_; }
 
   // Drive one cycle, compare the same-cycle outputs, then clock both sides
@@ -258,8 +252,24 @@ class Bench {
         }
       }
 
-      // Port 2 is tied low when not built, and with two-cycle writes follows only an indexed read
-      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && (TB_L0_WRITE_CYCLES < 2 || !stimulus.cam);
+      // After a compare of all blocks the next cycle follows the hit's link, so
+      // the link of that link is checked there too
+      if (ok && TB_DUAL_TAKEN_EN && next.present && first.hit && stimulus.cam) {
+        const L0Entry &entry = model.entry(first.index);
+        const L0Entry &linked = model.entry(entry.link);
+        if (entry.link_valid && linked.link_valid) {
+          cam_next_checks++;
+          if (next.e1_next_link != linked.link) {
+            snprintf(text, sizeof text, "next link after a compare hit on entry %u: expected %u, seen %u",
+                     first.index, linked.link, next.e1_next_link);
+            fail(text);
+            ok = false;
+          }
+        }
+      }
+
+      // Port 2 is tied low when not built, and follows only an indexed read
+      const bool port2 = TB_DUAL_TAKEN_EN && stimulus.port2 && !stimulus.cam;
       const L0Lookup second = model.follow(first, port2);
       const bool hit2 = top_->l0_hit2;
       if (ok && (hit2 != second.hit || (second.hit && top_->l0_hit2_idx != second.index))) {
@@ -780,9 +790,9 @@ int main(int argc, char **argv) {
     if (bench.error.empty()) {
       passed++;
       printf("PASS %-14s %-36s %6llu cycles, %lu lookups, %lu port-1 hits, %lu port-2 hits, %lu writes, "
-             "%lu allocations, %lu next-state checks\n",
+             "%lu allocations, %lu next-state checks (%lu after a compare)\n",
              test.slug, test.name, (unsigned long long)bench.cycle, bench.lookups, bench.hits1, bench.hits2,
-             bench.writes, bench.allocs, bench.next_checks);
+             bench.writes, bench.allocs, bench.next_checks + bench.cam_next_checks, bench.cam_next_checks);
     } else if (is_known) {
       known_failed++;
       printf("KNOWN %-13s %s: %s\n", test.slug, test.name, bench.error.c_str());
