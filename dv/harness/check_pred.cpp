@@ -394,7 +394,6 @@ class PredCheck : public TbCheck {
     if (entry.op != kRasPush || offset_of(entry.exit) != 15 || !memory_ || !memory_->in_ram(entry.exit)) return;
     if ((memory_->read(entry.exit, 2) & 3) != 3) return;
     straddling_calls_[slot]++;
-    tb_covers()["call15"]++;
     if (entry.push == ((entry.exit + 4) & kPcMask)) return;
     if (short_pushes_++ == 0) first_short_push_ = "call at " + hex(entry.exit) + " pushed " + hex(entry.push);
   }
