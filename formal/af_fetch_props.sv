@@ -135,30 +135,40 @@ module af_fetch_props #(
   // The micro-op cache answers only the lookups it took, and never holds off
   // a first lookup
   reg [1:0] look_reg;
+  reg look_first_reg;
   reg [2*I-1:0] look_idx_reg;
   always @(posedge clk) begin
-    look_reg     <= (rst_n && (uc_fetch_ready || fetch_uc_first)) ? fetch_uc_valid : 2'b00;
-    look_idx_reg <= fetch_uc_ftq_idx;
+    look_reg       <= (rst_n && (uc_fetch_ready || fetch_uc_first)) ? fetch_uc_valid : 2'b00;
+    look_first_reg <= rst_n && fetch_uc_first;
+    look_idx_reg   <= fetch_uc_ftq_idx;
   end
   always @* assume ((uc_fetch_hit & ~look_reg) == 2'b00);
 
   // Count the deliveries of the tagged entry on each path since the last
-  // restart. A first-entry access is dropped again by fetch_ic_kill.
+  // restart. A first-entry access stays pending until the kill drops it.
   wire ic_take = check && fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail && !rs_valid;
   wire tag_ic = ic_take && (fetch_ic_ftq_idx == tag_idx);
   wire tag_ic_first = tag_ic && fetch_ic_first;
+  wire tag_tail = check && fetch_ic_valid && ic_fetch_ready && fetch_ic_tail && !rs_valid && (fetch_ic_ftq_idx == tag_idx);
   wire [1:0] uc_take = {2{check && !rs_valid}} & look_reg & uc_fetch_hit;
   wire tag_uc = (uc_take[0] && look_idx_reg[0+:I] == tag_idx) || (uc_take[1] && look_idx_reg[I+:I] == tag_idx);
-  wire kill = check && fetch_ic_kill && !rs_valid;
+  wire kill = check && fetch_ic_kill;
+  wire first_hit = look_first_reg && uc_take[0];
+  wire tag_first_hit = first_hit && (look_idx_reg[0+:I] == tag_idx);
 
   reg [1:0] ic_count;
   reg [1:0] ic_first_count;
   reg [1:0] uc_count;
   reg [1:0] ic_count_now;
+  reg [1:0] ic_first_now;
   reg [1:0] uc_count_now;
   always @* begin
     ic_count_now = ic_count + tag_ic;
-    if (kill) ic_count_now = ic_count_now - ic_first_count - tag_ic_first;
+    ic_first_now = ic_first_count + tag_ic_first;
+    if (kill) begin
+      ic_count_now = ic_count_now - ic_first_now;
+      ic_first_now = 2'd0;
+    end
     uc_count_now = uc_count + tag_uc;
   end
 
@@ -169,13 +179,26 @@ module af_fetch_props #(
       uc_count       <= 2'd0;
     end else begin
       ic_count       <= ic_count_now;
-      ic_first_count <= kill ? 2'd0 : ic_first_count + tag_ic_first;
+      ic_first_count <= ic_first_now;
       uc_count       <= uc_count_now;
     end
   end
 
-  // The tagged entry goes to one path at most once
-  always @* if (check) assert ({1'b0, ic_count_now} + {1'b0, uc_count_now} <= 3'd1);
+  // The tagged entry goes to one path at most once. It holds both paths only
+  // in the cycle of its first hit, and then only through pending first-entry
+  // accesses.
+  wire one_path = ({1'b0, ic_count_now} + {1'b0, uc_count_now} <= 3'd1);
+  wire first_overlap = tag_first_hit && ic_count_now == 2'd1 && ic_first_now == 2'd1 && uc_count_now == 2'd1;
+  always @* if (check) assert (one_path || first_overlap);
+
+  // A tail access of the tagged entry follows its own access on the decode
+  // path, unless the kill drops it
+  always @* if (tag_tail) assert (ic_count_now == 2'd1 || (kill && fetch_ic_first));
+
+  // Kill in the cycle after a first hit, and only then
+  reg first_hit_reg;
+  always @(posedge clk) first_hit_reg <= rst_n && first_hit;
+  always @* if (check) assert (fetch_ic_kill == first_hit_reg);
 
   // Each path sees its entries in FTQ order
   reg          ic_last_valid;

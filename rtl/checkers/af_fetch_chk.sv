@@ -463,7 +463,9 @@ module af_fetch_path_sva #(
   localparam int N = 1 << `AF_FTQ_PTR_W;
 
   logic [1:0] look_reg;
+  logic look_first_reg;
   logic [2*I-1:0] look_idx_reg;
+  logic first_hit_reg;
   logic [N-1:0] ic_seen;
   logic [N-1:0] ic_first_seen;
   logic [N-1:0] uc_seen;
@@ -476,8 +478,9 @@ module af_fetch_path_sva #(
 
   // Deliveries of this cycle
   wire ic_take = fetch_ic_valid && ic_fetch_ready && !fetch_ic_tail && !rs_valid;
+  wire ic_tail_take = fetch_ic_valid && ic_fetch_ready && fetch_ic_tail && !rs_valid;
   wire [1:0] uc_take = {2{!rs_valid}} & look_reg & uc_fetch_hit;
-  wire kill = fetch_ic_kill && !rs_valid;
+  wire first_hit = look_first_reg && uc_take[0];
   wire [I-1:0] uc_idx0 = look_idx_reg[0+:I];
   wire [I-1:0] uc_idx1 = look_idx_reg[I+:I];
   wire live = ic_fetch_ready && uc_fetch_ready && !rs_valid && !bpu_ovr_valid;
@@ -488,33 +491,51 @@ module af_fetch_path_sva #(
     return step != '0 && !step[I-1];
   endfunction
 
-  // Count each entry's deliveries since it left the FTQ
+  // Count each entry's deliveries since it left the FTQ. A first-entry
+  // access stays pending until the kill drops it, so the entry may hold both
+  // paths only in the cycle of its first hit, and only through such accesses.
+  // A tail access must follow its entry's own access on the decode path,
+  // unless the kill drops it.
   logic [N-1:0] ic_now;
+  logic [N-1:0] ic_first_now;
   logic [N-1:0] uc_now;
+  logic [N-1:0] both_now;
   logic once_ok;
   always_comb begin
     ic_now = ic_seen;
+    ic_first_now = ic_first_seen;
     uc_now = uc_seen;
     once_ok = 1'b1;
     if (ic_take) begin
       if (ic_now[fetch_ic_ftq_idx]) once_ok = 1'b0;
       ic_now[fetch_ic_ftq_idx] = 1'b1;
+      if (fetch_ic_first) ic_first_now[fetch_ic_ftq_idx] = 1'b1;
     end
-    if (kill) ic_now = ic_now & ~ic_first_seen & ~({N{ic_take && fetch_ic_first}} & (N'(1) << fetch_ic_ftq_idx));
+    if (fetch_ic_kill) begin
+      ic_now = ic_now & ~ic_first_now;
+      ic_first_now = '0;
+    end
+    if (ic_tail_take && !ic_now[fetch_ic_ftq_idx] && !(fetch_ic_kill && fetch_ic_first)) once_ok = 1'b0;
     for (int k = 0; k < 2; k++) begin
       if (uc_take[k]) begin
         if (uc_now[look_idx_reg[k*I+:I]]) once_ok = 1'b0;
         uc_now[look_idx_reg[k*I+:I]] = 1'b1;
       end
     end
-    if ((ic_now & uc_now) != '0) once_ok = 1'b0;
+    both_now = ic_now & uc_now;
+    if (first_hit) both_now = both_now & ~(ic_first_now & (N'(1) << uc_idx0));
+    if (both_now != '0) once_ok = 1'b0;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      look_reg <= 2'b00;
+      look_reg       <= 2'b00;
+      look_first_reg <= 1'b0;
+      first_hit_reg  <= 1'b0;
     end else begin
-      look_reg <= (uc_fetch_ready || fetch_uc_first) ? fetch_uc_valid : 2'b00;
+      look_reg       <= (uc_fetch_ready || fetch_uc_first) ? fetch_uc_valid : 2'b00;
+      look_first_reg <= fetch_uc_first;
+      first_hit_reg  <= first_hit;
     end
     look_idx_reg <= fetch_uc_ftq_idx;
   end
@@ -528,10 +549,9 @@ module af_fetch_path_sva #(
       ic_last_valid <= 1'b0;
       uc_last_valid <= 1'b0;
     end else begin
-      ic_seen <= ic_now;
-      uc_seen <= uc_now;
-      if (kill) ic_first_seen <= '0;
-      else if (ic_take && fetch_ic_first) ic_first_seen[fetch_ic_ftq_idx] <= 1'b1;
+      ic_seen       <= ic_now;
+      ic_first_seen <= ic_first_now;
+      uc_seen       <= uc_now;
       for (int x = 0; x < N; x++) begin
         if (ic_now[x] || uc_now[x]) waiting[x] <= 1'b0;
         if (waiting[x] && !live) waiting[x] <= 1'b0;
@@ -547,6 +567,7 @@ module af_fetch_path_sva #(
       for (int k = 0; k < 2; k++) begin
         if (fetch_ftq_take > k) begin
           ic_seen[I'(ftq_fetch_idx + k)] <= 1'b0;
+          ic_first_seen[I'(ftq_fetch_idx + k)] <= 1'b0;
           uc_seen[I'(ftq_fetch_idx + k)] <= 1'b0;
           waiting[I'(ftq_fetch_idx + k)] <= live;
           wait_cycles[I'(ftq_fetch_idx + k)] <= 1;
@@ -590,7 +611,13 @@ module af_fetch_path_sva #(
   // Every entry goes to one path at most once
   a_path_once :
   assert property (@(posedge clk) disable iff (!rst_n) once_ok)
-  else $error("af_fetch_path_sva: an FTQ entry reached a path twice, or both paths");
+  else $error("af_fetch_path_sva: an FTQ entry reached a path twice, or both paths, or a tail came without its access");
+
+  // Kill in the cycle after a first hit, and only then. A restart in the hit
+  // cycle hides the hit, so it cancels the kill.
+  a_path_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ic_kill == first_hit_reg)
+  else $error("af_fetch_path_sva: a first hit without the kill in the next cycle, or a kill without a first hit");
 
   // Each path sees its entries in FTQ order
   a_path_ic_order :
