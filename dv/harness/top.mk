@@ -75,10 +75,7 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   one cycle later, also when the tail shares its entry's translation
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
-#   itlb2 uc_switch:1041 and uc_evict:1043: the fetch checker's micro-op
-#   cache order property fires (a hit older than the last hit on that path),
-#   and the cause has not been found
-TOP_KNOWN_itlb2 := latency uc_switch:1041 uc_evict:1043
+TOP_KNOWN_itlb2 := latency
 TOP_KNOWN_itlb3 := latency
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block

@@ -491,6 +491,19 @@ module af_fetch_path_sva #(
     return step != '0 && !step[I-1];
   endfunction
 
+  // Order entries by their age behind the FTQ read pointer, which moves only
+  // forward between restarts. An entry that reaches a path was read, and the
+  // FTQ holds FTQ_SPAN entries, so its age lies in 1 to FTQ_SPAN. A half-range
+  // compare of indexes is not enough, because one path can lag the other by
+  // most of the FTQ in the unit testbench. Fetch reads only entries that P2
+  // has passed, and an override names no older entry than the first one, so
+  // no path steps back at an override.
+  localparam int FTQ_SPAN = N / 2;
+  wire [I-1:0] ic_age = ftq_fetch_idx - fetch_ic_ftq_idx;
+  wire [I-1:0] ic_age_last = ftq_fetch_idx - ic_last;
+  wire [I-1:0] uc_age0 = ftq_fetch_idx - uc_idx0;
+  wire [I-1:0] uc_age_last = ftq_fetch_idx - uc_last;
+
   // Count each entry's deliveries since it left the FTQ. A first-entry
   // access stays pending until the kill drops it, so the entry may hold both
   // paths only in the cycle of its first hit, and only through such accesses.
@@ -573,37 +586,17 @@ module af_fetch_path_sva #(
           wait_cycles[I'(ftq_fetch_idx + k)] <= 1;
         end
       end
-      // Keep each path's last entry within half the index range of the FTQ
-      // read, because the other path can take more than that many entries
-      // in between. Fetch holds far fewer than 16 entries, so no entry
-      // older than that reaches a path.
-      if (fetch_ftq_take != 2'b00) begin
-        if (ic_last_valid && forward(ic_last, I'(ftq_fetch_idx - 16))) begin
-          ic_last <= I'(ftq_fetch_idx - 16);
-        end
-        if (uc_last_valid && forward(uc_last, I'(ftq_fetch_idx - 16))) begin
-          uc_last <= I'(ftq_fetch_idx - 16);
-        end
-      end
-
-      // An override discards every younger entry, which the FTQ then hands
-      // out again under the same index, so each path steps back to the
-      // overridden entry
+      // Age each path's last entry no further than one past the FTQ, so its
+      // age never wraps
+      if (ic_age_last > FTQ_SPAN) ic_last <= I'(ftq_fetch_idx - (FTQ_SPAN + 1));
       if (ic_take) begin
         ic_last_valid <= 1'b1;
         ic_last       <= fetch_ic_ftq_idx;
       end
-      if (bpu_ovr_valid && (ic_last_valid || ic_take) &&
-          forward(bpu_ovr_idx, ic_take ? fetch_ic_ftq_idx : ic_last)) begin
-        ic_last <= bpu_ovr_idx;
-      end
+      if (uc_age_last > FTQ_SPAN) uc_last <= I'(ftq_fetch_idx - (FTQ_SPAN + 1));
       if (uc_take != 2'b00) begin
         uc_last_valid <= 1'b1;
         uc_last       <= uc_take[1] ? uc_idx1 : uc_idx0;
-      end
-      if (bpu_ovr_valid && (uc_last_valid || uc_take != 2'b00) &&
-          forward(bpu_ovr_idx, (uc_take != 2'b00) ? (uc_take[1] ? uc_idx1 : uc_idx0) : uc_last)) begin
-        uc_last <= bpu_ovr_idx;
       end
     end
   end
@@ -622,12 +615,12 @@ module af_fetch_path_sva #(
   // Each path sees its entries in FTQ order
   a_path_ic_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ic_take && ic_last_valid |-> forward(ic_last, fetch_ic_ftq_idx))
+      ic_take && ic_last_valid |-> ic_age < ic_age_last)
   else $error("af_fetch_path_sva: decode-path access out of FTQ order");
 
   a_path_uc_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      uc_take[0] && uc_last_valid |-> forward(uc_last, uc_idx0))
+      uc_take[0] && uc_last_valid |-> uc_age0 < uc_age_last)
   else $error("af_fetch_path_sva: micro-op cache hit out of FTQ order");
 
   a_path_uc_pair :
