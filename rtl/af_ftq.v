@@ -175,9 +175,6 @@ module af_ftq (
   // content is never seen before that write.
   wire [PTR_W-1:0] ovr_tail = bpu_ovr_idx + 1'b1;
   wire [PTR_W-1:0] wr_base = bpu_ovr_valid ? ovr_tail : tail_reg;
-  wire [PTR_W-1:0] wr_base_off = wr_base - head_reg;
-  wire slot0_free = ~wr_base_off[PTR_W-1];
-  wire slot1_free = (wr_base_off <= RESTART_MAX_LIVE);
 
   wire [1:0] cmt_count = {1'b0, cmt_valid[0]} + {1'b0, cmt_valid[1]};
   wire [1:0] wr_count = {1'b0, write[0]} + {1'b0, write[1]};
@@ -538,10 +535,58 @@ module af_ftq (
   end
 
   // Pick the write slots
-  wire [ IDX_W-1:0] wr_slot0 = wr_base[IDX_W-1:0];
-  wire [ IDX_W-1:0] wr_slot1 = wr_base[IDX_W-1:0] + 1'b1;
   wire [ IDX_W-1:0] rs_slot = rs_ftq_idx;
   wire [ IDX_W-1:0] ovr_slot = bpu_ovr_idx[IDX_W-1:0];
+
+  // Decode the pair's slot enables per slot, for the tail and for the slot
+  // after an override, and pick between them last. A slot is free when it
+  // lies less than DEPTH above the head, and the second slot also needs the
+  // first one free. Decoding the override index directly keeps its add and
+  // the distance to the head off the enables of every entry field.
+  wire              ovr_wrap = bpu_ovr_idx[PTR_W-1];
+  wire              tail_wrap = tail_reg[PTR_W-1];
+  wire              head_wrap = head_reg[PTR_W-1];
+  wire [ IDX_W-1:0] tail_slot = tail_reg[IDX_W-1:0];
+  reg  [ DEPTH-1:0] wr_en0;
+  reg  [ DEPTH-1:0] wr_en1;
+
+  function slot_free;
+    input wrap;
+    input [IDX_W-1:0] slot;
+    input head_wrap_in;
+    input [IDX_W-1:0] head_slot_in;
+    begin
+      slot_free = (wrap == head_wrap_in) ? slot >= head_slot_in : slot < head_slot_in;
+    end
+  endfunction
+
+  integer v;
+  reg [IDX_W-1:0] slot_at;
+  reg [IDX_W-1:0] slot_below;
+  reg [IDX_W-1:0] slot_below2;
+  reg ovr_en0;
+  reg ovr_en1;
+  reg tail_en0;
+  reg tail_en1;
+  always @* begin
+    for (v = 0; v < DEPTH; v = v + 1) begin
+      slot_at = v[IDX_W-1:0];
+      slot_below = slot_at - 1'b1;
+      slot_below2 = slot_at - {{(IDX_W - 2) {1'b0}}, 2'd2};
+      tail_en0 = tail_slot == slot_at &&
+          slot_free(tail_wrap, slot_at, head_wrap, head_slot);
+      tail_en1 = tail_slot == slot_below &&
+          slot_free(tail_wrap, slot_below, head_wrap, head_slot) &&
+          slot_free(tail_wrap ^ (v == 0), slot_at, head_wrap, head_slot);
+      ovr_en0 = ovr_slot == slot_below &&
+          slot_free(ovr_wrap ^ (v == 0), slot_at, head_wrap, head_slot);
+      ovr_en1 = ovr_slot == slot_below2 &&
+          slot_free(ovr_wrap ^ (v == 1), slot_below, head_wrap, head_slot) &&
+          slot_free(ovr_wrap ^ (v <= 1), slot_at, head_wrap, head_slot);
+      wr_en0[v] = bpu_ovr_valid ? ovr_en0 : tail_en0;
+      wr_en1[v] = bpu_ovr_valid ? ovr_en1 : tail_en1;
+    end
+  end
 
   // Hold the redirect's truncation for one cycle. The restart bus arrives too
   // late to decode its index onto every entry in cycle 0, so entry k is written
@@ -579,7 +624,7 @@ module af_ftq (
         taken_reg[s]   <= redir_taken_reg;
         kind_reg[s]    <= redir_kind_reg;
         target_reg[s]  <= redir_target_reg;
-      end else if (slot0_free && wr_slot0 == s[IDX_W-1:0]) begin
+      end else if (wr_en0[s]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[PC_W-1:0];
         end_off_reg[s]  <= bpu_wr_end_off[OFF_W-1:0];
         taken_reg[s]    <= bpu_wr_taken[0];
@@ -588,7 +633,7 @@ module af_ftq (
         meta_reg[s]     <= bpu_wr_meta[META_W-1:0];
         hist_reg[s]     <= bpu_wr_hist[HIST_W-1:0];
         ras_reg[s]      <= bpu_wr_ras[RAS_W-1:0];
-      end else if (slot1_free && wr_slot1 == s[IDX_W-1:0]) begin
+      end else if (wr_en1[s]) begin
         start_pc_reg[s] <= bpu_wr_start_pc[2*PC_W-1:PC_W];
         end_off_reg[s]  <= bpu_wr_end_off[2*OFF_W-1:OFF_W];
         taken_reg[s]    <= bpu_wr_taken[1];
@@ -620,9 +665,9 @@ module af_ftq (
     for (s = 0; s < DEPTH; s = s + 1) begin
       if (redir_valid_reg && redir_slot_reg == s[IDX_W-1:0]) begin
         quiet_reg[s] <= 1'b0;
-      end else if (slot0_free && wr_slot0 == s[IDX_W-1:0]) begin
+      end else if (wr_en0[s]) begin
         quiet_reg[s] <= bpu_wr_meta[`AF_META_QUIET];
-      end else if (slot1_free && wr_slot1 == s[IDX_W-1:0]) begin
+      end else if (wr_en1[s]) begin
         quiet_reg[s] <= bpu_wr_meta[META_W+`AF_META_QUIET];
       end else if (bpu_ovr_valid && ovr_slot == s[IDX_W-1:0]) begin
         quiet_reg[s] <= bpu_ovr_meta[`AF_META_QUIET];
