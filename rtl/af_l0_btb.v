@@ -385,8 +385,6 @@ module af_l0_btb #(
   // 1 and 2.
   localparam CANDS = 5;
   localparam RR_CAND = 2;
-  localparam [IDX_W-1:0] RR_STEP1 = 1;
-  localparam [IDX_W-1:0] RR_STEP2 = 2;
 
   // Victims are taken from the invalid entries lowest first, and no entry is
   // ever made invalid outside reset, so the valid entries are always 0 to
@@ -396,20 +394,44 @@ module af_l0_btb #(
   wire any_invalid = !fill_reg[IDX_W];
   wire two_invalid = fill_reg < ENTRIES - 1;
   wire [IDX_W-1:0] lowest_invalid = fill_reg[IDX_W-1:0];
-  wire [IDX_W-1:0] second_invalid = lowest_invalid + 1'b1;
+
+  // Keep the candidates after the count and the pointer in registers, as
+  // indexes and one-hot, so that no add or decode sits in front of the
+  // victim choice of the write cycle
+  reg [IDX_W-1:0] fill_plus1_reg;
+  reg [ENTRIES-1:0] fill_vec_reg;
+  reg [IDX_W-1:0] rr_plus1_reg;
+  reg [IDX_W-1:0] rr_plus2_reg;
+  reg [ENTRIES-1:0] rr_vec_reg;
   wire [CANDS*IDX_W-1:0] cand_idx = {
-    rr_ptr_reg + RR_STEP2, rr_ptr_reg + RR_STEP1, rr_ptr_reg, second_invalid, lowest_invalid
+    rr_plus2_reg, rr_plus1_reg, rr_ptr_reg, fill_plus1_reg, lowest_invalid
   };
   wire low_on_rr = lowest_invalid == rr_ptr_reg;
 
-  // Decode the candidates and compare them with every link
-  wire [CANDS*ENTRIES-1:0] cand_vec;
+  function [ENTRIES-1:0] rotate;
+    input [ENTRIES-1:0] vec;
+    input [1:0] step;
+    begin
+      case (step)
+        2'd0: rotate = vec;
+        2'd1: rotate = {vec[ENTRIES-2:0], vec[ENTRIES-1]};
+        2'd2: rotate = {vec[ENTRIES-3:0], vec[ENTRIES-1:ENTRIES-2]};
+        default: rotate = {vec[ENTRIES-4:0], vec[ENTRIES-1:ENTRIES-3]};
+      endcase
+    end
+  endfunction
+
+  wire [CANDS*ENTRIES-1:0] cand_vec = {
+    rotate(rr_vec_reg, 2'd2), rotate(rr_vec_reg, 2'd1), rr_vec_reg, rotate(fill_vec_reg, 2'd1),
+    fill_vec_reg
+  };
+
+  // Compare the candidates with every link
   wire [CANDS*ENTRIES-1:0] link_names;
 
   genvar c;
   generate
     for (c = 0; c < CANDS; c = c + 1) begin : g_cand
-      assign cand_vec[c*ENTRIES+:ENTRIES] = one << cand_idx[c*IDX_W+:IDX_W];
       for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
         assign link_names[c*ENTRIES+e] = link_reg[e] == cand_idx[c*IDX_W+:IDX_W];
       end
@@ -456,7 +478,7 @@ module af_l0_btb #(
   wire [SCENS*ENTRIES-1:0] scen_link_valid_next;
   wire [SCENS*IDX_W-1:0] scen_upd_idx;
   wire [SCENS*IDX_W-1:0] scen_p2_idx;
-  wire [SCENS*IDX_W-1:0] scen_rr_next;
+  wire [SCENS*2-1:0] scen_rr_advance;
 
   genvar s;
   generate
@@ -522,7 +544,7 @@ module af_l0_btb #(
       assign scen_upd_alloc[s] = upd_alloc;
       assign scen_upd_idx[s*IDX_W+:IDX_W] = upd_alloc ? upd_victim : req_hit_idx[REQ*IDX_W+:IDX_W];
       assign scen_p2_idx[s*IDX_W+:IDX_W] = p2_alloc ? p2_victim : req_hit_idx[P2_REQ*IDX_W+:IDX_W];
-      assign scen_rr_next[s*IDX_W+:IDX_W] = rr_ptr_reg + {{(IDX_W - 2) {1'b0}}, rr_advance};
+      assign scen_rr_advance[s*2+:2] = rr_advance;
 
       // Resolve each entry's writes and next link bit
       wire p2_hit_go = WITH_P2 && req_hit[P2_REQ];
@@ -569,16 +591,17 @@ module af_l0_btb #(
   wire upd_alloc = |(scen & scen_upd_alloc);
   reg [IDX_W-1:0] upd_idx;
   reg [IDX_W-1:0] p2_idx;
+  reg [1:0] rr_advance;
 
   integer n;
   always @* begin
     upd_idx = {IDX_W{1'b0}};
     p2_idx = {IDX_W{1'b0}};
-    rr_ptr_next = {IDX_W{1'b0}};
+    rr_advance = 2'd0;
     for (n = 0; n < SCENS; n = n + 1) begin
       upd_idx = upd_idx | ({IDX_W{scen[n]}} & scen_upd_idx[n*IDX_W+:IDX_W]);
       p2_idx = p2_idx | ({IDX_W{scen[n]}} & scen_p2_idx[n*IDX_W+:IDX_W]);
-      rr_ptr_next = rr_ptr_next | ({IDX_W{scen[n]}} & scen_rr_next[n*IDX_W+:IDX_W]);
+      rr_advance = rr_advance | ({2{scen[n]}} & scen_rr_advance[n*2+:2]);
     end
   end
 
@@ -615,8 +638,49 @@ module af_l0_btb #(
   // Count the invalid entries taken. P2 takes the lowest one first.
   wire p2_took_invalid = p2_alloc && any_invalid;
   wire upd_took_invalid = upd_alloc && (p2_took_invalid ? two_invalid : any_invalid);
+  wire [1:0] fill_advance = {1'b0, p2_took_invalid} + {1'b0, upd_took_invalid};
   wire [IDX_W:0] fill_next = fill_reg + {{IDX_W{1'b0}}, p2_took_invalid} +
       {{IDX_W{1'b0}}, upd_took_invalid};
+
+  // Step the pointer and the count together with their copies
+  wire [IDX_W-1:0] rr_plus3 = rr_plus2_reg + 1'b1;
+  wire [IDX_W-1:0] rr_plus4 = rr_plus2_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
+  wire [IDX_W-1:0] rr_plus5 = rr_plus2_reg + {{(IDX_W - 2) {1'b0}}, 2'd3};
+  wire [IDX_W-1:0] fill_plus2 = fill_plus1_reg + 1'b1;
+  wire [IDX_W-1:0] fill_plus3 = fill_plus1_reg + {{(IDX_W - 2) {1'b0}}, 2'd2};
+  reg [IDX_W-1:0] rr_plus1_next;
+  reg [IDX_W-1:0] rr_plus2_next;
+  reg [IDX_W-1:0] fill_plus1_next;
+
+  always @* begin
+    case (rr_advance)
+      2'd0: begin
+        rr_ptr_next   = rr_ptr_reg;
+        rr_plus1_next = rr_plus1_reg;
+        rr_plus2_next = rr_plus2_reg;
+      end
+      2'd1: begin
+        rr_ptr_next   = rr_plus1_reg;
+        rr_plus1_next = rr_plus2_reg;
+        rr_plus2_next = rr_plus3;
+      end
+      2'd2: begin
+        rr_ptr_next   = rr_plus2_reg;
+        rr_plus1_next = rr_plus3;
+        rr_plus2_next = rr_plus4;
+      end
+      default: begin
+        rr_ptr_next   = rr_plus3;
+        rr_plus1_next = rr_plus4;
+        rr_plus2_next = rr_plus5;
+      end
+    endcase
+    case (fill_advance)
+      2'd0: fill_plus1_next = fill_plus1_reg;
+      2'd1: fill_plus1_next = fill_plus2;
+      default: fill_plus1_next = fill_plus3;
+    endcase
+  end
   reg [ENTRIES-1:0] taken_next;
 
   integer b;
@@ -664,6 +728,11 @@ module af_l0_btb #(
       valid_reg <= {ENTRIES{1'b0}};
       link_valid_reg <= {ENTRIES{1'b0}};
       rr_ptr_reg <= {IDX_W{1'b0}};
+      rr_plus1_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+      rr_plus2_reg <= {{(IDX_W - 2) {1'b0}}, 2'd2};
+      rr_vec_reg <= one;
+      fill_plus1_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+      fill_vec_reg <= one;
       held_req_reg <= {REQS{1'b0}};
       wrote_valid_reg <= 2'b00;
       fill_reg <= {(IDX_W + 1) {1'b0}};
@@ -672,6 +741,11 @@ module af_l0_btb #(
       valid_reg <= valid_next;
       link_valid_reg <= link_valid_next;
       rr_ptr_reg <= rr_ptr_next;
+      rr_plus1_reg <= rr_plus1_next;
+      rr_plus2_reg <= rr_plus2_next;
+      rr_vec_reg <= rotate(rr_vec_reg, rr_advance);
+      fill_plus1_reg <= fill_plus1_next;
+      fill_vec_reg <= rotate(fill_vec_reg, fill_advance);
       held_req_reg <= held_req_next;
       wrote_valid_reg <= l0_wr_valid;
     end
