@@ -848,7 +848,8 @@ class PredCheck : public TbCheck {
       pending_start_[i] = starts[i];
     }
     model_.l0.step(requests);
-    if (expected.write[0].valid || expected.write[1].valid) model_.note_l0_write();
+    for (unsigned port = 0; port < 2; port++)
+      if (expected.write[port].valid) model_.note_l0_write(expected.write[port].index);
     check_exits(expected, written);
     for (unsigned port = 0; port < 2; port++) {
       if (!expected.write[port].valid) continue;
