@@ -75,6 +75,7 @@ module af_ras (
   reg fix_free_first_reg;
   reg fix_free_second_reg;
   reg [PTR_W-1:0] fix_bos_reg;
+  reg [PTR_W-1:0] fix_link_reg;
 
   wire [1:0] cmt_op0 = ras_cmt_op[1:0];
   wire [1:0] cmt_op1 = ras_cmt_op[3:2];
@@ -85,6 +86,16 @@ module af_ras (
   wire free_first = cmt_push0 || cmt_push1;
   wire free_second = cmt_push0 && cmt_push1;
 
+  // Read the link of the restore's top when it is presented, which takes the
+  // first of three chained link reads off the cycle that applies it. The only
+  // slot written at the end of that cycle is the push of a held restore, as a
+  // presented restore drops P1's operations, so that write is forwarded.
+  wire [SLOT_W-1:0] new_fix_slot = ras_fix_ckpt[SLOT_W-1:0];
+  wire [SLOT_W-1:0] held_wptr_slot = fix_ckpt_reg[PTR_W+SLOT_W-1:PTR_W];
+  wire [PTR_W-1:0] held_top = fix_ckpt_reg[`AF_RAS_TOP];
+  wire fix_link_bypass = fix_valid_reg && fix_op_reg == OP_PUSH && held_wptr_slot == new_fix_slot;
+  wire [PTR_W-1:0] new_fix_link = fix_link_bypass ? held_top : slot_link_reg[new_fix_slot];
+
   always @(posedge clk) begin
     fix_ckpt_reg <= ras_fix_ckpt;
     fix_op_reg <= ras_fix_op;
@@ -92,6 +103,7 @@ module af_ras (
     fix_free_first_reg <= free_first;
     fix_free_second_reg <= free_second;
     fix_bos_reg <= bos_reg;
+    fix_link_reg <= new_fix_link;
     if (!rst_n) fix_valid_reg <= 1'b0;
     else fix_valid_reg <= ras_fix_valid;
   end
@@ -107,7 +119,7 @@ module af_ras (
   wire [SLOT_W-1:0] fix_slot = fix_top[SLOT_W-1:0];
   wire fix_push = fix_op_reg == OP_PUSH;
   wire fix_pop = fix_op_reg == OP_POP;
-  wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
+  wire [PTR_W-1:0] fix_link = fix_link_reg;
   wire fix_link_live = fix_top_live && slot_link_valid_reg[fix_slot];
   wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
   wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
