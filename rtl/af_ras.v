@@ -46,6 +46,7 @@ module af_ras (
   reg [PTR_W-1:0] wptr_reg;
   reg [SP_W-1:0] sp_reg;
   reg [PTR_W-1:0] bos_reg;
+  reg [PTR_W-1:0] bos_inc_reg;
   reg top_live_reg;
   reg [PTR_W-1:0] below_reg;
   reg below_live_reg;
@@ -283,7 +284,7 @@ module af_ras (
   wire wr1_link_valid = fix_valid_reg ? top_live : top1_live;
 
   // Free one slot for each committed call
-  wire [PTR_W-1:0] bos_inc = bos_reg + 1'b1;
+  wire [PTR_W-1:0] bos_inc = bos_inc_reg;
 
   // Find whether the new top names a freed slot
   // Test every candidate pointer against the frees before P1's operations
@@ -293,18 +294,19 @@ module af_ras (
     input first;
     input second;
     input [PTR_W-1:0] bos;
+    input [PTR_W-1:0] bos_after;
     begin
-      freed = (first && ptr == bos) || (second && ptr == bos + 1'b1);
+      freed = (first && ptr == bos) || (second && ptr == bos_after);
     end
   endfunction
 
-  wire freed_top = freed(base_top, free_first, free_second, bos_reg);
-  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg);
-  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg);
-  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg);
-  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg);
-  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg);
-  wire freed_link3 = freed(link3, free_first, free_second, bos_reg);
+  wire freed_top = freed(base_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_link3 = freed(link3, free_first, free_second, bos_reg, bos_inc_reg);
   wire freed_top1 = push0 ? freed_wptr : pop0 ? freed_pop : freed_top;
   wire freed_pop1 = push0 ? (top_live ? freed_top : freed_wptr_inc) : pop0 ? freed_pop2 : freed_pop;
   wire freed_p1_top = push1 ? (push0 ? freed_wptr_inc : freed_wptr) : pop1 ? freed_pop1 :
@@ -345,11 +347,13 @@ module af_ras (
 
   wire below_live_next = spec_below_live && !top_freed;
   wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
-  wire [PTR_W-1:0] bos_next = free_second ? bos_inc + 1'b1 : free_first ? bos_inc : bos_reg;
+  wire [PTR_W-1:0] bos_inc2 = bos_inc_reg + 1'b1;
+  wire [PTR_W-1:0] bos_next = free_second ? bos_inc2 : free_first ? bos_inc : bos_reg;
+  wire [PTR_W-1:0] bos_inc_next = free_second ? bos_inc2 + 1'b1 : free_first ? bos_inc2 : bos_inc_reg;
 
   // Write the slots and clear every link that names a freed slot. Each
   // source of a link is tested before the slot writes pick one.
-  wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg);
+  wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg, bos_inc_reg);
   wire wr0_keep = wr0_link_valid && !(fix_valid_reg ? freed_fix_top : freed_top);
   wire wr1_keep = wr1_link_valid && !(fix_valid_reg ? freed_top : freed_top1);
   reg [SLOTS-1:0] link_valid_next;
@@ -358,7 +362,7 @@ module af_ras (
   integer f;
   always @* begin
     for (f = 0; f < SLOTS; f = f + 1) begin
-      slot_freed[f] = freed(slot_link_reg[f], free_first, free_second, bos_reg);
+      slot_freed[f] = freed(slot_link_reg[f], free_first, free_second, bos_reg, bos_inc_reg);
     end
   end
 
@@ -421,6 +425,7 @@ module af_ras (
       wptr_reg <= {PTR_W{1'b0}};
       sp_reg <= {SP_W{1'b0}};
       bos_reg <= {PTR_W{1'b0}};
+      bos_inc_reg <= {{(PTR_W - 1) {1'b0}}, 1'b1};
       top_live_reg <= 1'b0;
       below_reg <= {PTR_W{1'b0}};
       below_live_reg <= 1'b0;
@@ -430,6 +435,7 @@ module af_ras (
       wptr_reg <= spec_wptr;
       sp_reg <= spec_sp;
       bos_reg <= bos_next;
+      bos_inc_reg <= bos_inc_next;
       top_live_reg <= top_live_next;
       below_reg <= below_next;
       below_live_reg <= below_live_next;
