@@ -52,7 +52,13 @@ module af_l0_btb_chk #(
     input logic [      `AF_PC_W-1:0] target          [`AF_L0_ENTRIES],
     input logic [`AF_L0_ENTRIES-1:0] link_valid,
     input logic [  `AF_L0_IDX_W-1:0] link            [`AF_L0_ENTRIES],
-    input logic [  `AF_L0_IDX_W-1:0] rr_ptr
+    input logic [  `AF_L0_IDX_W-1:0] rr_ptr,
+    input logic [  `AF_L0_IDX_W-1:0] rr_plus1,
+    input logic [  `AF_L0_IDX_W-1:0] rr_plus2,
+    input logic [`AF_L0_ENTRIES-1:0] rr_vec,
+    input logic [    `AF_L0_IDX_W:0] fill,
+    input logic [  `AF_L0_IDX_W-1:0] fill_plus1,
+    input logic [`AF_L0_ENTRIES-1:0] fill_vec
 );
 
   localparam int PC_W = `AF_PC_W;
@@ -225,6 +231,14 @@ module af_l0_btb_chk #(
       rr_ptr
   ) + 1'b1)
   else $error("af_l0_btb_chk: update victim is not at the round-robin pointer");
+
+  // Copies of the pointer and the fill count follow them
+  a_victim_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> rr_plus1 == rr_ptr + 1'b1 && rr_plus2 == rr_ptr + 2'd2 &&
+      rr_vec == ENTRIES'(1) << rr_ptr && fill_plus1 == IDX_W'(fill) + 1'b1 &&
+      fill_vec == ENTRIES'(1) << IDX_W'(fill))
+  else $error("af_l0_btb_chk: a victim candidate copy differs from its pointer");
 
   // Requests and reports agree
   a_change_req :
@@ -418,5 +432,11 @@ bind af_l0_btb af_l0_btb_chk #(
     .target          (target_reg),
     .link_valid      (link_valid_reg),
     .link            (link_reg),
-    .rr_ptr          (rr_ptr_reg)
+    .rr_ptr          (rr_ptr_reg),
+    .rr_plus1        (rr_plus1_reg),
+    .rr_plus2        (rr_plus2_reg),
+    .rr_vec          (rr_vec_reg),
+    .fill            (fill_reg),
+    .fill_plus1      (fill_plus1_reg),
+    .fill_vec        (fill_vec_reg)
 );
