@@ -47,6 +47,7 @@ module af_ras (
   reg [SP_W-1:0] sp_reg;
   reg [PTR_W-1:0] bos_reg;
   reg [PTR_W-1:0] bos_inc_reg;
+  reg [PTR_W-1:0] bos_neg_reg;
   reg top_live_reg;
   reg [PTR_W-1:0] below_reg;
   reg below_live_reg;
@@ -114,8 +115,10 @@ module af_ras (
   wire [PTR_W-1:0] fix_top = fix_ckpt_reg[`AF_RAS_TOP];
   wire [PTR_W-1:0] fix_wptr = fix_ckpt_reg[`AF_RAS_WPTR];
   wire [SP_W-1:0] fix_sp = fix_ckpt_reg[`AF_RAS_SP];
-  wire [PTR_W-1:0] fix_dist = fix_top - bos_reg;
-  wire [PTR_W-1:0] fix_count = fix_wptr - bos_reg;
+  // Take bos from a negated copy of its own, because bos_reg fans out to
+  // every link compare and the live test is early on the held restore's path
+  wire [PTR_W-1:0] fix_dist = fix_top + bos_neg_reg;
+  wire [PTR_W-1:0] fix_count = fix_wptr + bos_neg_reg;
   wire fix_top_live = fix_dist < fix_count;
   wire [SLOT_W-1:0] fix_slot = fix_top[SLOT_W-1:0];
   wire fix_push = fix_op_reg == OP_PUSH;
@@ -350,6 +353,8 @@ module af_ras (
   wire [PTR_W-1:0] bos_inc2 = bos_inc_reg + 1'b1;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc2 : free_first ? bos_inc : bos_reg;
   wire [PTR_W-1:0] bos_inc_next = free_second ? bos_inc2 + 1'b1 : free_first ? bos_inc2 : bos_inc_reg;
+  wire [PTR_W-1:0] bos_neg_dec = bos_neg_reg - 1'b1;
+  wire [PTR_W-1:0] bos_neg_next = free_second ? bos_neg_dec - 1'b1 : free_first ? bos_neg_dec : bos_neg_reg;
 
   // Write the slots and clear every link that names a freed slot. Each
   // source of a link is tested before the slot writes pick one.
@@ -426,6 +431,7 @@ module af_ras (
       sp_reg <= {SP_W{1'b0}};
       bos_reg <= {PTR_W{1'b0}};
       bos_inc_reg <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+      bos_neg_reg <= {PTR_W{1'b0}};
       top_live_reg <= 1'b0;
       below_reg <= {PTR_W{1'b0}};
       below_live_reg <= 1'b0;
@@ -436,6 +442,7 @@ module af_ras (
       sp_reg <= spec_sp;
       bos_reg <= bos_next;
       bos_inc_reg <= bos_inc_next;
+      bos_neg_reg <= bos_neg_next;
       top_live_reg <= top_live_next;
       below_reg <= below_next;
       below_live_reg <= below_live_next;
