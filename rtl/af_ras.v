@@ -57,6 +57,38 @@ module af_ras (
   reg [PTR_W-1:0] slot_link_reg[0:SLOTS-1];
   reg [SLOTS-1:0] slot_link_valid_reg;
 
+  // Hold the slot writes of a cycle and make them in the next one, so that
+  // P1's late operations reach only these registers. Every read goes through
+  // the pool as the held writes leave it, so the stack behaves as if they
+  // had been made at once.
+  reg [1:0] pend_en_reg;
+  reg [2*SLOT_W-1:0] pend_slot_reg;
+  reg [2*ADDR_W-1:0] pend_addr_reg;
+  reg [2*PTR_W-1:0] pend_link_reg;
+  reg [1:0] pend_keep_reg;
+  reg [ADDR_W-1:0] addr_now[0:SLOTS-1];
+  reg [PTR_W-1:0] link_now[0:SLOTS-1];
+  reg [SLOTS-1:0] link_valid_now;
+
+  integer v;
+  always @* begin
+    for (v = 0; v < SLOTS; v = v + 1) begin
+      if (pend_en_reg[1] && pend_slot_reg[SLOT_W+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
+        link_now[v] = pend_link_reg[PTR_W+:PTR_W];
+        link_valid_now[v] = pend_keep_reg[1];
+      end else if (pend_en_reg[0] && pend_slot_reg[0+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[0+:ADDR_W];
+        link_now[v] = pend_link_reg[0+:PTR_W];
+        link_valid_now[v] = pend_keep_reg[0];
+      end else begin
+        addr_now[v] = slot_addr_reg[v];
+        link_now[v] = slot_link_reg[v];
+        link_valid_now[v] = slot_link_valid_reg[v];
+      end
+    end
+  end
+
   // Committed stack
   reg [ADDR_W-1:0] stack_addr_reg[0:DEPTH-1];
   reg [SP_W-1:0] csp_reg;
@@ -96,7 +128,7 @@ module af_ras (
   wire [SLOT_W-1:0] held_wptr_slot = fix_ckpt_reg[PTR_W+SLOT_W-1:PTR_W];
   wire [PTR_W-1:0] held_top = fix_ckpt_reg[`AF_RAS_TOP];
   wire fix_link_bypass = fix_valid_reg && fix_op_reg == OP_PUSH && held_wptr_slot == new_fix_slot;
-  wire [PTR_W-1:0] new_fix_link = fix_link_bypass ? held_top : slot_link_reg[new_fix_slot];
+  wire [PTR_W-1:0] new_fix_link = fix_link_bypass ? held_top : link_now[new_fix_slot];
 
   always @(posedge clk) begin
     fix_ckpt_reg <= ras_fix_ckpt;
@@ -124,13 +156,13 @@ module af_ras (
   wire fix_push = fix_op_reg == OP_PUSH;
   wire fix_pop = fix_op_reg == OP_POP;
   wire [PTR_W-1:0] fix_link = fix_link_reg;
-  wire fix_link_live = fix_top_live && slot_link_valid_reg[fix_slot];
+  wire fix_link_live = fix_top_live && link_valid_now[fix_slot];
   wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
-  wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
-  wire fix_link2_live = fix_link_live && slot_link_valid_reg[fix_link_slot];
+  wire [PTR_W-1:0] fix_link2 = link_now[fix_link_slot];
+  wire fix_link2_live = fix_link_live && link_valid_now[fix_link_slot];
   wire [SLOT_W-1:0] fix_link2_slot = fix_link2[SLOT_W-1:0];
-  wire [PTR_W-1:0] fix_link3 = slot_link_reg[fix_link2_slot];
-  wire fix_link3_live = fix_link2_live && slot_link_valid_reg[fix_link2_slot];
+  wire [PTR_W-1:0] fix_link3 = link_now[fix_link2_slot];
+  wire fix_link3_live = fix_link2_live && link_valid_now[fix_link2_slot];
   wire fix_top_freed = (fix_free_first_reg && fix_top == fix_bos_reg) ||
       (fix_free_second_reg && fix_top == fix_bos_reg + 1'b1);
   wire [PTR_W-1:0] fix_wptr_inc = fix_wptr + 1'b1;
@@ -150,8 +182,8 @@ module af_ras (
   // top that a pop leaves (below_reg) are kept in registers, so that ras_top
   // and ras_second each take one slot read.
   wire [SLOT_W-1:0] below_slot = below_reg[SLOT_W-1:0];
-  wire [PTR_W-1:0] reg_link2 = slot_link_reg[below_slot];
-  wire reg_link2_live = below_live_reg && slot_link_valid_reg[below_slot];
+  wire [PTR_W-1:0] reg_link2 = link_now[below_slot];
+  wire reg_link2_live = below_live_reg && link_valid_now[below_slot];
 
   always @* begin
     if (!fix_valid_reg) begin
@@ -196,9 +228,9 @@ module af_ras (
   // Read the top and the address below it from the registers alone. A pair
   // never follows a restore, so these serve it and keep the restore's link
   // reads off the pair decision.
-  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? slot_addr_reg[top_reg[SLOT_W-1:0]] :
+  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? addr_now[top_reg[SLOT_W-1:0]] :
       stack_addr_reg[sp_reg];
-  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? slot_addr_reg[below_slot] :
+  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? addr_now[below_slot] :
       stack_addr_reg[sp_reg-1'b1];
 
   // Read a held restore's top. Both candidates are read before the live test,
@@ -207,7 +239,7 @@ module af_ras (
   wire [SLOT_W-1:0] fix_read_slot = fix_pop ? fix_link_slot : fix_slot;
   wire [SP_W-1:0] fix_read_sp = fix_pop ? fix_sp - 1'b1 : fix_sp;
   wire fix_read_live = fix_pop ? fix_link_live : fix_top_live;
-  wire [ADDR_W-1:0] fix_slot_addr = slot_addr_reg[fix_read_slot];
+  wire [ADDR_W-1:0] fix_slot_addr = addr_now[fix_read_slot];
   wire [ADDR_W-1:0] fix_stack_addr = stack_addr_reg[fix_read_sp];
   wire [ADDR_W-1:0] fix_top_addr = fix_push ? fix_addr_reg :
       fix_read_live ? fix_slot_addr : fix_stack_addr;
@@ -216,7 +248,7 @@ module af_ras (
   wire [SLOT_W-1:0] link_slot = base_below[SLOT_W-1:0];
   wire [SP_W-1:0] sp_below = base_sp - 1'b1;
   wire [ADDR_W-1:0] top_addr = fix_valid_reg ? fix_top_addr : pair_top_addr;
-  wire [ADDR_W-1:0] second_addr = base_below_live ? slot_addr_reg[link_slot] :
+  wire [ADDR_W-1:0] second_addr = base_below_live ? addr_now[link_slot] :
       stack_addr_reg[sp_below];
 
   assign ras_top = {top_addr, 1'b0};
@@ -233,8 +265,8 @@ module af_ras (
   wire pop2_live = base_link2_live;
   wire [PTR_W-1:0] pop2_top = pop2_live ? base_link2 : base_wptr;
   wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
-  wire [PTR_W-1:0] link3 = slot_link_reg[pop2_slot];
-  wire pop3_live = pop2_live && slot_link_valid_reg[pop2_slot];
+  wire [PTR_W-1:0] link3 = link_now[pop2_slot];
+  wire pop3_live = pop2_live && link_valid_now[pop2_slot];
 
   // Apply entry 0's operation
   wire [1:0] op0 = ras_p1_op[1:0];
@@ -367,16 +399,14 @@ module af_ras (
   integer f;
   always @* begin
     for (f = 0; f < SLOTS; f = f + 1) begin
-      slot_freed[f] = freed(slot_link_reg[f], free_first, free_second, bos_reg, bos_inc_reg);
+      slot_freed[f] = freed(link_now[f], free_first, free_second, bos_reg, bos_inc_reg);
     end
   end
 
   integer s;
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (wr1_en && wr1_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr1_keep;
-      else if (wr0_en && wr0_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr0_keep;
-      else link_valid_next[s] = slot_link_valid_reg[s] && !slot_freed[s];
+      link_valid_next[s] = link_valid_now[s] && !slot_freed[s];
     end
   end
 
@@ -388,18 +418,22 @@ module af_ras (
         slot_link_reg[w] <= {PTR_W{1'b0}};
       end
       slot_link_valid_reg <= {SLOTS{1'b0}};
+      pend_en_reg <= 2'b00;
     end else begin
       for (w = 0; w < SLOTS; w = w + 1) begin
-        if (wr1_en && wr1_slot == w[SLOT_W-1:0]) begin
-          slot_addr_reg[w] <= wr1_addr;
-          slot_link_reg[w] <= wr1_link;
-        end else if (wr0_en && wr0_slot == w[SLOT_W-1:0]) begin
-          slot_addr_reg[w] <= wr0_addr;
-          slot_link_reg[w] <= wr0_link;
-        end
+        slot_addr_reg[w] <= addr_now[w];
+        slot_link_reg[w] <= link_now[w];
       end
       slot_link_valid_reg <= link_valid_next;
+      pend_en_reg <= {wr1_en, wr0_en};
     end
+  end
+
+  always @(posedge clk) begin
+    pend_slot_reg <= {wr1_slot, wr0_slot};
+    pend_addr_reg <= {wr1_addr, wr0_addr};
+    pend_link_reg <= {wr1_link, wr0_link};
+    pend_keep_reg <= {wr1_keep, wr0_keep};
   end
 
   // Apply the committed operations in order

@@ -325,8 +325,8 @@ bind af_ras af_ras_chk u_ras_chk (
     .top_live_flag(top_live_reg),
     .below        (below_reg),
     .below_live   (below_live_reg),
-    .link         (slot_link_reg),
-    .link_valid   (slot_link_valid_reg),
+    .link         (link_now),
+    .link_valid   (link_valid_now),
     .stack_addr   (stack_addr_reg),
     .csp          (csp_reg)
 );
