@@ -358,8 +358,10 @@ reads its top addresses (``ras_pair_top``, ``ras_pair_second``). The
 all-tags compare never feeds port 2 in the same cycle, because it is used
 only in a cycle that writes one entry. A restart, an override or an L0 write
 to the entry that port 1 follows next therefore costs one single-block cycle
-at most before pairs resume. A held
-return-stack restore (see Return stack) falls only in such a cycle.
+at most before pairs resume. A held return-stack restore (see Return stack)
+falls only in such a cycle. The return stack writes its slots one cycle after
+the push that makes them, and its reads see those writes, so the order of
+operations is unchanged.
 
 Every FTQ entry field that P1 writes (start_pc, end_off, taken, kind,
 target, meta, hist and ras) is written at the end of the P1 cycle, as
