@@ -272,7 +272,7 @@ specification.
        belongs to P1's PC and misses a block that the L0 holds.
      - medium
      - P1's state, its link included, advances only on an FTQ write, and
-       the link is not followed after an L0 write to the entry it names.
+       the link is not followed after an L0 write.
      - Prediction reference model in every top-level run, L0 unit
        testbench.
    * - N9
