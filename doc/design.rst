@@ -332,11 +332,10 @@ entry is valid, its block equals the PC's block and s is at or below its
 end_off. P1's PC, history and link state advance only when P1 writes its
 pair into the FTQ. Port 1 reads the entry named by the link of the last entry
 that P1 wrote, and applies the same compare to it, when that entry came from
-an L0 hit with link_valid set and no L0 write has written the entry that the
-link names since P1 read the last entry. A write to any other entry leaves
-the link usable. In every other case (after a restart, after an override,
-after a write to the linked entry, or when the last entry had no link) port 1
-compares all 64 blocks. The result always equals the all-tags compare.
+an L0 hit with link_valid set and nothing has been written into the L0 since.
+In every other case (after a restart, after an override, after an L0 write,
+or when the last entry had no link) port 1 compares all 64 blocks. The result
+always equals the all-tags compare.
 
 Port 2 reads the entry named by port 1's link. It hits when port 1 read its
 entry through the link (not by the all-tags compare), port 1 hit with a
@@ -357,11 +356,10 @@ that link (``l0_rd2_idx``) and the return-stack registers, from which a pair
 reads its top addresses (``ras_pair_top``, ``ras_pair_second``). The
 all-tags compare never feeds port 2 in the same cycle, because it is used
 only in a cycle that writes one entry. A restart, an override or an L0 write
-to the entry that port 1 follows next therefore costs one single-block cycle
-at most before pairs resume. A held return-stack restore (see Return stack)
-falls only in such a cycle. The return stack writes its slots one cycle after
-the push that makes them, and its reads see those writes, so the order of
-operations is unchanged.
+therefore costs one single-block cycle at most before pairs resume. A held
+return-stack restore (see Return stack) falls only in such a cycle. The
+return stack writes its slots one cycle after the push that makes them, and
+its reads see those writes, so the order of operations is unchanged.
 
 Every FTQ entry field that P1 writes (start_pc, end_off, taken, kind,
 target, meta, hist and ras) is written at the end of the P1 cycle, as
@@ -451,8 +449,7 @@ record 1 in the same cycle only when record 0 would change nothing as judged
 in the take cycle (``l0_upd_change`` bit 0 clear), and the L0 drops request 1
 in its request cycle otherwise. When record 0 does change the L0 in the write
 cycle, because of a write in between, record 1 is not written. A lookup in the cycle of a write sees the entries as they were
-before it, and the next lookup compares all blocks when the write is to the
-entry that port 1 would follow (see Lookup).
+before it, and the next lookup compares all blocks.
 
 The second write port is reserved for P2's decisions. It wins over an update
 write to the same block in the same write cycle; both are applied when their

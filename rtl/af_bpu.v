@@ -157,11 +157,11 @@ module af_bpu #(
   wire [2:0] l0_wr_taken;
   wire [3*PC_W-1:0] l0_wr_target;
   wire [1:0] l0_wr_valid;
-  wire [2*IDX_W-1:0] l0_wr_idx;
-  // Change of request 1 and the allocations are read by the checker and the
-  // reference-model monitor alone
+  // Change of request 1 and the written entries are read by the checker and
+  // the reference-model monitor alone
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] l0_upd_change;
+  wire [2*IDX_W-1:0] l0_wr_idx;
   wire [1:0] l0_wr_alloc;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -325,30 +325,12 @@ module af_bpu #(
   wire p1_try = walk_done_reg && room && !trn_force;
   wire p1_fire = p1_try && !rs_valid;
 
-  // Compare all blocks after an L0 write to the entry that port 1 follows.
-  // The write is checked a cycle late against the registered link, so that
-  // neither the victim choice nor the next link waits for the other. A write
-  // to any other entry leaves the followed link and the link of that link
-  // right, because a replaced port-2 entry clears port 1's link.
-  reg [1:0] wrote_valid_reg;
-  reg [2*IDX_W-1:0] wrote_idx_reg;
-
-  always @(posedge clk) begin
-    wrote_idx_reg <= l0_wr_idx;
-    if (!rst_n) wrote_valid_reg <= 2'b00;
-    else wrote_valid_reg <= l0_wr_valid;
-  end
-
-  wire followed_written = (wrote_valid_reg[0] && wrote_idx_reg[0+:IDX_W] == link_reg) ||
-      (wrote_valid_reg[1] && wrote_idx_reg[IDX_W+:IDX_W] == link_reg);
-  wire cam_now = cam_reg || followed_written;
-
   // Look up the P1 PC. The restart bus stays off the lookup, which is dropped
   // by p1_fire in a restart cycle.
   wire [BLOCK_W-1:0] pc_block = pc_reg[PC_W-1:BLOCK_LSB];
 
   assign l0_rd1_valid = walk_done_reg;
-  assign l0_rd1_cam = cam_now;
+  assign l0_rd1_cam = cam_reg;
   assign l0_rd1_idx = link_reg;
   assign l0_rd1_block = pc_block;
   assign l0_rd1_off = pc_reg[BLOCK_LSB-1:1];
@@ -447,10 +429,11 @@ module af_bpu #(
   assign ras_p1_addr = {push1, push0};
 
   // Follow the last entry's link in the next lookup, else compare all blocks.
-  // A return whose stack target differs from the stored target also falls
-  // back to the compare, because the link was made for the stored target.
-  // The link of that link is registered too, so that port 2 reads by a
-  // register and not through port 1.
+  // Any L0 write since that entry was read also falls back to the compare,
+  // and so does a return whose stack target differs from the stored target,
+  // for which the link was made. The link of that link is registered too, so
+  // that port 2 reads by a register and not through port 1.
+  wire l0_written = |l0_wr_valid;
   wire ret1_link_ok = !ret1 || l0_e2_target == ras_top1;
   wire last_link_valid = pair ? l0_e2_link_valid && ret1_link_ok :
       l0_hit1 && l0_e1_link_valid && ret_link_ok;
@@ -582,7 +565,7 @@ module af_bpu #(
   always @* begin
     restart_next = restart_reg;
     ckpt_live_next = ckpt_live_reg;
-    cam_next = cam_now;
+    cam_next = cam_reg || l0_written;
     link_next = link_reg;
     link2_next = link2_reg;
 
@@ -599,7 +582,7 @@ module af_bpu #(
       // Advance past the written entries
       restart_next = 1'b0;
       ckpt_live_next = 1'b1;
-      cam_next = !last_link_valid;
+      cam_next = !last_link_valid || l0_written;
       link_next = last_link;
       link2_next = last_next_link;
     end

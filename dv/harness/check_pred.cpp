@@ -848,8 +848,7 @@ class PredCheck : public TbCheck {
       pending_start_[i] = starts[i];
     }
     model_.l0.step(requests);
-    for (unsigned port = 0; port < 2; port++)
-      if (expected.write[port].valid) model_.note_l0_write(expected.write[port].index);
+    if (expected.write[0].valid || expected.write[1].valid) model_.note_l0_write();
     check_exits(expected, written);
     for (unsigned port = 0; port < 2; port++) {
       if (!expected.write[port].valid) continue;

@@ -950,7 +950,6 @@ void RefPredictor::advance(const FtqWrite *written, unsigned count, unsigned tai
   // or is a return that left for another target than the one stored
   const L0Entry &source = l0.entry((last.meta >> 1) & 63);
   follow_valid_ = (last.meta & 1) && source.link_valid && (last.op != kRasPop || last.target == source.target);
-  follow_index_ = source.link;
   entries += count;
   pairs += count == 2;
   for (unsigned i = 0; i < count; i++) {

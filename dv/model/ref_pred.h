@@ -359,13 +359,9 @@ class RefPredictor {
   // With 2, the L0 writes one cycle after each request and port 2 follows
   // only an entry that port 1 read through the last entry's link
   void set_l0_write_cycles(unsigned cycles) { l0.set_write_cycles(cycles); }
-  // An L0 write of entry index at the end of this cycle. Port 1 then compares
-  // all blocks when index is the entry that the last entry's link names.
-  void note_l0_write(unsigned index) {
-    if (index == follow_index_) follow_valid_ = false;
-  }
+  // An L0 write at the end of this cycle, after which port 1 compares all blocks
+  void note_l0_write() { follow_valid_ = false; }
   bool follows_link() const { return follow_valid_; }
-  unsigned followed_entry() const { return follow_index_; }
 
   void reset(uint64_t reset_pc);
   void flush(uint64_t target, uint64_t checkpoint, unsigned ras_checkpoint);
@@ -394,7 +390,6 @@ class RefPredictor {
   uint64_t pc_ = 0, history_ = 0;
   bool written_ = false;
   bool follow_valid_ = false;
-  unsigned follow_index_ = 0;
   uint64_t checkpoints_[kFtqSlots] = {};
   unsigned ras_checkpoints_[kFtqSlots] = {};
 

@@ -322,13 +322,9 @@ void two_cycle_cases() {
   count = predictor.predict(false, pair);
   check(count == 2 && predictor.follows_link(), "the next cycle follows the link and writes a pair");
   predictor.advance(pair, count, 1);
-  predictor.note_l0_write(predictor.followed_entry() ^ 1);
+  predictor.note_l0_write();
   count = predictor.predict(false, pair);
-  check(count == 2 && predictor.follows_link(), "a write to another entry keeps the link and the pair");
-  predictor.advance(pair, count, 3);
-  predictor.note_l0_write(predictor.followed_entry());
-  count = predictor.predict(false, pair);
-  check(count == 1, "after a write to the followed entry the lookup compares all blocks and writes one entry");
+  check(count == 1, "after an L0 write the lookup compares all blocks and writes one entry");
 }
 
 void victim_cases() {

@@ -81,7 +81,6 @@ module af_bpu_chk #(
     input logic [      3*`AF_PC_W-1:0] l0_wr_target,
     input logic [                 1:0] l0_upd_change,
     input logic [                 1:0] l0_wr_valid,
-    input logic [ 2*`AF_L0_IDX_W-1:0] l0_wr_idx,
     input logic [  `AF_L0_ENTRIES-1:0] l0_valid,
     input logic [     `AF_BLOCK_W-1:0] l0_block        [`AF_L0_ENTRIES],
     input logic [       `AF_OFF_W-1:0] l0_end_off      [`AF_L0_ENTRIES]
@@ -340,17 +339,10 @@ module af_bpu_chk #(
   else $error("af_bpu_chk: clear walk does not take exactly 256 cycles");
 
   // Port 1 follows the link of the last entry written when that entry came
-  // from a hit with a link and the entry that the link names has not been
-  // written since, and compares all blocks otherwise and in an override's
-  // cycle
+  // from a hit with a link and the L0 has not been written since, and
+  // compares all blocks otherwise and in an override's cycle
   logic follow_ok;
   logic [IDX_W-1:0] follow_idx;
-  wire [IDX_W-1:0] next_follow_idx = bpu_wr_valid[1] ? l0_e2_link : l0_e1_link;
-
-  function automatic logic written_at(input logic [IDX_W-1:0] idx);
-    return (l0_wr_valid[0] && l0_wr_idx[0+:IDX_W] == idx) ||
-        (l0_wr_valid[1] && l0_wr_idx[IDX_W+:IDX_W] == idx);
-  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n || rs_valid) begin
@@ -358,9 +350,9 @@ module af_bpu_chk #(
     end else if (bpu_wr_valid[0]) begin
       follow_ok <= (bpu_wr_valid[1] ? l0_e2_link_valid && (!ret1 || l0_e2_target == top1) :
                     l0_hit1 && l0_e1_link_valid && (!ret0 || l0_e1_target == ras_top)) &&
-          !written_at(next_follow_idx);
-      follow_idx <= next_follow_idx;
-    end else if (written_at(follow_idx) || bpu_ovr_valid) begin
+          l0_wr_valid == 2'b00;
+      follow_idx <= bpu_wr_valid[1] ? l0_e2_link : l0_e1_link;
+    end else if (l0_wr_valid != 2'b00 || bpu_ovr_valid) begin
       follow_ok <= 1'b0;
     end
   end
@@ -571,7 +563,6 @@ bind af_bpu af_bpu_chk #(
     .l0_wr_target    (l0_wr_target),
     .l0_upd_change   (l0_upd_change),
     .l0_wr_valid     (l0_wr_valid),
-    .l0_wr_idx       (l0_wr_idx),
     .l0_valid        (u_l0.valid_reg),
     .l0_block        (u_l0.block_reg),
     .l0_end_off      (u_l0.end_off_reg)
