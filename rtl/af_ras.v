@@ -46,6 +46,8 @@ module af_ras (
   reg [PTR_W-1:0] wptr_reg;
   reg [SP_W-1:0] sp_reg;
   reg [PTR_W-1:0] bos_reg;
+  reg [PTR_W-1:0] bos_inc_reg;
+  reg [PTR_W-1:0] bos_neg_reg;
   reg top_live_reg;
   reg [PTR_W-1:0] below_reg;
   reg below_live_reg;
@@ -54,6 +56,38 @@ module af_ras (
   reg [ADDR_W-1:0] slot_addr_reg[0:SLOTS-1];
   reg [PTR_W-1:0] slot_link_reg[0:SLOTS-1];
   reg [SLOTS-1:0] slot_link_valid_reg;
+
+  // Hold the slot writes of a cycle and make them in the next one, so that
+  // P1's late operations reach only these registers. Every read goes through
+  // the pool as the held writes leave it, so the stack behaves as if they
+  // had been made at once.
+  reg [1:0] pend_en_reg;
+  reg [2*SLOT_W-1:0] pend_slot_reg;
+  reg [2*ADDR_W-1:0] pend_addr_reg;
+  reg [2*PTR_W-1:0] pend_link_reg;
+  reg [1:0] pend_keep_reg;
+  reg [ADDR_W-1:0] addr_now[0:SLOTS-1];
+  reg [PTR_W-1:0] link_now[0:SLOTS-1];
+  reg [SLOTS-1:0] link_valid_now;
+
+  integer v;
+  always @* begin
+    for (v = 0; v < SLOTS; v = v + 1) begin
+      if (pend_en_reg[1] && pend_slot_reg[SLOT_W+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
+        link_now[v] = pend_link_reg[PTR_W+:PTR_W];
+        link_valid_now[v] = pend_keep_reg[1];
+      end else if (pend_en_reg[0] && pend_slot_reg[0+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[0+:ADDR_W];
+        link_now[v] = pend_link_reg[0+:PTR_W];
+        link_valid_now[v] = pend_keep_reg[0];
+      end else begin
+        addr_now[v] = slot_addr_reg[v];
+        link_now[v] = slot_link_reg[v];
+        link_valid_now[v] = slot_link_valid_reg[v];
+      end
+    end
+  end
 
   // Committed stack
   reg [ADDR_W-1:0] stack_addr_reg[0:DEPTH-1];
@@ -75,6 +109,7 @@ module af_ras (
   reg fix_free_first_reg;
   reg fix_free_second_reg;
   reg [PTR_W-1:0] fix_bos_reg;
+  reg [PTR_W-1:0] fix_link_reg;
 
   wire [1:0] cmt_op0 = ras_cmt_op[1:0];
   wire [1:0] cmt_op1 = ras_cmt_op[3:2];
@@ -85,6 +120,16 @@ module af_ras (
   wire free_first = cmt_push0 || cmt_push1;
   wire free_second = cmt_push0 && cmt_push1;
 
+  // Read the link of the restore's top when it is presented, which takes the
+  // first of three chained link reads off the cycle that applies it. The only
+  // slot written at the end of that cycle is the push of a held restore, as a
+  // presented restore drops P1's operations, so that write is forwarded.
+  wire [SLOT_W-1:0] new_fix_slot = ras_fix_ckpt[SLOT_W-1:0];
+  wire [SLOT_W-1:0] held_wptr_slot = fix_ckpt_reg[PTR_W+SLOT_W-1:PTR_W];
+  wire [PTR_W-1:0] held_top = fix_ckpt_reg[`AF_RAS_TOP];
+  wire fix_link_bypass = fix_valid_reg && fix_op_reg == OP_PUSH && held_wptr_slot == new_fix_slot;
+  wire [PTR_W-1:0] new_fix_link = fix_link_bypass ? held_top : link_now[new_fix_slot];
+
   always @(posedge clk) begin
     fix_ckpt_reg <= ras_fix_ckpt;
     fix_op_reg <= ras_fix_op;
@@ -92,6 +137,7 @@ module af_ras (
     fix_free_first_reg <= free_first;
     fix_free_second_reg <= free_second;
     fix_bos_reg <= bos_reg;
+    fix_link_reg <= new_fix_link;
     if (!rst_n) fix_valid_reg <= 1'b0;
     else fix_valid_reg <= ras_fix_valid;
   end
@@ -101,20 +147,22 @@ module af_ras (
   wire [PTR_W-1:0] fix_top = fix_ckpt_reg[`AF_RAS_TOP];
   wire [PTR_W-1:0] fix_wptr = fix_ckpt_reg[`AF_RAS_WPTR];
   wire [SP_W-1:0] fix_sp = fix_ckpt_reg[`AF_RAS_SP];
-  wire [PTR_W-1:0] fix_dist = fix_top - bos_reg;
-  wire [PTR_W-1:0] fix_count = fix_wptr - bos_reg;
+  // Take bos from a negated copy of its own, because bos_reg fans out to
+  // every link compare and the live test is early on the held restore's path
+  wire [PTR_W-1:0] fix_dist = fix_top + bos_neg_reg;
+  wire [PTR_W-1:0] fix_count = fix_wptr + bos_neg_reg;
   wire fix_top_live = fix_dist < fix_count;
   wire [SLOT_W-1:0] fix_slot = fix_top[SLOT_W-1:0];
   wire fix_push = fix_op_reg == OP_PUSH;
   wire fix_pop = fix_op_reg == OP_POP;
-  wire [PTR_W-1:0] fix_link = slot_link_reg[fix_slot];
-  wire fix_link_live = fix_top_live && slot_link_valid_reg[fix_slot];
+  wire [PTR_W-1:0] fix_link = fix_link_reg;
+  wire fix_link_live = fix_top_live && link_valid_now[fix_slot];
   wire [SLOT_W-1:0] fix_link_slot = fix_link[SLOT_W-1:0];
-  wire [PTR_W-1:0] fix_link2 = slot_link_reg[fix_link_slot];
-  wire fix_link2_live = fix_link_live && slot_link_valid_reg[fix_link_slot];
+  wire [PTR_W-1:0] fix_link2 = link_now[fix_link_slot];
+  wire fix_link2_live = fix_link_live && link_valid_now[fix_link_slot];
   wire [SLOT_W-1:0] fix_link2_slot = fix_link2[SLOT_W-1:0];
-  wire [PTR_W-1:0] fix_link3 = slot_link_reg[fix_link2_slot];
-  wire fix_link3_live = fix_link2_live && slot_link_valid_reg[fix_link2_slot];
+  wire [PTR_W-1:0] fix_link3 = link_now[fix_link2_slot];
+  wire fix_link3_live = fix_link2_live && link_valid_now[fix_link2_slot];
   wire fix_top_freed = (fix_free_first_reg && fix_top == fix_bos_reg) ||
       (fix_free_second_reg && fix_top == fix_bos_reg + 1'b1);
   wire [PTR_W-1:0] fix_wptr_inc = fix_wptr + 1'b1;
@@ -134,8 +182,8 @@ module af_ras (
   // top that a pop leaves (below_reg) are kept in registers, so that ras_top
   // and ras_second each take one slot read.
   wire [SLOT_W-1:0] below_slot = below_reg[SLOT_W-1:0];
-  wire [PTR_W-1:0] reg_link2 = slot_link_reg[below_slot];
-  wire reg_link2_live = below_live_reg && slot_link_valid_reg[below_slot];
+  wire [PTR_W-1:0] reg_link2 = link_now[below_slot];
+  wire reg_link2_live = below_live_reg && link_valid_now[below_slot];
 
   always @* begin
     if (!fix_valid_reg) begin
@@ -180,9 +228,9 @@ module af_ras (
   // Read the top and the address below it from the registers alone. A pair
   // never follows a restore, so these serve it and keep the restore's link
   // reads off the pair decision.
-  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? slot_addr_reg[top_reg[SLOT_W-1:0]] :
+  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? addr_now[top_reg[SLOT_W-1:0]] :
       stack_addr_reg[sp_reg];
-  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? slot_addr_reg[below_slot] :
+  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? addr_now[below_slot] :
       stack_addr_reg[sp_reg-1'b1];
 
   // Read a held restore's top. Both candidates are read before the live test,
@@ -191,7 +239,7 @@ module af_ras (
   wire [SLOT_W-1:0] fix_read_slot = fix_pop ? fix_link_slot : fix_slot;
   wire [SP_W-1:0] fix_read_sp = fix_pop ? fix_sp - 1'b1 : fix_sp;
   wire fix_read_live = fix_pop ? fix_link_live : fix_top_live;
-  wire [ADDR_W-1:0] fix_slot_addr = slot_addr_reg[fix_read_slot];
+  wire [ADDR_W-1:0] fix_slot_addr = addr_now[fix_read_slot];
   wire [ADDR_W-1:0] fix_stack_addr = stack_addr_reg[fix_read_sp];
   wire [ADDR_W-1:0] fix_top_addr = fix_push ? fix_addr_reg :
       fix_read_live ? fix_slot_addr : fix_stack_addr;
@@ -200,7 +248,7 @@ module af_ras (
   wire [SLOT_W-1:0] link_slot = base_below[SLOT_W-1:0];
   wire [SP_W-1:0] sp_below = base_sp - 1'b1;
   wire [ADDR_W-1:0] top_addr = fix_valid_reg ? fix_top_addr : pair_top_addr;
-  wire [ADDR_W-1:0] second_addr = base_below_live ? slot_addr_reg[link_slot] :
+  wire [ADDR_W-1:0] second_addr = base_below_live ? addr_now[link_slot] :
       stack_addr_reg[sp_below];
 
   assign ras_top = {top_addr, 1'b0};
@@ -217,8 +265,8 @@ module af_ras (
   wire pop2_live = base_link2_live;
   wire [PTR_W-1:0] pop2_top = pop2_live ? base_link2 : base_wptr;
   wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
-  wire [PTR_W-1:0] link3 = slot_link_reg[pop2_slot];
-  wire pop3_live = pop2_live && slot_link_valid_reg[pop2_slot];
+  wire [PTR_W-1:0] link3 = link_now[pop2_slot];
+  wire pop3_live = pop2_live && link_valid_now[pop2_slot];
 
   // Apply entry 0's operation
   wire [1:0] op0 = ras_p1_op[1:0];
@@ -271,7 +319,7 @@ module af_ras (
   wire wr1_link_valid = fix_valid_reg ? top_live : top1_live;
 
   // Free one slot for each committed call
-  wire [PTR_W-1:0] bos_inc = bos_reg + 1'b1;
+  wire [PTR_W-1:0] bos_inc = bos_inc_reg;
 
   // Find whether the new top names a freed slot
   // Test every candidate pointer against the frees before P1's operations
@@ -281,18 +329,19 @@ module af_ras (
     input first;
     input second;
     input [PTR_W-1:0] bos;
+    input [PTR_W-1:0] bos_after;
     begin
-      freed = (first && ptr == bos) || (second && ptr == bos + 1'b1);
+      freed = (first && ptr == bos) || (second && ptr == bos_after);
     end
   endfunction
 
-  wire freed_top = freed(base_top, free_first, free_second, bos_reg);
-  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg);
-  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg);
-  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg);
-  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg);
-  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg);
-  wire freed_link3 = freed(link3, free_first, free_second, bos_reg);
+  wire freed_top = freed(base_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_link3 = freed(link3, free_first, free_second, bos_reg, bos_inc_reg);
   wire freed_top1 = push0 ? freed_wptr : pop0 ? freed_pop : freed_top;
   wire freed_pop1 = push0 ? (top_live ? freed_top : freed_wptr_inc) : pop0 ? freed_pop2 : freed_pop;
   wire freed_p1_top = push1 ? (push0 ? freed_wptr_inc : freed_wptr) : pop1 ? freed_pop1 :
@@ -333,11 +382,15 @@ module af_ras (
 
   wire below_live_next = spec_below_live && !top_freed;
   wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
-  wire [PTR_W-1:0] bos_next = free_second ? bos_inc + 1'b1 : free_first ? bos_inc : bos_reg;
+  wire [PTR_W-1:0] bos_inc2 = bos_inc_reg + 1'b1;
+  wire [PTR_W-1:0] bos_next = free_second ? bos_inc2 : free_first ? bos_inc : bos_reg;
+  wire [PTR_W-1:0] bos_inc_next = free_second ? bos_inc2 + 1'b1 : free_first ? bos_inc2 : bos_inc_reg;
+  wire [PTR_W-1:0] bos_neg_dec = bos_neg_reg - 1'b1;
+  wire [PTR_W-1:0] bos_neg_next = free_second ? bos_neg_dec - 1'b1 : free_first ? bos_neg_dec : bos_neg_reg;
 
   // Write the slots and clear every link that names a freed slot. Each
   // source of a link is tested before the slot writes pick one.
-  wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg);
+  wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg, bos_inc_reg);
   wire wr0_keep = wr0_link_valid && !(fix_valid_reg ? freed_fix_top : freed_top);
   wire wr1_keep = wr1_link_valid && !(fix_valid_reg ? freed_top : freed_top1);
   reg [SLOTS-1:0] link_valid_next;
@@ -346,16 +399,14 @@ module af_ras (
   integer f;
   always @* begin
     for (f = 0; f < SLOTS; f = f + 1) begin
-      slot_freed[f] = freed(slot_link_reg[f], free_first, free_second, bos_reg);
+      slot_freed[f] = freed(link_now[f], free_first, free_second, bos_reg, bos_inc_reg);
     end
   end
 
   integer s;
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (wr1_en && wr1_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr1_keep;
-      else if (wr0_en && wr0_slot == s[SLOT_W-1:0]) link_valid_next[s] = wr0_keep;
-      else link_valid_next[s] = slot_link_valid_reg[s] && !slot_freed[s];
+      link_valid_next[s] = link_valid_now[s] && !slot_freed[s];
     end
   end
 
@@ -367,18 +418,22 @@ module af_ras (
         slot_link_reg[w] <= {PTR_W{1'b0}};
       end
       slot_link_valid_reg <= {SLOTS{1'b0}};
+      pend_en_reg <= 2'b00;
     end else begin
       for (w = 0; w < SLOTS; w = w + 1) begin
-        if (wr1_en && wr1_slot == w[SLOT_W-1:0]) begin
-          slot_addr_reg[w] <= wr1_addr;
-          slot_link_reg[w] <= wr1_link;
-        end else if (wr0_en && wr0_slot == w[SLOT_W-1:0]) begin
-          slot_addr_reg[w] <= wr0_addr;
-          slot_link_reg[w] <= wr0_link;
-        end
+        slot_addr_reg[w] <= addr_now[w];
+        slot_link_reg[w] <= link_now[w];
       end
       slot_link_valid_reg <= link_valid_next;
+      pend_en_reg <= {wr1_en, wr0_en};
     end
+  end
+
+  always @(posedge clk) begin
+    pend_slot_reg <= {wr1_slot, wr0_slot};
+    pend_addr_reg <= {wr1_addr, wr0_addr};
+    pend_link_reg <= {wr1_link, wr0_link};
+    pend_keep_reg <= {wr1_keep, wr0_keep};
   end
 
   // Apply the committed operations in order
@@ -409,6 +464,8 @@ module af_ras (
       wptr_reg <= {PTR_W{1'b0}};
       sp_reg <= {SP_W{1'b0}};
       bos_reg <= {PTR_W{1'b0}};
+      bos_inc_reg <= {{(PTR_W - 1) {1'b0}}, 1'b1};
+      bos_neg_reg <= {PTR_W{1'b0}};
       top_live_reg <= 1'b0;
       below_reg <= {PTR_W{1'b0}};
       below_live_reg <= 1'b0;
@@ -418,6 +475,8 @@ module af_ras (
       wptr_reg <= spec_wptr;
       sp_reg <= spec_sp;
       bos_reg <= bos_next;
+      bos_inc_reg <= bos_inc_next;
+      bos_neg_reg <= bos_neg_next;
       top_live_reg <= top_live_next;
       below_reg <= below_next;
       below_live_reg <= below_live_next;
