@@ -334,10 +334,10 @@ module af_l0_btb #(
       wire [ENTRIES-1:0] upd_mask = {ENTRIES{wrote_valid_reg[0]}} & (one << upd_written);
       wire [ENTRIES-1:0] p2_mask = {ENTRIES{wrote_valid_reg[1]}} & (one << p2_written);
       wire [ENTRIES-1:0] kept = ~(upd_mask | p2_mask);
-      wire [1:0] upd_source = {1'b0, wrote_source_reg};
-      wire upd_hit = held_block_eq_reg[r*REQS+upd_source];
-      wire upd_link = held_target_eq_reg[r*REQS+upd_source];
-      wire upd_same = upd_hit && held_fields_eq_reg[r*REQS+upd_source];
+      wire upd_hit = wrote_source_reg ? held_block_eq_reg[r*REQS+1] : held_block_eq_reg[r*REQS];
+      wire upd_link = wrote_source_reg ? held_target_eq_reg[r*REQS+1] : held_target_eq_reg[r*REQS];
+      wire upd_same = upd_hit &&
+          (wrote_source_reg ? held_fields_eq_reg[r*REQS+1] : held_fields_eq_reg[r*REQS]);
       wire p2_hit = held_block_eq_reg[r*REQS+P2_REQ];
       wire p2_link = held_target_eq_reg[r*REQS+P2_REQ];
       wire p2_same = p2_hit && held_fields_eq_reg[r*REQS+P2_REQ];
@@ -422,7 +422,10 @@ module af_l0_btb #(
   endfunction
 
   wire [CANDS*ENTRIES-1:0] cand_vec = {
-    rotate(rr_vec_reg, 2'd2), rotate(rr_vec_reg, 2'd1), rr_vec_reg, rotate(fill_vec_reg, 2'd1),
+    rotate(rr_vec_reg, 2'd2),
+    rotate(rr_vec_reg, 2'd1),
+    rr_vec_reg,
+    rotate(fill_vec_reg, 2'd1),
     fill_vec_reg
   };
 
