@@ -71,13 +71,17 @@ module af_ftq_updq #(
     end
   end
 
-  // Store records
+  // Store both records whatever the push valids say, so the late commit
+  // valids reach only the pointers. The two slots from the write pointer are
+  // never read as live before a push moves the pointer over them. Even a
+  // full queue puts them at the head pair, which is held in head0_reg and
+  // head1_reg and never read from the array again.
   integer i;
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (push_valid[0] && wr_ptr_reg == i[CNT_W-1:0]) begin
+      if (wr_ptr_reg == i[CNT_W-1:0]) begin
         rec_reg[i] <= push_rec[UPD_W-1:0];
-      end else if (push_valid[1] && wr_ptr_plus1 == i[CNT_W-1:0]) begin
+      end else if (wr_ptr_plus1 == i[CNT_W-1:0]) begin
         rec_reg[i] <= push_rec[2*UPD_W-1:UPD_W];
       end
     end
