@@ -185,37 +185,41 @@ module af_ftq (
   wire [PTR_W-1:0] tail_plus2 = wr_base + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   // Advance prefetch, never behind fetch. The result is formed for every
-  // fetch take count and picked by fetch_ftq_take last, because the take
-  // comes late from fetch control.
-  wire [PTR_W-1:0] prefetch_step = prefetch_reg + {{(PTR_W - 1) {1'b0}}, ic_pf_take};
-  wire [PTR_W-1:0] prefetch_step_off = prefetch_step - head_reg;
+  // prefetch take and fetch take count, with the override applied, and the
+  // two takes pick last, because both come late from the caches' lookups.
   wire [PTR_W-1:0] ovr_tail_off = ovr_tail - head_reg;
 
   reg [PTR_W-1:0] fetch_step;
-  reg [PTR_W-1:0] prefetch_kept;
-  reg [PTR_W-1:0] prefetch_ovr;
+  reg [4*2*PTR_W-1:0] prefetch_by_take;
+  reg [PTR_W-1:0] take_step;
+  reg [PTR_W-1:0] take_step_off;
   reg [PTR_W-1:0] take_fetch;
   reg [PTR_W-1:0] take_fetch_off;
   reg [PTR_W-1:0] take_kept;
   reg [PTR_W-1:0] take_kept_off;
   integer take;
+  integer pf_take;
 
   always @* begin
-    fetch_step    = fetch_reg;
-    prefetch_kept = prefetch_step;
-    prefetch_ovr  = prefetch_step;
-    for (take = 0; take < 4; take = take + 1) begin
-      take_fetch     = fetch_reg + take[PTR_W-1:0];
-      take_fetch_off = take_fetch - head_reg;
-      take_kept      = (prefetch_step_off < take_fetch_off) ? take_fetch : prefetch_step;
-      take_kept_off  = (prefetch_step_off < take_fetch_off) ? take_fetch_off : prefetch_step_off;
-      if (fetch_ftq_take == take[1:0]) begin
-        fetch_step    = take_fetch;
-        prefetch_kept = take_kept;
-        prefetch_ovr  = (take_kept_off > ovr_tail_off) ? ovr_tail : take_kept;
+    for (pf_take = 0; pf_take < 2; pf_take = pf_take + 1) begin
+      for (take = 0; take < 4; take = take + 1) begin
+        take_step      = prefetch_reg + pf_take[PTR_W-1:0];
+        take_step_off  = take_step - head_reg;
+        take_fetch     = fetch_reg + take[PTR_W-1:0];
+        take_fetch_off = take_fetch - head_reg;
+        take_kept      = (take_step_off < take_fetch_off) ? take_fetch : take_step;
+        take_kept_off  = (take_step_off < take_fetch_off) ? take_fetch_off : take_step_off;
+        if (bpu_ovr_valid && (take_kept_off > ovr_tail_off)) begin
+          take_kept = ovr_tail;
+        end
+        prefetch_by_take[(pf_take*4+take)*PTR_W+:PTR_W] = take_kept;
       end
     end
+    fetch_step = fetch_reg + {{(PTR_W - 2) {1'b0}}, fetch_ftq_take};
   end
+
+  wire [2:0] prefetch_pick = {ic_pf_take, fetch_ftq_take};
+  wire [PTR_W-1:0] prefetch_kept = prefetch_by_take[prefetch_pick*PTR_W+:PTR_W];
 
   // Restart beats override, override beats the P1 pair
   always @* begin
@@ -232,7 +236,6 @@ module af_ftq (
       prefetch_next = rs_fetch;
     end else if (override) begin
       verified_next = ovr_tail;
-      prefetch_next = prefetch_ovr;
     end
   end
 
