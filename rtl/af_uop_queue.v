@@ -148,6 +148,19 @@ module af_uop_queue #(
     end
   endfunction
 
+  // Test next == block + 1 without the carry chain of an adder. Each bit of
+  // block ^ next must equal the carry into it, which is one at bit 0 and
+  // block & ~next from the bit below elsewhere.
+  function block_follows;
+    input [BLOCK_W-1:0] block;
+    input [BLOCK_W-1:0] next;
+    reg [BLOCK_W-1:0] carry;
+    begin
+      carry         = {block[BLOCK_W-2:0] & ~next[BLOCK_W-2:0], 1'b1};
+      block_follows = ((block ^ next) == carry);
+    end
+  endfunction
+
   // The address after a micro-op, in halfwords
   function [HW_W-1:0] after_uop;
     input [BLOCK_W-1:0] block;
@@ -506,13 +519,19 @@ module af_uop_queue #(
   // its pair but not written, and the restart in the next cycle fetches it
   // again. So is entry 1 behind a trimmed entry 0, which would leave a gap
   // in the lanes written. Entry 0's last lane is also found when entry 1
-  // has no micro-op.
-  wire [HW_W-1:0] pair_after = after_uop(uc_block0, uc_block0_next, pair_pc_off, pair_hw_len);
-  wire pair_fail = uc_uq_valid[1] && !uc_taken0 && (!continues(
-      pair_after, uc_start_hw1
-  ) || empty_range(
-      pair_after, uc_start_hw1, uc_end1
-  ));
+  // has no micro-op. The blocks are compared ahead of that last lane, whose
+  // carry then only picks between the two compares.
+  wire [OFF_W:0] pair_reach = {1'b0, pair_pc_off} + {2'd0, pair_hw_len};
+  wire [OFF_W-1:0] pair_after_off = pair_reach[OFF_W-1:0];
+  wire [HW_W-1:0] pair_after = {pair_reach[OFF_W] ? uc_block0_next : uc_block0, pair_after_off};
+  wire pair_same_block = pair_reach[OFF_W] ? block_follows(
+      uc_block0, uc_block1
+  ) : (uc_block1 == uc_block0);
+  wire [OFF_W-1:0] uc_start_off1 = uc_start_hw1[OFF_W-1:0];
+  wire pair_straddle = (pair_after_off == 4'd1) && (uc_start_off1 == 4'd0);
+  wire pair_continues = pair_same_block && ((uc_start_off1 == pair_after_off) || pair_straddle);
+  wire pair_empty = pair_straddle ? (uc_end1 == 4'd0) : (uc_end1 < uc_start_off1);
+  wire pair_fail = uc_uq_valid[1] && !uc_taken0 && (!pair_continues || pair_empty);
   wire pair_cut = uc_uq_valid[1] &&
                   ((uc_uq_uop_valid[WIDE-1:0] & ~uc_uq_uop_ent[WIDE-1:0] & ~uc_keep_align) != {WIDE{1'b0}});
   assign pair_drop = pair_fail || pair_cut;
