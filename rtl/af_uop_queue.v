@@ -215,6 +215,7 @@ module af_uop_queue #(
   reg                      ready_wide_next;
   reg  [        PTR_W-1:0] last_write_reg;
   reg  [        PTR_W-1:0] last_write_next;
+  reg  [        PTR_W-1:0] last_write_pass;
   reg  [        PTR_W-1:0] expect_reg;
   reg  [        PTR_W-1:0] expect_next;
   reg                      sync_reg;
@@ -302,8 +303,11 @@ module af_uop_queue #(
   wire dec_offer = dec_uq_valid && ready_reg && dec_in_order && !stop_reg && !dec_ovr_drop;
   wire uc_offer = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && ready_wide_reg && uc_in_order && !stop_reg &&
                   !bpu_ovr_valid;
-  wire grp_write = dec_offer && !dec_bnd_fail && !rs_valid;
-  wire uc_write = uc_offer && !uc_bnd_fail && !rs_valid;
+  wire grp_pass = dec_offer && !dec_bnd_fail;
+  wire uc_pass = uc_offer && !uc_bnd_fail;
+  wire any_pass = grp_pass || uc_pass;
+  wire grp_write = grp_pass && !rs_valid;
+  wire uc_write = uc_pass && !rs_valid;
   wire any_write = grp_write || uc_write;
   wire uc_select = (UOP_CACHE_EN != 0) && uc_uq_valid[0] && uc_in_order;
 
@@ -357,7 +361,6 @@ module af_uop_queue #(
   wire [ WIDE-1:0] dec_keep_taken;
   wire             dec_keep_exc;
   wire [ WIDE-1:0] dec_lane_end;
-  wire [      4:0] dec_keep_count;
   wire [OFF_W-1:0] dec_last_pc_off;
   wire [      2:0] dec_last_hw_len;
   wire [ WIDE-1:0] uc_keep_align;
@@ -366,8 +369,9 @@ module af_uop_queue #(
   wire             uc_pair_exc;
   wire             uc_first_exc;
   wire [ WIDE-1:0] uc_lane_end;
-  wire [      4:0] uc_pair_count;
-  wire [      4:0] uc_first_count;
+  wire [ WIDE-1:0] dec_last_lane;
+  wire [ WIDE-1:0] uc_pair_last_lane;
+  wire [ WIDE-1:0] uc_first_last_lane;
   wire [OFF_W-1:0] uc_last_pc_off;
   wire [      2:0] uc_last_hw_len;
   wire             uc_last_ent;
@@ -381,7 +385,7 @@ module af_uop_queue #(
   // are left unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire             dec_first_exc;
-  wire [      4:0] dec_first_count;
+  wire [ WIDE-1:0] dec_first_last_lane;
   wire             dec_last_ent;
   wire [OFF_W-1:0] dec_first_pc_off;
   wire [      2:0] dec_first_hw_len;
@@ -403,8 +407,8 @@ module af_uop_queue #(
       .keep_exc         (dec_keep_exc),
       .first_keep_exc   (dec_first_exc),
       .lane_end         (dec_lane_end),
-      .keep_count       (dec_keep_count),
-      .first_keep_count (dec_first_count),
+      .last_lane        (dec_last_lane),
+      .first_last_lane  (dec_first_last_lane),
       .last_pc_off      (dec_last_pc_off),
       .last_hw_len      (dec_last_hw_len),
       .last_ent         (dec_last_ent),
@@ -439,8 +443,8 @@ module af_uop_queue #(
           .keep_exc         (uc_pair_exc),
           .first_keep_exc   (uc_first_exc),
           .lane_end         (uc_lane_end),
-          .keep_count       (uc_pair_count),
-          .first_keep_count (uc_first_count),
+          .last_lane        (uc_pair_last_lane),
+          .first_last_lane  (uc_first_last_lane),
           .last_pc_off      (uc_last_pc_off),
           .last_hw_len      (uc_last_hw_len),
           .last_ent         (uc_last_ent),
@@ -450,21 +454,21 @@ module af_uop_queue #(
           .pair_hw_len      (pair_hw_len)
       );
     end else begin : g_no_uc_lanes
-      assign uc_keep_align   = {WIDE{1'b0}};
-      assign uc_keep_last    = {WIDE{1'b0}};
-      assign uc_keep_taken   = {WIDE{1'b0}};
-      assign uc_pair_exc     = 1'b0;
-      assign uc_first_exc    = 1'b0;
-      assign uc_lane_end     = {WIDE{1'b0}};
-      assign uc_pair_count   = 5'd0;
-      assign uc_first_count  = 5'd0;
-      assign uc_last_pc_off  = {OFF_W{1'b0}};
-      assign uc_last_hw_len  = 3'd0;
-      assign uc_last_ent     = 1'b0;
-      assign uc_first_pc_off = {OFF_W{1'b0}};
-      assign uc_first_hw_len = 3'd0;
-      assign pair_pc_off     = {OFF_W{1'b0}};
-      assign pair_hw_len     = 3'd0;
+      assign uc_keep_align      = {WIDE{1'b0}};
+      assign uc_keep_last       = {WIDE{1'b0}};
+      assign uc_keep_taken      = {WIDE{1'b0}};
+      assign uc_pair_exc        = 1'b0;
+      assign uc_first_exc       = 1'b0;
+      assign uc_lane_end        = {WIDE{1'b0}};
+      assign uc_pair_last_lane  = {WIDE{1'b0}};
+      assign uc_first_last_lane = {WIDE{1'b0}};
+      assign uc_last_pc_off     = {OFF_W{1'b0}};
+      assign uc_last_hw_len     = 3'd0;
+      assign uc_last_ent        = 1'b0;
+      assign uc_first_pc_off    = {OFF_W{1'b0}};
+      assign uc_first_hw_len    = 3'd0;
+      assign pair_pc_off        = {OFF_W{1'b0}};
+      assign pair_hw_len        = 3'd0;
     end
   endgenerate
 
@@ -477,7 +481,6 @@ module af_uop_queue #(
   wire [WIDE-1:0] keep_last = uc_select ? uc_keep_last : dec_keep_last;
   wire [WIDE-1:0] keep_taken = uc_select ? uc_keep_taken : dec_keep_taken;
   wire [WIDE-1:0] lane_end = uc_select ? uc_lane_end : dec_lane_end;
-  wire [4:0] keep_count = !uc_select ? dec_keep_count : pair_drop ? uc_first_count : uc_pair_count;
   wire keep_exc = !uc_select ? dec_keep_exc : pair_drop ? uc_first_exc : uc_pair_exc;
   wire last_ent = uc_select && !pair_drop && uc_last_ent;
   wire [WIDE-1:0] lane_taken = uc_select ? (uc_uq_uop_ent[WIDE-1:0] & {WIDE{uc_taken1}}) |
@@ -557,10 +560,6 @@ module af_uop_queue #(
     end
   end
   wire [POS_W-1:0] write_pos = bypass ? {(tail_reg[5:3] == 3'd0) ? LAST_ROW : tail_reg[5:3] - 3'd1, tail_reg[2:0]} : tail_reg;
-  wire [4:0] store_count = !any_write ? 5'd0 :
-                           !bypass ? keep_count :
-                           keep_count[4] ? {1'b0, keep_count[3:0]} + 5'd8 :
-                           keep_count[3] ? {2'd0, keep_count[2:0]} : 5'd0;
 
   // Write data. The entry boundary is marked on write, which keeps the
   // index compare off the path from the head pointer to the FTQ read. Every
@@ -710,12 +709,87 @@ module af_uop_queue #(
   end
 
   // Count a write as a full group of its path, so the alignment result stays
-  // off the path into the ready registers
-  wire [CNT_W:0] leave_count = (out_free && !queue_empty) ? {{(CNT_W - 4) {1'b0}}, take_count} : {(CNT_W + 1) {1'b0}};
-  wire [CNT_W:0] room_bound = {1'b0, count_reg}
-                            + ((grp_write && !bypass) ? LANES[CNT_W:0] : {(CNT_W + 1) {1'b0}})
-                            + (uc_write ? (bypass ? LANES[CNT_W:0] : WIDE[CNT_W:0]) : {(CNT_W + 1) {1'b0}})
-                            - leave_count;
+  // off the path into the ready registers. The bounds are formed for both
+  // states of the lanes and picked by m_uop_ready last.
+  wire [CNT_W:0] take_wide = {{(CNT_W - 4) {1'b0}}, take_count};
+  wire [CNT_W:0] count_wide = {1'b0, count_reg};
+  wire [CNT_W:0] grp_room = grp_pass ? LANES[CNT_W:0] : {(CNT_W + 1) {1'b0}};
+  wire [CNT_W:0] uc_room = uc_pass ? WIDE[CNT_W:0] : {(CNT_W + 1) {1'b0}};
+  wire [CNT_W:0] uc_bypass_room = uc_pass ? LANES[CNT_W:0] : {(CNT_W + 1) {1'b0}};
+  wire [CNT_W:0] room_held = count_wide + grp_room + uc_room;
+  wire [CNT_W:0] room_free = queue_empty ? uc_bypass_room : count_wide + grp_room + uc_room - take_wide;
+  wire [CNT_W:0] room_kept_free = queue_empty ? {(CNT_W + 1) {1'b0}} : count_wide - take_wide;
+
+  (* keep *) wire [3:0] ready_held = {
+    room_held <= DEPTH - WIDE,
+    count_wide <= DEPTH - WIDE,
+    room_held <= DEPTH - LANES,
+    count_wide <= DEPTH - LANES
+  };
+  (* keep *) wire [3:0] ready_free = {
+    room_free <= DEPTH - WIDE,
+    room_kept_free <= DEPTH - WIDE,
+    room_free <= DEPTH - LANES,
+    room_kept_free <= DEPTH - LANES
+  };
+  wire [3:0] ready_pick = out_free ? ready_free : ready_held;
+  wire ready_written = ready_pick[1];
+  wire ready_kept = ready_pick[0];
+  wire ready_wide_written = ready_pick[3];
+  wire ready_wide_kept = ready_pick[2];
+
+  // Find how many lanes the write keeps, one-hot, from the last kept lane
+  wire [WIDE-1:0] end_lane = !uc_select ? dec_last_lane : pair_drop ? uc_first_last_lane : uc_pair_last_lane;
+  wire [WIDE:0] kept_at = any_pass ? {end_lane, end_lane == {WIDE{1'b0}}} : {{WIDE{1'b0}}, 1'b1};
+
+  // Form the tail and the count for every number of lanes kept, with and
+  // without the lanes taking a group, and pick them by the late results
+  // last. They are kept as nets, because synthesis otherwise folds the
+  // choice back into one sum behind the late count. A bypass stores only
+  // the lanes past the eighth.
+  (* keep *) reg [(WIDE+1)*POS_W-1:0] tail_held_at;
+  (* keep *) reg [(WIDE+1)*POS_W-1:0] tail_free_at;
+  (* keep *) reg [(WIDE+1)*CNT_W-1:0] count_held_at;
+  (* keep *) reg [(WIDE+1)*CNT_W-1:0] count_free_at;
+  reg [4:0] kept;
+  reg [4:0] bypass_kept;
+  integer lanes_kept;
+
+  always @* begin
+    for (lanes_kept = 0; lanes_kept <= WIDE; lanes_kept = lanes_kept + 1) begin
+      kept = lanes_kept[4:0];
+      bypass_kept = (lanes_kept > LANES) ? kept - LANES[4:0] : 5'd0;
+      tail_held_at[lanes_kept*POS_W+:POS_W] = advance(tail_reg, kept);
+      tail_free_at[lanes_kept*POS_W+:POS_W] = advance(tail_reg, queue_empty ? bypass_kept : kept);
+      count_held_at[lanes_kept*CNT_W+:CNT_W] = count_reg + {1'b0, kept};
+      count_free_at[lanes_kept*CNT_W+:CNT_W] = queue_empty ? {1'b0, bypass_kept} :
+          count_reg + {1'b0, kept} - {1'b0, take_count};
+    end
+  end
+
+  reg [POS_W-1:0] tail_held;
+  reg [POS_W-1:0] tail_free;
+  reg [CNT_W-1:0] count_held;
+  reg [CNT_W-1:0] count_free;
+
+  always @* begin
+    tail_held  = {POS_W{1'b0}};
+    tail_free  = {POS_W{1'b0}};
+    count_held = {CNT_W{1'b0}};
+    count_free = {CNT_W{1'b0}};
+    for (lanes_kept = 0; lanes_kept <= WIDE; lanes_kept = lanes_kept + 1) begin
+      tail_held  = tail_held | ({POS_W{kept_at[lanes_kept]}} & tail_held_at[lanes_kept*POS_W+:POS_W]);
+      tail_free  = tail_free | ({POS_W{kept_at[lanes_kept]}} & tail_free_at[lanes_kept*POS_W+:POS_W]);
+      count_held = count_held | ({CNT_W{kept_at[lanes_kept]}} & count_held_at[lanes_kept*CNT_W+:CNT_W]);
+      count_free = count_free | ({CNT_W{kept_at[lanes_kept]}} & count_free_at[lanes_kept*CNT_W+:CNT_W]);
+    end
+  end
+
+  // Step the pointers as if no restart came, and let the restart, which
+  // arrives late from the ports, pick the held values last
+  wire [POS_W-1:0] tail_written = out_free ? tail_free : tail_held;
+  wire [CNT_W-1:0] count_written = out_free ? count_free : count_held;
+  wire [CNT_W-1:0] count_kept = (out_free && !queue_empty) ? count_reg - {1'b0, take_count} : count_reg;
 
   // Next state
   always @* begin
@@ -728,6 +802,7 @@ module af_uop_queue #(
     sync_next          = 1'b0;
     expect_next        = expect_idx;
     last_write_next    = last_write_reg;
+    last_write_pass    = last_write_reg;
     check_next         = check_reg;
     open_any_next      = open_any_reg;
     after_next         = after_reg;
@@ -755,31 +830,36 @@ module af_uop_queue #(
         out_grp_valid_next = form_grp_valid;
       end
 
-      tail_next  = advance(tail_reg, store_count);
-      count_next = count_reg + {1'b0, store_count} - leave_count[CNT_W-1:0];
+      tail_next  = rs_valid ? tail_reg : tail_written;
+      count_next = rs_valid ? count_kept : count_written;
 
-      if (any_write && keep[0]) begin
-        last_write_next = (uc_select && last_ent) ? uc_idx1 : in_idx[PTR_W-1:0];
+      if (any_pass && keep[0]) begin
+        last_write_pass = (uc_select && last_ent) ? uc_idx1 : in_idx[PTR_W-1:0];
+      end
+      if (!rs_valid) begin
+        last_write_next = last_write_pass;
       end
 
-      if (any_write && keep_exc) begin
+      if (any_pass && keep_exc && !rs_valid) begin
         stop_next = 1'b1;
       end
 
-      // Remember the last micro-op written for the boundary check
-      if (any_write && (keep != {WIDE{1'b0}})) begin
+      // Remember the last micro-op written for the boundary check. A restart
+      // clears the check, so after_reg is not read again before the next
+      // write and may take a write that the restart stopped.
+      if (any_pass && (keep != {WIDE{1'b0}})) begin
         after_next = after_now;
       end
 
       // Track the entry expected next, and whether the one after the entry
       // just ended must be checked
-      if (grp_write && dec_uq_entry_done) begin
+      if (grp_pass && dec_uq_entry_done) begin
         expect_next   = dec_uq_ftq_idx + 1'b1;
         check_next    = (open_any_reg || keep[0]) && !dec_taken;
         open_any_next = 1'b0;
-      end else if (grp_write) begin
+      end else if (grp_pass) begin
         open_any_next = open_any_reg || keep[0];
-      end else if (uc_write) begin
+      end else if (uc_pass) begin
         expect_next   = (uc_uq_valid[1] ? uc_idx1 : uc_idx0) + 1'b1;
         check_next    = uc_uq_valid[1] ? (last_ent && !uc_taken1) : (keep[0] && !uc_taken0);
         open_any_next = 1'b0;
@@ -788,7 +868,7 @@ module af_uop_queue #(
       end
 
       // An override of the entry before the next one changes its end
-      if (bpu_ovr_valid && !younger(bpu_ovr_idx, last_write_next)) begin
+      if (bpu_ovr_valid && !younger(bpu_ovr_idx, last_write_pass)) begin
         check_next = 1'b0;
       end
 
@@ -798,7 +878,7 @@ module af_uop_queue #(
         sync_next     = 1'b1;
         check_next    = 1'b0;
         open_any_next = 1'b0;
-      end else if (uc_write && pair_drop) begin
+      end else if (uc_pass && pair_drop) begin
         bnd_valid_next  = 1'b1;
         bnd_idx_next    = uc_idx1[IDX_W-1:0];
         bnd_target_next = pair_cut ? uc_start_hw1 : pair_after;
@@ -813,8 +893,8 @@ module af_uop_queue #(
       end
     end
 
-    ready_next      = rs_empty || (room_bound <= DEPTH - LANES);
-    ready_wide_next = rs_empty || (room_bound <= DEPTH - WIDE);
+    ready_next      = rs_empty || (rs_valid ? ready_kept : ready_written);
+    ready_wide_next = rs_empty || (rs_valid ? ready_wide_kept : ready_wide_written);
   end
 
   // Control registers

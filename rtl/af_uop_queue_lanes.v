@@ -16,8 +16,8 @@ module af_uop_queue_lanes #(
     output wire                       keep_exc,
     output wire                       first_keep_exc,
     output reg  [          LANES-1:0] lane_end,
-    output reg  [                4:0] keep_count,
-    output reg  [                4:0] first_keep_count,
+    output reg  [          LANES-1:0] last_lane,
+    output reg  [          LANES-1:0] first_last_lane,
     output reg  [      `AF_OFF_W-1:0] last_pc_off,
     output reg  [                2:0] last_hw_len,
     output reg                        last_ent,
@@ -88,8 +88,6 @@ module af_uop_queue_lanes #(
 
   // Find the last kept micro-op, of the pair and of entry 0, and the last
   // micro-op of entry 0
-  reg [LANES-1:0] last_lane;
-  reg [LANES-1:0] first_last_lane;
   reg [LANES-1:0] last_lane0;
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -105,11 +103,9 @@ module af_uop_queue_lanes #(
     end
   end
 
-  // Count the kept lanes from the last one. Alignment keeps a prefix of the
-  // lanes, which is cheaper to count than any set of lanes.
+  // Read the fields of the last kept lanes. Alignment keeps a prefix of the
+  // lanes, so each last lane is one-hot or zero.
   always @* begin
-    keep_count        = 5'd0;
-    first_keep_count  = 5'd0;
     last_pc_off       = {OFF_W{1'b0}};
     last_hw_len       = 3'd0;
     last_ent          = 1'b0;
@@ -118,8 +114,6 @@ module af_uop_queue_lanes #(
     pair_pc_off       = {OFF_W{1'b0}};
     pair_hw_len       = 3'd0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      keep_count = keep_count | ({5{last_lane[lane]}} & (lane[4:0] + 5'd1));
-      first_keep_count = first_keep_count | ({5{first_last_lane[lane]}} & (lane[4:0] + 5'd1));
       last_pc_off = last_pc_off | ({OFF_W{last_lane[lane]}} & lane_pc_off[lane*OFF_W+:OFF_W]);
       last_hw_len = last_hw_len | ({3{last_lane[lane]}} & lane_hw_len[lane*3+:3]);
       last_ent = last_ent | (last_lane[lane] && lane_ent[lane]);
