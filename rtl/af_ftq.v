@@ -373,11 +373,9 @@ module af_ftq (
 
   // Work out both flags for each update take count and P1 write count. The
   // take comes from registered training state and the L0's change of record
-  // 0, and P1's write count comes latest, from the L0 lookup. The flags of
-  // each take count are kept as nets, because synthesis otherwise folds the
-  // three counts into one sum with the late take as an operand.
-  (* keep *) wire [8:0] alloc_by_take;
-  (* keep *) wire [8:0] restart_by_take;
+  // 0, and P1's write count comes latest, from the L0 lookup.
+  wire [8:0] alloc_by_take;
+  wire [8:0] restart_by_take;
 
   genvar take_count;
   generate
