@@ -373,7 +373,10 @@ module af_ftq (
 
   // Work out both flags for each update take count and P1 write count. The
   // take comes from registered training state and the L0's change of record
-  // 0, and P1's write count comes latest, from the L0 lookup.
+  // 0, and P1's write count comes latest, from the L0 lookup. The room
+  // tests of each take count are kept as nets, because synthesis otherwise
+  // folds the three take counts into one sum with the late take as an
+  // operand. The picks after them stay free to order.
   wire [8:0] alloc_by_take;
   wire [8:0] restart_by_take;
 
@@ -395,6 +398,8 @@ module af_ftq (
 
       reg [2:0] ovr_alloc_by_count;
       reg [2:0] ovr_restart_by_count;
+      (* keep *) reg [2:0] ovr_alloc_room;
+      (* keep *) reg [2:0] ovr_room;
       reg [2:0] ovr_alloc_live;
       reg [2:0] ovr_restart_live;
       reg [2:0] flush_tail_alloc_live;
@@ -420,16 +425,18 @@ module af_ftq (
             ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
             ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
           end
-          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED) &&
+          ovr_alloc_room[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED);
+          ovr_room[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED);
+          ovr_alloc_by_count[ovr_writes] = ovr_alloc_room[ovr_writes] &&
               pick_commits(ovr_alloc_live, cmt_count);
-          ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+          ovr_restart_by_count[ovr_writes] = ovr_room[ovr_writes] &&
               pick_commits(ovr_restart_live, cmt_count);
         end
       end
 
-      wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-      wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
-          pick_commits(flush_tail_alloc_live, cmt_count);
+      (* keep *) wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+      (* keep *) wire flush_tail_alloc_room = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED);
+      wire flush_tail_alloc_ok = flush_tail_alloc_room && pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
           flush_tail_restart_live, cmt_count
       );
@@ -441,21 +448,21 @@ module af_ftq (
       reg [2:0] p1_restart_by_count;
       reg [2:0] p1_alloc_live;
       reg [2:0] p1_restart_live;
-      reg p1_room;
-      reg p1_alloc_room;
+      (* keep *) reg [2:0] p1_room;
+      (* keep *) reg [2:0] p1_alloc_room;
       integer writes;
       integer p1_commits;
 
       always @* begin
         for (writes = 0; writes < 3; writes = writes + 1) begin
-          p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
+          p1_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
+          p1_alloc_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
           for (p1_commits = 0; p1_commits < 3; p1_commits = p1_commits + 1) begin
             p1_alloc_live[p1_commits]   = alloc_live_by_step[2+writes-p1_commits];
             p1_restart_live[p1_commits] = restart_live_by_step[2+writes-p1_commits];
           end
-          p1_alloc_by_count[writes] = p1_alloc_room && pick_commits(p1_alloc_live, cmt_count);
-          p1_restart_by_count[writes] = p1_room && pick_commits(p1_restart_live, cmt_count);
+          p1_alloc_by_count[writes] = p1_alloc_room[writes] && pick_commits(p1_alloc_live, cmt_count);
+          p1_restart_by_count[writes] = p1_room[writes] && pick_commits(p1_restart_live, cmt_count);
         end
       end
 
@@ -463,14 +470,14 @@ module af_ftq (
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
       wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
-      wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
-      wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
+      (* keep *) wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
+      (* keep *) wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
       wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
       wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
-      wire flush_alloc_room = rel_at_most(
+      (* keep *) wire flush_alloc_room = rel_at_most(
           flush_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
       );
-      wire redir_alloc_room = rel_at_most(
+      (* keep *) wire redir_alloc_room = rel_at_most(
           redir_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
       );
       wire flush_alloc_ok = flush_alloc_room && pick_commits(flush_alloc_by_commits, cmt_count);
