@@ -182,37 +182,41 @@ module af_ftq (
   wire [PTR_W-1:0] tail_plus2 = wr_base + {{(PTR_W - 2) {1'b0}}, 2'd2};
 
   // Advance prefetch, never behind fetch. The result is formed for every
-  // fetch take count and picked by fetch_ftq_take last, because the take
-  // comes late from fetch control.
-  wire [PTR_W-1:0] prefetch_step = prefetch_reg + {{(PTR_W - 1) {1'b0}}, ic_pf_take};
-  wire [PTR_W-1:0] prefetch_step_off = prefetch_step - head_reg;
+  // prefetch take and fetch take count, with the override applied, and the
+  // two takes pick last, because both come late from the caches' lookups.
   wire [PTR_W-1:0] ovr_tail_off = ovr_tail - head_reg;
 
   reg [PTR_W-1:0] fetch_step;
-  reg [PTR_W-1:0] prefetch_kept;
-  reg [PTR_W-1:0] prefetch_ovr;
+  reg [4*2*PTR_W-1:0] prefetch_by_take;
+  reg [PTR_W-1:0] take_step;
+  reg [PTR_W-1:0] take_step_off;
   reg [PTR_W-1:0] take_fetch;
   reg [PTR_W-1:0] take_fetch_off;
   reg [PTR_W-1:0] take_kept;
   reg [PTR_W-1:0] take_kept_off;
   integer take;
+  integer pf_take;
 
   always @* begin
-    fetch_step    = fetch_reg;
-    prefetch_kept = prefetch_step;
-    prefetch_ovr  = prefetch_step;
-    for (take = 0; take < 4; take = take + 1) begin
-      take_fetch     = fetch_reg + take[PTR_W-1:0];
-      take_fetch_off = take_fetch - head_reg;
-      take_kept      = (prefetch_step_off < take_fetch_off) ? take_fetch : prefetch_step;
-      take_kept_off  = (prefetch_step_off < take_fetch_off) ? take_fetch_off : prefetch_step_off;
-      if (fetch_ftq_take == take[1:0]) begin
-        fetch_step    = take_fetch;
-        prefetch_kept = take_kept;
-        prefetch_ovr  = (take_kept_off > ovr_tail_off) ? ovr_tail : take_kept;
+    for (pf_take = 0; pf_take < 2; pf_take = pf_take + 1) begin
+      for (take = 0; take < 4; take = take + 1) begin
+        take_step      = prefetch_reg + pf_take[PTR_W-1:0];
+        take_step_off  = take_step - head_reg;
+        take_fetch     = fetch_reg + take[PTR_W-1:0];
+        take_fetch_off = take_fetch - head_reg;
+        take_kept      = (take_step_off < take_fetch_off) ? take_fetch : take_step;
+        take_kept_off  = (take_step_off < take_fetch_off) ? take_fetch_off : take_step_off;
+        if (bpu_ovr_valid && (take_kept_off > ovr_tail_off)) begin
+          take_kept = ovr_tail;
+        end
+        prefetch_by_take[(pf_take*4+take)*PTR_W+:PTR_W] = take_kept;
       end
     end
+    fetch_step = fetch_reg + {{(PTR_W - 2) {1'b0}}, fetch_ftq_take};
   end
+
+  wire [2:0] prefetch_pick = {ic_pf_take, fetch_ftq_take};
+  wire [PTR_W-1:0] prefetch_kept = prefetch_by_take[prefetch_pick*PTR_W+:PTR_W];
 
   // Restart beats override, override beats the P1 pair
   always @* begin
@@ -229,7 +233,6 @@ module af_ftq (
       prefetch_next = rs_fetch;
     end else if (override) begin
       verified_next = ovr_tail;
-      prefetch_next = prefetch_ovr;
     end
   end
 
@@ -367,7 +370,10 @@ module af_ftq (
 
   // Work out both flags for each update take count and P1 write count. The
   // take comes from registered training state and the L0's change of record
-  // 0, and P1's write count comes latest, from the L0 lookup.
+  // 0, and P1's write count comes latest, from the L0 lookup. The room
+  // tests of each take count are kept as nets, because synthesis otherwise
+  // folds the three take counts into one sum with the late take as an
+  // operand. The picks after them stay free to order.
   wire [8:0] alloc_by_take;
   wire [8:0] restart_by_take;
 
@@ -389,6 +395,8 @@ module af_ftq (
 
       reg [2:0] ovr_alloc_by_count;
       reg [2:0] ovr_restart_by_count;
+      (* keep *) reg [2:0] ovr_alloc_room;
+      (* keep *) reg [2:0] ovr_room;
       reg [2:0] ovr_alloc_live;
       reg [2:0] ovr_restart_live;
       reg [2:0] flush_tail_alloc_live;
@@ -414,16 +422,18 @@ module af_ftq (
             ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
             ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
           end
-          ovr_alloc_by_count[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED) &&
+          ovr_alloc_room[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED);
+          ovr_room[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED);
+          ovr_alloc_by_count[ovr_writes] = ovr_alloc_room[ovr_writes] &&
               pick_commits(ovr_alloc_live, cmt_count);
-          ovr_restart_by_count[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED) &&
+          ovr_restart_by_count[ovr_writes] = ovr_room[ovr_writes] &&
               pick_commits(ovr_restart_live, cmt_count);
         end
       end
 
-      wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
-      wire flush_tail_alloc_ok = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED) &&
-          pick_commits(flush_tail_alloc_live, cmt_count);
+      (* keep *) wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
+      (* keep *) wire flush_tail_alloc_room = (flush_tail_reserved <= UPDQ_ALLOC_RESERVED);
+      wire flush_tail_alloc_ok = flush_tail_alloc_room && pick_commits(flush_tail_alloc_live, cmt_count);
       wire flush_tail_restart_ok = flush_tail_room && pick_commits(
           flush_tail_restart_live, cmt_count
       );
@@ -435,21 +445,21 @@ module af_ftq (
       reg [2:0] p1_restart_by_count;
       reg [2:0] p1_alloc_live;
       reg [2:0] p1_restart_live;
-      reg p1_room;
-      reg p1_alloc_room;
+      (* keep *) reg [2:0] p1_room;
+      (* keep *) reg [2:0] p1_alloc_room;
       integer writes;
       integer p1_commits;
 
       always @* begin
         for (writes = 0; writes < 3; writes = writes + 1) begin
-          p1_room = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_room = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
+          p1_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
+          p1_alloc_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
           for (p1_commits = 0; p1_commits < 3; p1_commits = p1_commits + 1) begin
             p1_alloc_live[p1_commits]   = alloc_live_by_step[2+writes-p1_commits];
             p1_restart_live[p1_commits] = restart_live_by_step[2+writes-p1_commits];
           end
-          p1_alloc_by_count[writes] = p1_alloc_room && pick_commits(p1_alloc_live, cmt_count);
-          p1_restart_by_count[writes] = p1_room && pick_commits(p1_restart_live, cmt_count);
+          p1_alloc_by_count[writes] = p1_alloc_room[writes] && pick_commits(p1_alloc_live, cmt_count);
+          p1_restart_by_count[writes] = p1_room[writes] && pick_commits(p1_restart_live, cmt_count);
         end
       end
 
@@ -457,14 +467,14 @@ module af_ftq (
       // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
       wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
       wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
-      wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
-      wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
+      (* keep *) wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
+      (* keep *) wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
       wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
       wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
-      wire flush_alloc_room = rel_at_most(
+      (* keep *) wire flush_alloc_room = rel_at_most(
           flush_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
       );
-      wire redir_alloc_room = rel_at_most(
+      (* keep *) wire redir_alloc_room = rel_at_most(
           redir_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
       );
       wire flush_alloc_ok = flush_alloc_room && pick_commits(flush_alloc_by_commits, cmt_count);
