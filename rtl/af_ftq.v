@@ -393,42 +393,35 @@ module af_ftq (
       wire [UPDQ_CNT_W:0] flush_tail_reserved = updq_kept +
           {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, tail_off};
 
-      reg [2:0] ovr_alloc_by_count;
-      reg [2:0] ovr_restart_by_count;
-      (* keep *) reg [2:0] ovr_alloc_room;
-      (* keep *) reg [2:0] ovr_room;
-      reg [2:0] ovr_alloc_live;
-      reg [2:0] ovr_restart_live;
-      reg [2:0] flush_tail_alloc_live;
-      reg [2:0] flush_tail_restart_live;
-      reg [PTR_W-1:0] ovr_span_written;
-      reg [UPDQ_CNT_W:0] ovr_reserved;
-      reg [PTR_W-1:0] ovr_live;
-      reg [PTR_W-1:0] flush_tail_live;
-      integer commits;
-      integer ovr_writes;
+      wire [2:0] ovr_alloc_by_count;
+      wire [2:0] ovr_restart_by_count;
+      wire [2:0] flush_tail_alloc_live;
+      wire [2:0] flush_tail_restart_live;
+      genvar commits;
+      genvar ovr_writes;
 
-      always @* begin
-        for (commits = 0; commits < 3; commits = commits + 1) begin
-          flush_tail_live                  = tail_off - commits[PTR_W-1:0];
-          flush_tail_alloc_live[commits]   = (flush_tail_live <= ALLOC_MAX_LIVE);
-          flush_tail_restart_live[commits] = (flush_tail_live <= RESTART_MAX_LIVE);
+      for (commits = 0; commits < 3; commits = commits + 1) begin : g_flush_tail
+        wire [PTR_W-1:0] flush_tail_live = tail_off - commits;
+        assign flush_tail_alloc_live[commits]   = flush_tail_live <= ALLOC_MAX_LIVE;
+        assign flush_tail_restart_live[commits] = flush_tail_live <= RESTART_MAX_LIVE;
+      end
+
+      for (ovr_writes = 0; ovr_writes < 3; ovr_writes = ovr_writes + 1) begin : g_ovr_writes
+        wire [PTR_W-1:0] ovr_span_written = ovr_span + ovr_writes;
+        wire [UPDQ_CNT_W:0] ovr_reserved = updq_kept +
+            {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span_written};
+        wire [2:0] ovr_alloc_live;
+        wire [2:0] ovr_restart_live;
+        for (commits = 0; commits < 3; commits = commits + 1) begin : g_commits
+          wire [PTR_W-1:0] ovr_live = ovr_span_written - commits;
+          assign ovr_alloc_live[commits]   = ovr_live <= ALLOC_MAX_LIVE;
+          assign ovr_restart_live[commits] = ovr_live <= RESTART_MAX_LIVE;
         end
-        for (ovr_writes = 0; ovr_writes < 3; ovr_writes = ovr_writes + 1) begin
-          ovr_span_written = ovr_span + ovr_writes[PTR_W-1:0];
-          ovr_reserved = updq_kept + {{(UPDQ_CNT_W + 1 - PTR_W) {1'b0}}, ovr_span_written};
-          for (commits = 0; commits < 3; commits = commits + 1) begin
-            ovr_live                  = ovr_span_written - commits[PTR_W-1:0];
-            ovr_alloc_live[commits]   = (ovr_live <= ALLOC_MAX_LIVE);
-            ovr_restart_live[commits] = (ovr_live <= RESTART_MAX_LIVE);
-          end
-          ovr_alloc_room[ovr_writes] = (ovr_reserved <= UPDQ_ALLOC_RESERVED);
-          ovr_room[ovr_writes] = (ovr_reserved <= UPDQ_MAX_RESERVED);
-          ovr_alloc_by_count[ovr_writes] = ovr_alloc_room[ovr_writes] &&
-              pick_commits(ovr_alloc_live, cmt_count);
-          ovr_restart_by_count[ovr_writes] = ovr_room[ovr_writes] &&
-              pick_commits(ovr_restart_live, cmt_count);
-        end
+        (* keep *) wire ovr_alloc_room = (ovr_reserved <= UPDQ_ALLOC_RESERVED);
+        (* keep *) wire ovr_room = (ovr_reserved <= UPDQ_MAX_RESERVED);
+        assign ovr_alloc_by_count[ovr_writes] = ovr_alloc_room &&
+            pick_commits(ovr_alloc_live, cmt_count);
+        assign ovr_restart_by_count[ovr_writes] = ovr_room && pick_commits(ovr_restart_live, cmt_count);
       end
 
       (* keep *) wire flush_tail_room = (flush_tail_reserved <= UPDQ_MAX_RESERVED);
@@ -441,26 +434,22 @@ module af_ftq (
       // Count P1's write, for each write count. The step index is a constant
       // for each pair of write and commit counts, and the commit count picks
       // last.
-      reg [2:0] p1_alloc_by_count;
-      reg [2:0] p1_restart_by_count;
-      reg [2:0] p1_alloc_live;
-      reg [2:0] p1_restart_live;
-      (* keep *) reg [2:0] p1_room;
-      (* keep *) reg [2:0] p1_alloc_room;
-      integer writes;
-      integer p1_commits;
+      wire [2:0] p1_alloc_by_count;
+      wire [2:0] p1_restart_by_count;
+      genvar writes;
 
-      always @* begin
-        for (writes = 0; writes < 3; writes = writes + 1) begin
-          p1_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] <= ROOM_LIMIT);
-          p1_alloc_room[writes] = (queued_base + writes[UPDQ_CNT_W+1:0] + PAIR_ROOM <= ROOM_LIMIT);
-          for (p1_commits = 0; p1_commits < 3; p1_commits = p1_commits + 1) begin
-            p1_alloc_live[p1_commits]   = alloc_live_by_step[2+writes-p1_commits];
-            p1_restart_live[p1_commits] = restart_live_by_step[2+writes-p1_commits];
-          end
-          p1_alloc_by_count[writes] = p1_alloc_room[writes] && pick_commits(p1_alloc_live, cmt_count);
-          p1_restart_by_count[writes] = p1_room[writes] && pick_commits(p1_restart_live, cmt_count);
-        end
+      for (writes = 0; writes < 3; writes = writes + 1) begin : g_p1_writes
+        localparam [UPDQ_CNT_W+1:0] WRITES = writes;
+        wire [2:0] p1_alloc_live = {
+          alloc_live_by_step[writes], alloc_live_by_step[writes+1], alloc_live_by_step[writes+2]
+        };
+        wire [2:0] p1_restart_live = {
+          restart_live_by_step[writes], restart_live_by_step[writes+1], restart_live_by_step[writes+2]
+        };
+        (* keep *) wire p1_room = (queued_base + WRITES <= ROOM_LIMIT);
+        (* keep *) wire p1_alloc_room = (queued_base + WRITES + PAIR_ROOM <= ROOM_LIMIT);
+        assign p1_alloc_by_count[writes]   = p1_alloc_room && pick_commits(p1_alloc_live, cmt_count);
+        assign p1_restart_by_count[writes] = p1_room && pick_commits(p1_restart_live, cmt_count);
       end
 
 
