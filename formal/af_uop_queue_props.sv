@@ -191,7 +191,7 @@ module af_uop_queue_props #(
   // Only the fields that alignment reads stay free, so the payload below
   // them carries the number.
   wire [W-1:0] keep = dut.keep;
-  wire [W-1:0] in_valid = dut.in_valid;
+  wire [W-1:0] in_valid = dut.uc_select ? uc_uq_uop_valid[W-1:0] : dut.dec_valid_wide;
   wire [W*U-1:0] in_uop = dut.in_uop;
   wire [W*I-1:0] in_idx = dut.in_idx;
   wire any_write = dut.any_write;
