@@ -199,7 +199,9 @@ zero immediate, C.ADDI16SP with a zero immediate, C.LWSP and C.LDSP with rd
 x0, C.JR with rs1 x0, C.ADDIW with rd x0, quadrant 0 funct3 100, and
 quadrant 1 funct3 100 with bit 12 set and bits 6:5 of 10 or 11. RVC HINT
 encodings are legal and expand like their base instruction. An illegal
-encoding becomes one micro-op with tag 1.
+encoding becomes one micro-op with tag 1. An encoding whose bits 1:0 are 11
+is 32 bits long whatever bits 6:2 hold, and one with bits 4:2 of 111 (a
+longer format) is illegal.
 
 Each RVC instruction expands to the 32-bit instruction that the RVC
 chapter of the unprivileged ISA gives as its equivalent, written in the
@@ -211,17 +213,19 @@ Fetch blocks and FTQ entries
 ----------------------------
 
 An FTQ entry names one fetch block: its start PC (start offset in bits 4:1),
-its end offset, which is the highest offset at which an instruction of the
-entry may start, and its predicted exit. An instruction belongs to the entry
-when it starts at or between the start and end offsets. The instruction at
-the end offset may extend past it and, at offset 15, into the next block.
+its end offset and its predicted exit. The entry's last instruction may
+extend past the end offset and, from offset 15, into the next block.
 
 ================= ======= =========================================================
 Field             Width   Meaning
 ================= ======= =========================================================
 start_pc          39      Address of the first halfword.
-end_off           4       Highest start offset of an instruction of the entry.
-taken             1       Predicted to exit taken after the instruction at end_off.
+end_off           4       An offset within the entry's last instruction, from its
+                          first halfword to its last one in the block. An
+                          instruction belongs to the entry when it starts at or
+                          after the start offset and at or below end_off.
+taken             1       Predicted to exit taken after the entry's last
+                          instruction.
 kind              3       Predicted exit kind (as ``redir_kind``).
 target            39      Predicted next address after the entry (the next block
                           for a fall-through entry ending at offset 15).
@@ -1282,7 +1286,9 @@ ends at offset 15, unless the next access that it issues is of the next
 entry and of the sequential next block. A tail access whose entry has no
 carry is taken and produces no group at all. A 32-bit instruction can
 straddle only from offset 15, so an entry that ends below 15 never needs a
-tail.
+tail. An entry whose last instruction ends on halfword 15 without straddling
+also gets this tail access, which produces no group and takes an access
+cycle.
 
 A fault (page or access) on the access that supplies the tail is reported on
 the straddling instruction, as one micro-op with the fault's tag, ``exc_hi``

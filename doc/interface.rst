@@ -70,7 +70,8 @@ privilege level. Fetch starts at ``reset_pc`` (or at the last such flush's
 target and privilege level, else in machine mode) once the tables have been
 cleared.
 No mispredict redirect can arrive before the first micro-op has been
-delivered, because a redirect names an FTQ entry.
+delivered, because a redirect names an FTQ entry. A flush before the first
+micro-op has been delivered names entry 0.
 
 Mispredict redirect
 -------------------
@@ -91,6 +92,10 @@ redir_kind       3     in        Kind of the resolving instruction: 0 none,
 redir_taken      1     in        Resolved direction.
 redir_target     39    in        Correct address of the next instruction.
 ================ ===== ========= ===================================================
+
+A JAL or JALR whose rd is x1 or x5 is a call. A JALR with another rd and rs1
+x1 or x5 is a return. Any other JALR is an indirect jump and any other JAL a
+direct jump. A fused auipc/jalr takes its JALR's kind.
 
 A redirect for entry k truncates k after the resolving instruction, discards
 every younger entry, restores the global history and the return stack from
@@ -245,7 +250,8 @@ m_grp_target         4 x 39       out       Predicted address after the entry.
 A group is transferred when ``m_uop_valid[0]`` and ``m_uop_ready`` are both
 high. While ``m_uop_valid[0]`` is high and ``m_uop_ready`` is low, every
 output of this group stays stable until the transfer. The group's entries
-appear in the slots in FTQ order, and every lane's index appears in a slot.
+appear in the slots in FTQ order, every lane's index appears in a slot, and
+every valid slot names the entry of at least one valid lane.
 The PC of a micro-op is the 32-byte block of its slot's ``m_grp_start_pc``
 plus twice its ``pc_off``.
 
@@ -283,8 +289,10 @@ Offset  Name      Access Fields
 0xC     ID        RO     0x41460001.
 ======= ========= ====== ===============================================================
 
-A write to a read-only register is ignored and answered without error. An
-access to an unmapped offset reads zero and sets ``s_reg_err``. The C
+Bits that no field names read zero, and writes to them are ignored. An
+offset that is not a multiple of 4 is unmapped. A write to a read-only
+register is ignored and answered without error. An access to an unmapped
+offset reads zero and sets ``s_reg_err``. The C
 header ``sw/af_ifu_regs.h`` gives the same map.
 
 Correct-path rule
