@@ -1402,6 +1402,30 @@ tail included, has been read, or until ``fetch_ic_kill`` ends the window.
 The window closes when an access of a later entry passes the tag compare, so
 an ITLB miss or a replay of the first entry keeps it open.
 
+For these limits a line counts as an instruction cache hit when the last
+beat of its refill arrived at least 12 - ``ITLB_LATENCY`` cycles before
+cycle 0 (11 cycles, or 9 with ``ITLB_LATENCY`` 3), provided that no other
+half is waiting for the fill port. The line's first half is offered two
+cycles after the last beat, each half is written by the fifth cycle of its
+offer, and the second half is offered in the cycle after the first is
+written. The line is therefore valid twelve cycles after its last beat, in
+time for the tag read of the first access in cycle ``ITLB_LATENCY``. Each
+half of another line that is offered first, including the one on offer when
+the last beat arrives, adds at most five cycles. With h such halves the line
+counts as a hit at 12 + 5h - ``ITLB_LATENCY`` cycles. The figures also need
+the following:
+
+* no FENCE.I and no eviction of the line since its last beat;
+* no other restart while its halves wait, because a demand-priority window
+  suspends the four-cycle rule;
+* for a target at offset 15 whose tail lies in the next line, the same
+  figure for that line, less one cycle.
+
+Apart from the second half of a line already started, demand lines are
+offered before prefetch lines and in round-robin order among themselves, so a demand line has at most seven other lines (h = 14)
+ahead of it, and counts as a hit after 81 cycles (79 with ``ITLB_LATENCY``
+3). A prefetch line has no such bound while demand lines keep arriving.
+
 On a micro-op cache hit, fetch looks the target up in cycle 1, the tags and
 data are read, compared and selected in cycle 2 and registered, the queue
 aligns them in cycle 3, and they are valid at the lanes in cycle 4. The limit
@@ -1951,8 +1975,16 @@ would have accepted it.
 
 The victim way of an offered line is chosen, and registered, while the offer
 waits, so the first half is written at the earliest in the second cycle of
-its offer. A demand access that is stalled by backpressure holds its data
-parity against refills until a waiting half has waited four cycles.
+its offer. A demand read, and a demand access that backpressure holds in the
+tag compare stage, keep their data parity from the offered half until it has
+waited four cycles (``mq_fill_wait4``). From then on the half takes its
+parity from both, except in the demand-priority window after a restart (see
+Latency plan), so outside that window every half is written by the fifth
+cycle of its offer. A held access that loses its parity is dropped from the
+tag compare stage and issued again from the access queue, together with
+every access behind it. It reads the tags, valid bits and data after the
+write, so when the write evicted its line, it misses and fetches the line
+again.
 
 The miss unit sees the restart bus for FENCE.I, after which every MSHR that
 has not finished writing is barred: its burst completes, no half of it is

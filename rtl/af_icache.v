@@ -387,6 +387,14 @@ module af_icache #(
   // A refill half that has waited four cycles takes its parity from demand
   wire fill_prio = mq_fill_valid & mq_fill_wait4 & ~first_window_reg;
 
+  // Stage R holds its RAM ports while stage 3 is busy
+  wire r_hold = r_valid_reg & ~s3_pass;
+
+  // A half with priority also takes the parity of a held access. That access
+  // is dropped and issued again from the queue, so it reads tags, valid bits
+  // and data after the write, which may have evicted its line.
+  wire r_steal = fill_prio & r_hold & (r_par_reg == mq_fill_half);
+
   // A restart does not stop the RAM read of its cycle 0. Stage R drops the
   // result, so the restart stays off the RAM address and the refill choice.
   wire r_free = ~r_valid_reg | s3_pass;
@@ -435,7 +443,7 @@ module af_icache #(
             d_slot_next[j*AQ_PTR_W+:AQ_PTR_W] = d_slot_reg[(j-1)*AQ_PTR_W+:AQ_PTR_W];
           end
         end
-        if (rs_valid || s3_stuck) begin
+        if (rs_valid || s3_stuck || r_steal) begin
           d_valid_next = {DELAY_STAGES{1'b0}};
         end
       end
@@ -458,9 +466,6 @@ module af_icache #(
 
   wire [SET_W-1:0] a_set = a_pc[SET_LO+:SET_W];
   wire a_par = a_pc[PAR_BIT];
-
-  // Stage R holds its RAM ports while stage 3 is busy
-  wire r_hold = r_valid_reg & ~s3_pass;
 
   // ---------------------------------------------------------------------
   // Prefetcher
@@ -546,6 +551,7 @@ module af_icache #(
       .a_vsnap         (a_vsnap),
       .r_hold          (r_hold),
       .r_par           (r_par_reg),
+      .fill_prio       (fill_prio),
       .hit_touch       (hit_touch),
       .hit_set         (hit_set),
       .hit_way         (s3_way_reg),
@@ -592,7 +598,7 @@ module af_icache #(
       tlb_pend_next[i] = tlb_pend_reg[i-1] & ~aq_kill[tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W]];
       tlb_slot_next[i*AQ_PTR_W+:AQ_PTR_W] = tlb_slot_reg[(i-1)*AQ_PTR_W+:AQ_PTR_W];
     end
-    if (rs_valid || s3_stuck) begin
+    if (rs_valid || s3_stuck || r_steal) begin
       tlb_pend_next = {LAT{1'b0}};
     end
   end
@@ -688,7 +694,7 @@ module af_icache #(
       r_seen_next     = fill_line_done & (fill_set == a_set);
       r_seen_tag_next = fill_tag;
     end
-    if (rs_valid || s3_stuck) begin
+    if (rs_valid || s3_stuck || r_steal) begin
       r_valid_next = 1'b0;
     end
   end
@@ -801,6 +807,8 @@ module af_icache #(
     // error stays issued because it is delivered from stage 3
     if (s3_stuck) begin
       aq_issued_tmp = {{AQ_CNT_W - 1{1'b0}}, s3_done & mq_done_err};
+    end else if (r_steal) begin
+      aq_issued_tmp = {{AQ_CNT_W - 1{1'b0}}, 1'b1};
     end
     aq_issued_next = aq_issued_tmp - {{AQ_CNT_W - 1{1'b0}}, s3_deq};
     aq_issued_next = (aq_issued_next > first_run) ? aq_issued_next - first_run : {AQ_CNT_W{1'b0}};

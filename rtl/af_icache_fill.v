@@ -25,6 +25,7 @@ module af_icache_fill (
     output wire [ `AF_IC_WAYS-1:0] a_vsnap,
     input  wire                    r_hold,
     input  wire                    r_par,
+    input  wire                    fill_prio,
 
     // Hit delivered from stage 3
     input wire                    hit_touch,
@@ -164,9 +165,11 @@ module af_icache_fill (
   // half also needs its victim register, which is loaded in the first cycle
   // of the offer, so it is written from the second cycle on. Demand that
   // wants the parity but waits for stage R still blocks the write, because
-  // the RAM address is chosen before that wait is known.
+  // the RAM address is chosen before that wait is known. A half with
+  // priority ignores a held access, which the cache then issues again.
   wire fill_slot = rst_n & ~(a_want & (a_par == mq_fill_half)) &
-                   ~(r_hold & (r_par == mq_fill_half)) & (fill_second | victim_valid_reg);
+                   ~(r_hold & ~fill_prio & (r_par == mq_fill_half)) &
+                   (fill_second | victim_valid_reg);
   assign mq_fill_ready = fill_slot & ~fence;
 
   // The RAMs are written without regard to FENCE.I, to keep the restart bus

@@ -3,7 +3,8 @@
 `include "af_defines.vh"
 
 module af_icache_chk #(
-    parameter int ITLB_LATENCY = 1
+    parameter int ITLB_LATENCY = 1,
+    parameter int AQ_PTR_W     = 2
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -49,6 +50,8 @@ module af_icache_chk #(
     input logic [             `AF_LINE_W-1:0] mq_fill_line,
     input logic                               mq_fill_half,
     input logic [         `AF_BLOCK_BITS-1:0] mq_fill_data,
+    input logic                               mq_fill_wait4,
+    input logic                               first_window,
     input logic [                        1:0] data_rd_par,
     input logic [                        1:0] data_wr_par,
     input logic                               fill_line_done,
@@ -58,7 +61,11 @@ module af_icache_chk #(
     input logic [`AF_IC_SETS*`AF_IC_WAYS-1:0] valid_bits,
     input logic                               skid_valid,
     input logic                               r_valid,
-    input logic [                        7:0] r_hit_vec
+    input logic [                        7:0] r_hit_vec,
+    input logic                               r_hold,
+    input logic [               AQ_PTR_W-1:0] r_slot,
+    input logic [               AQ_PTR_W-1:0] s3_slot,
+    input logic [               AQ_PTR_W-1:0] aq_head
 );
 
   localparam int PTR_W = `AF_FTQ_PTR_W;
@@ -127,6 +134,19 @@ module af_icache_chk #(
   ) && $stable(
       mq_fill_data
   ));
+
+  // Outside the first-entry window a half that has waited four cycles is
+  // written in that cycle, held demand access or not, unless FENCE.I
+  // withdraws it
+  a_fill_prio_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_fill_valid && mq_fill_wait4 && !first_window |-> mq_fill_ready || fence);
+
+  // A held access sits right behind stage 3, which holds the queue head, so
+  // issuing it again restarts the queue at its second entry
+  a_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_hold |-> s3_slot == aq_head && r_slot == AQ_PTR_W'(aq_head + 1'b1));
 
   // The skid register fills only behind a held output block
   a_skid_behind_out :
@@ -282,7 +302,8 @@ module af_icache_chk #(
 endmodule
 
 bind af_icache af_icache_chk #(
-    .ITLB_LATENCY(ITLB_LATENCY)
+    .ITLB_LATENCY(ITLB_LATENCY),
+    .AQ_PTR_W    (AQ_PTR_W)
 ) u_icache_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -328,6 +349,8 @@ bind af_icache af_icache_chk #(
     .mq_fill_line      (mq_fill_line),
     .mq_fill_half      (mq_fill_half),
     .mq_fill_data      (mq_fill_data),
+    .mq_fill_wait4     (mq_fill_wait4),
+    .first_window      (first_window_reg),
     .data_rd_par       (u_array.data_rd_par),
     .data_wr_par       (u_array.data_wr_par),
     .fill_line_done    (u_fill.fill_line_done),
@@ -337,5 +360,9 @@ bind af_icache af_icache_chk #(
     .valid_bits        (u_fill.valid_reg),
     .skid_valid        (u_out.skid_valid_reg),
     .r_valid           (r_valid_reg),
-    .r_hit_vec         (r_hit_vec)
+    .r_hit_vec         (r_hit_vec),
+    .r_hold            (r_hold),
+    .r_slot            (r_slot_reg),
+    .s3_slot           (s3_slot_reg),
+    .aq_head           (aq_head_reg)
 );
