@@ -220,6 +220,10 @@ module tb_af_icache;
   int              restarts = 0;
   int              kills = 0;
   bit              window_watch = 0;
+  bit              fill_watch = 0;
+  bit              offer_new = 1;
+  int              offer_age = 0;
+  int              held_writes = 0;
   longint          window_closed_at = -1;
   longint          first_done_at = -1;
   int              delivered = 0;
@@ -399,6 +403,21 @@ module tb_af_icache;
       // Watch the refill-priority window of the cache after a restart
       if (window_watch && window_closed_at < 0 && !u_dut.first_window_reg)
         window_closed_at = cycle;
+
+      // Time every refill half on offer: it must be written by the fifth cycle
+      if (fill_watch && u_dut.mq_fill_valid) begin
+        offer_age = offer_new ? 1 : offer_age + 1;
+        if (u_dut.mq_fill_ready) begin
+          if (u_dut.r_hold && u_dut.r_par_reg == u_dut.mq_fill_half) held_writes++;
+        end else if (offer_age == 5) begin
+          fail($sformatf(
+               "half %0d of line %h not written in the fifth cycle of its offer",
+               u_dut.mq_fill_half,
+               u_dut.mq_fill_line
+               ));
+        end
+      end
+      offer_new = !u_dut.mq_fill_valid || u_dut.mq_fill_ready;
 
       if (fetch_ic_valid && ic_fetch_ready) begin
         exp_q.push_back(expect_of(
@@ -1541,6 +1560,117 @@ module tb_af_icache;
   endtask
 
   // Run one case and count it
+  // Hold a demand access in stage R under predecode backpressure while a
+  // refill half of its parity waits. Every half must be written by the fifth
+  // cycle of its offer, the held block must match memory, and the refilled
+  // line must hit. In the evicting variants the set is full and the lines
+  // are touched so that the refill evicts the held access's own line, which
+  // must then be fetched again.
+  task automatic case_held_refill();
+    localparam int SET = 29;
+    localparam int PAGE_NEW = PAGE_DIRECTED + 8;
+    localparam int PAGE_FILLER = PAGE_DIRECTED + 9;
+    int lines_way[8];
+    for (int variant = 0; variant < 4 && !wd_fired; variant++) begin
+      bit evict;
+      int par;
+      int resident;
+      longint new_line;
+      longint held_line;
+      logic [38:0] held_pc;
+      int notices_before;
+      int held_cycles;
+      evict = variant >= 2;
+      par = variant % 2;
+      resident = evict ? 8 : 4;
+      new_line = pa_line_of(PAGE_NEW, SET);
+      held_line = pa_line_of(PAGE_DIRECTED, SET);
+      held_pc = make_pc(PAGE_DIRECTED, SET, par, 0);
+      set_knobs(100, 100, 100, 3, 6, 100, 100, 0);
+      do_reset(4, 0, 0);
+
+      // Warm three lines of other sets, then the set one line at a time, and
+      // touch its lines in order
+      for (int t = 0; t < 3; t++) push_demand(make_pc(PAGE_FILLER, SET + 1 + t, par, 0), 0, 0);
+      wait_delivered();
+      for (int t = 0; t < resident; t++) begin
+        push_demand(make_pc(PAGE_DIRECTED + t, SET, par, 0), 0, 0);
+        wait_delivered();
+        lines_way[t] = int'(last_way);
+      end
+      for (int t = 0; t < resident; t++)
+      push_demand(make_pc(PAGE_DIRECTED + t, SET, 1 - par, 0), 0, 0);
+      wait_delivered();
+      wait_cycles(10);
+
+      // Start the new line's burst with the L2 stalled
+      u_l2.clear_stats();
+      u_l2.freeze = 1;
+      push_prefetch(make_pc(PAGE_NEW, SET, 0, 0));
+      wait_ar(new_line, 1);
+
+      // Fill the output, skid and stage 3 with hits of other sets, hold line 0
+      // in stage R and a miss behind it
+      pd_ready_pct = 0;
+      for (int t = 0; t < 3; t++) push_demand(make_pc(PAGE_FILLER, SET + 1 + t, par, 0), 0, 0);
+      push_demand(held_pc, 0, 0);
+      push_demand(make_pc(PAGE_DIRECTED, SET + 4, par, 0), 0, 0);
+      held_cycles = 0;
+      for (int i = 0; i < 200 && held_cycles < 8; i++) begin
+        step();
+        if (u_dut.r_hold && u_dut.r_par_reg == 1'(par)) held_cycles++;
+      end
+      expect_true(held_cycles == 8, $sformatf(
+                  "variant %0d: no access held in stage R under backpressure", variant));
+
+      // Release the burst and keep the backpressure on
+      notices_before = notice_total;
+      held_writes = 0;
+      offer_new = 1;
+      fill_watch = 1;
+      u_l2.freeze = 0;
+      wait_burst_done(new_line, 1);
+      wait_cycles(150);
+      fill_watch = 0;
+      expect_true(held_writes != 0, $sformatf(
+                  "variant %0d: no half was written while an access held its parity", variant));
+      if (evict) begin
+        expect_true(
+            notice_total == notices_before + 1 && last_notice_set == 6'(SET)
+                    && int'(last_notice_way) == lines_way[0],
+            $sformatf(
+            "variant %0d: the refill did not evict the held line's way %0d (notice set %0d way %0d)",
+            variant,
+            lines_way[0],
+            last_notice_set,
+            last_notice_way
+            ));
+      end
+
+      // Deliver the held block, then read the new line
+      pd_ready_pct = 100;
+      wait_delivered();
+      expect_true(u_l2.ar_count_of(held_line) == int'(evict), $sformatf(
+                  "variant %0d: held line fetched %0d times after the hold, expected %0d",
+                  variant,
+                  u_l2.ar_count_of(
+                      held_line
+                  ),
+                  int'(evict)
+                  ));
+      u_l2.clear_stats();
+      push_demand(make_pc(PAGE_NEW, SET, 0, 0), 0, 0);
+      push_demand(make_pc(PAGE_NEW, SET, 1, 0), 0, 0);
+      wait_delivered();
+      expect_true(
+          u_l2.ar_total == 0, $sformatf(
+          "variant %0d: %0d ARs for the refilled line, expected a hit", variant, u_l2.ar_total));
+      $display("  held access, parity %0d, %s: %0d halves written under the hold", par,
+               evict ? "held line evicted" : "no eviction", held_writes);
+      drain();
+    end
+  endtask
+
   task automatic run_case(input string name, input int id, input int count);
     int err_start;
     err_start = total_errors();
@@ -1574,6 +1704,7 @@ module tb_af_icache;
       18: case_tail_translation();
       19: case_first_window();
       20: case_refill_race();
+      21: case_held_refill();
       default: fail("unknown case");
     endcase
     if (total_errors() == err_start && !wd_fired) begin
@@ -1599,7 +1730,7 @@ module tb_af_icache;
     $display("tb_af_icache: seed %0d, ITLB latency %0d, %0d random accesses", seed, ITLB_LATENCY,
              count);
     begin
-      string names[21];
+      string names[22];
       names = '{
           "hit_latency",
           "eight_mshrs",
@@ -1621,9 +1752,10 @@ module tb_af_icache;
           "kill",
           "tail_translation",
           "first_window",
-          "refill_race"
+          "refill_race",
+          "held_refill"
       };
-      for (int id = 0; id < 21; id++) begin
+      for (int id = 0; id < 22; id++) begin
         if (only == "" || only == names[id]) run_case(names[id], id, count);
       end
     end
