@@ -8,7 +8,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # At the top level, inputs come from registers in the back end, L2 interface,
 # ITLB and rename, so 40% of the period (1000 ps) is spent outside the block
 # at most and 50 ps at least. Outputs leave 40% of the period to the logic
-# that reads them, and 50 ps is held back for the receiving registers' hold.
+# that reads them.
 # A unit laid out alone sees the logic of its neighbours at its ports. Most
 # unit ports are a few gates from a register on the other side, so a quarter
 # of the period (625 ps) is kept outside the unit at each side. Paths that
@@ -25,7 +25,12 @@ if {$design eq "af_ifu"} {
 set in_max  [expr {$outside_share * $clk_period}]
 set in_min  50
 set out_max [expr {$outside_share * $clk_period}]
-set out_min 50
+
+# Hold every output 50 ps past the clock edge
+# The hold requirement of an output is minus its minimum delay, so the margin
+# for the receiving registers' hold is given as a negative minimum delay.
+set out_hold_margin 50
+set out_min [expr {-$out_hold_margin}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 

@@ -58,4 +58,12 @@ foreach corner $::env(CORNERS) {
       -group_path_count 1000000 -endpoint_path_count 1 -digits 1 -no_line_splits >> $::corner_report_file
   }
 }
+
+# Report the worst hold path to an output at each corner
+# Its required time shows the output hold margin of the constraints.
+foreach corner $::env(CORNERS) {
+  report_line "== $corner hold output"
+  report_checks -path_delay min -to [all_outputs] -scenes $corner -format end \
+    -group_path_count 1 -endpoint_path_count 1 -digits 1 -no_line_splits >> $::corner_report_file
+}
 report_line "== end"

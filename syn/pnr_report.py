@@ -12,6 +12,12 @@ DESIGN_KEYS = ("cells", "area_um2", "utilization_percent", "signal_nets", "route
 ENDPOINT = re.compile(r"^\S.*?\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
 SKIPPED = re.compile(r"^((max|min)_delay/(setup|hold) group \S+|\s+Required Actual|Endpoint\s+Delay\s+Delay\s+Slack|-+)$")
 
+# Output hold margin of the constraints (ps)
+# An output hold check must require the data to stay until this long after the
+# clock edge, so its required time is at least the margin.
+OUTPUT_HOLD_MARGIN = 50.0
+ROUNDING = 0.05
+
 
 class ReportError(Exception):
     pass
@@ -33,7 +39,7 @@ def read_sections(path):
     return sections
 
 
-def slacks(path, sections, name):
+def endpoints(path, sections, name):
     if name not in sections:
         raise ReportError(f"{path}: no section '{name}'")
     found = []
@@ -43,8 +49,12 @@ def slacks(path, sections, name):
         match = ENDPOINT.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
-        found.append(float(match.group(3)))
+        found.append(tuple(float(match.group(index)) for index in (1, 2, 3)))
     return found
+
+
+def slacks(path, sections, name):
+    return [slack for _, _, slack in endpoints(path, sections, name)]
 
 
 def unit_figures(out, unit):
@@ -78,6 +88,10 @@ def unit_figures(out, unit):
                 raise ReportError(f"{corners}: {corner} {check} failing lists a met endpoint")
             figures[f"{corner} {check} worst"] = worst[0]
             figures[f"{corner} {check} tns"] = sum(failing)
+        output_hold = endpoints(corners, sections, f"{corner} hold output")
+        if len(output_hold) != 1:
+            raise ReportError(f"{corners}: {corner} hold output has {len(output_hold)} endpoints")
+        figures[f"{corner} output hold required"] = output_hold[0][0]
 
     metrics = json.loads(route.read_text())
     if "detailedroute__route__drc_errors" not in metrics:
@@ -86,9 +100,20 @@ def unit_figures(out, unit):
     return figures
 
 
-def passes(figures):
-    timing = all(figures[f"{corner} {check} worst"] >= 0 for corner in CORNERS for check in CHECKS)
-    return timing and figures["drc"] == 0 and figures["routed_nets"] == figures["signal_nets"]
+def faults(figures):
+    found = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            if figures[f"{corner} {check} worst"] < 0:
+                found.append(f"{corner} {check} slack negative")
+        required = figures[f"{corner} output hold required"]
+        if required < OUTPUT_HOLD_MARGIN - ROUNDING:
+            found.append(f"{corner} output hold required time {required:.1f} ps, short of the {OUTPUT_HOLD_MARGIN:.0f} ps margin")
+    if figures["drc"] != 0:
+        found.append("router DRC violations")
+    if figures["routed_nets"] != figures["signal_nets"]:
+        found.append("unrouted nets")
+    return found
 
 
 def main():
@@ -99,7 +124,8 @@ def main():
     units = sys.argv[2:]
     header = ("unit", "area um2", "util %", "cells", "routed/nets", "DRC")
     timing_header = tuple(f"{corner} {check} worst/tns" for corner in CORNERS for check in CHECKS)
-    print("%-14s %10s %6s %8s %15s %4s" % header + "".join(" %20s" % name for name in timing_header) + "  result")
+    print("%-14s %10s %6s %8s %15s %4s" % header + "".join(" %20s" % name for name in timing_header)
+          + " %17s" % "out hold req WC/BC" + "  result")
     status = 0
     for unit in units:
         try:
@@ -114,11 +140,15 @@ def main():
         for corner in CORNERS:
             for check in CHECKS:
                 line += " %20s" % ("%.1f/%.1f" % (figures[f"{corner} {check} worst"], figures[f"{corner} {check} tns"]))
-        verdict = "pass" if passes(figures) else "FAIL"
-        if verdict != "pass":
+        line += " %18s" % "/".join("%.1f" % figures[f"{corner} output hold required"] for corner in CORNERS)
+        found = faults(figures)
+        if found:
             status = 1
-        print(line + "  " + verdict)
+            print(line + "  FAIL (" + ", ".join(found) + ")")
+        else:
+            print(line + "  pass")
     print("worst slack and total negative slack in ps, per corner and check")
+    print("out hold req: required time of the worst output hold path in ps after the clock edge")
     return status
 
 
