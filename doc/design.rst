@@ -311,6 +311,9 @@ end_off      4       Exit offset. The entry covers every start offset from 0 to
                      end_off, which is its start range.
 hw_len       3       Halfwords from the exit instruction's first halfword to the
                      end of the exit (1 to 4). Not used for a fall-through entry.
+next_off     4       Offset of the halfword after the exit instruction, modulo 16.
+                     It lies in the next block when end_off is 15. 0 for a
+                     fall-through entry.
 kind         3       Exit kind, as ``redir_kind``. 0 for a fall-through entry.
 taken        1       The block exits taken at end_off. Clear for a fall-through
                      entry, whose end_off is 15.
@@ -404,23 +407,25 @@ into an L0 write request:
 
 * A record whose entry exits taken writes block = the start PC's block,
   end_off = min(15, off + hw_len - 1), hw_len = end_off - off + 1, kind and
-  taken from the record, and target = the record's target. The exit
-  instruction's first halfword is then end_off - hw_len + 1 also for a
-  straddling exit.
+  taken from the record, next_off = (off + hw_len) modulo 16, and target =
+  the record's target. The exit instruction's first halfword is then
+  end_off - hw_len + 1 also for a straddling exit, and next_off keeps the
+  part of a straddling exit that lies in the next block (a 4-byte call at
+  offset 15 has end_off 15, hw_len 1 and next_off 1).
 * A record that exits not taken and whose last instruction reaches the end
   of the block (off + hw_len at least 16) writes a fall-through entry
-  (end_off 15, taken clear, kind 0, target the next block at offset 0) with
-  the record's hw_len.
+  (end_off 15, taken clear, kind 0, next_off 0, target the next block at
+  offset 0) with the record's hw_len.
 * Any other not-taken record writes nothing, because the following record of
   the same block trains that block's exit.
 
 A request is applied as follows. The L0 searches its blocks. The new link is
 the index of the valid entry whose block is the new target's block, found by
 the same search at write time, or none. On a hit the entry is overwritten,
-and only when one of end_off, hw_len, kind, taken, target or the link
-changes. On a miss a victim is chosen: the lowest-numbered invalid entry,
-else the entry at a round-robin pointer, which then advances by one (modulo
-64). Every link that names the victim is cleared in the same cycle. The new
+and only when one of end_off, hw_len, next_off, kind, taken, target or the
+link changes. On a miss a victim is chosen: the lowest-numbered invalid
+entry, else the entry at a round-robin pointer, which then advances by one
+(modulo 64). Every link that names the victim is cleared in the same cycle. The new
 link is searched among the entries as they were before the write, and is
 none when the entry found is the victim itself.
 
@@ -601,12 +606,14 @@ The QUIET bit of an override that removes a taken exit (d above e) is set,
 as for a decision without exit, because the entry then has no exit up to e.
 
 Every override also writes the L0 through request 2 with the decision: the
-block, end_off d, kind, taken and target, and as hw_len d - o + 1 for an exit
-at offset o (1 for a decision without exit). This is the exit's length cut at
-the block end, as under Training, so that the exit PC of the new L0 entry is
-the exit's first halfword also for a straddling exit. The request is made in
-the cycle in which the override is presented, also when a restart comes in
-that cycle, and is written at the end of the next cycle (see Training). P1 takes a return entry's target from the
+block, end_off d, kind, taken and target, as hw_len d - o + 1 for an exit
+of n halfwords at offset o (1 for a decision without exit), and as next_off
+(o + n) modulo 16 (0 for a decision without exit). This is the exit's length
+cut at the block end, as under Training, so that the exit PC of the new L0
+entry is the exit's first halfword also for a straddling exit. The request
+is made in the cycle in which the override is presented, also when a
+restart comes in that cycle, and is written at the end of the next cycle
+(see Training). P1 takes a return entry's target from the
 return stack, not from the L0 entry. It then uses port 2 only when the L0
 entry's stored target equals the return-stack top, because the link was
 made for the stored target. For the same reason the next lookup compares
@@ -742,8 +749,10 @@ P1 reads the top and the entry below it (``ras_second``) from the current
 state. ``ras_second`` is the top address that a pop would leave: the address
 of the slot that top's link names when top names a live slot with its link
 valid, and the committed stack's entry at sp - 1 otherwise. An entry
-exiting with a call pushes the address after the call (exit PC plus twice
-the exit's hw_len); an entry exiting with a return pops. P1 applies the
+exiting with a call pushes the address after the call, and an entry exiting
+with a return pops. P1 takes that address from the L0 entry as halfword
+next_off of the entry's block, or of the next block when end_off is 15. A
+restore forms it from the exit's offset and full length. P1 applies the
 operations of both entries of its pair in order, and the checkpoint of
 entry 1 is the state after entry 0's operation. A return in entry 1 after a
 call in entry 0 takes entry 0's pushed address, and one after a return in
@@ -1421,12 +1430,12 @@ L0 and the prediction pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These signals are internal to ``af_bpu``. Fields of an L0 entry read out on
-port n are ``l0_eN_end_off``, ``l0_eN_hw_len``, ``l0_eN_kind``,
-``l0_eN_taken``, ``l0_eN_target``, ``l0_eN_link_valid`` and ``l0_eN_link``,
-with the widths of the L0 entry table. Write request fields are
-``l0_wr_block`` (3 x 34), ``l0_wr_end_off`` (3 x 4), ``l0_wr_hw_len``
-(3 x 3), ``l0_wr_kind`` (3 x 3), ``l0_wr_taken`` (3) and ``l0_wr_target``
-(3 x P). Request 0 and 1 are the two update records at the update queue head,
+port n are ``l0_eN_end_off``, ``l0_eN_hw_len``, ``l0_eN_next_off``,
+``l0_eN_kind``, ``l0_eN_taken``, ``l0_eN_target``, ``l0_eN_link_valid`` and
+``l0_eN_link``, with the widths of the L0 entry table. Write request fields
+are ``l0_wr_block`` (3 x 34), ``l0_wr_end_off`` (3 x 4), ``l0_wr_hw_len``
+(3 x 3), ``l0_wr_next_off`` (3 x 4), ``l0_wr_kind`` (3 x 3), ``l0_wr_taken``
+(3) and ``l0_wr_target`` (3 x P). Request 0 and 1 are the two update records at the update queue head,
 in order, and request 2 is P2's.
 
 =================== ======= ====== =================================================
