@@ -14,15 +14,16 @@ uint64_t history_shift(uint64_t history, uint64_t pc) {
 
 std::string L0Entry::str() const {
   char text[200];
-  snprintf(text, sizeof text, "valid %d block %09llx end %u len %u kind %u taken %d target %010llx link %d/%u", valid,
-           (unsigned long long)block, end_off, hw_len, kind, taken, (unsigned long long)target, link_valid, link);
+  snprintf(text, sizeof text, "valid %d block %09llx end %u len %u next %u kind %u taken %d target %010llx link %d/%u",
+           valid, (unsigned long long)block, end_off, hw_len, next_off, kind, taken, (unsigned long long)target,
+           link_valid, link);
   return text;
 }
 
 std::string L0Request::str() const {
   char text[160];
-  snprintf(text, sizeof text, "block %09llx end %u len %u kind %u taken %d target %010llx",
-           (unsigned long long)block, end_off, hw_len, kind, taken, (unsigned long long)target);
+  snprintf(text, sizeof text, "block %09llx end %u len %u next %u kind %u taken %d target %010llx",
+           (unsigned long long)block, end_off, hw_len, next_off, kind, taken, (unsigned long long)target);
   return text;
 }
 
@@ -79,6 +80,7 @@ L0Entry RefL0::image(const L0Request &request) const {
   entry.block = request.block & kBlockMask;
   entry.end_off = request.end_off & 15;
   entry.hw_len = request.hw_len & 7;
+  entry.next_off = request.next_off & 15;
   entry.kind = request.kind & 7;
   entry.taken = request.taken;
   entry.target = request.target & kPcMask;
@@ -89,7 +91,8 @@ L0Entry RefL0::image(const L0Request &request) const {
 }
 
 bool RefL0::same_fields(const L0Entry &a, const L0Entry &b) const {
-  return a.end_off == b.end_off && a.hw_len == b.hw_len && a.kind == b.kind && a.taken == b.taken &&
+  return a.end_off == b.end_off && a.hw_len == b.hw_len && a.next_off == b.next_off && a.kind == b.kind &&
+         a.taken == b.taken &&
          a.target == b.target && a.link_valid == b.link_valid && (!a.link_valid || a.link == b.link);
 }
 
@@ -272,11 +275,13 @@ L0Request training_request(const UpdateRecord &record) {
   const uint64_t block = block_of(record.start_pc);
   if (record.taken) {
     // Keep end_off - hw_len + 1 on the exit's first halfword, also for a straddling exit
-    const unsigned last = record.off + (record.hw_len ? record.hw_len : 1) - 1;
+    const unsigned length = record.hw_len ? record.hw_len : 1;
+    const unsigned last = record.off + length - 1;
     request.valid = true;
     request.block = block;
     request.end_off = last < 15 ? last : 15;
     request.hw_len = request.end_off - record.off + 1;
+    request.next_off = (record.off + length) & 15;
     request.kind = record.kind;
     request.taken = true;
     request.target = record.target & kPcMask;
@@ -285,6 +290,7 @@ L0Request training_request(const UpdateRecord &record) {
     request.block = block;
     request.end_off = 15;
     request.hw_len = record.hw_len;
+    request.next_off = 0;
     request.kind = 0;
     request.taken = false;
     request.target = block_pc((block + 1) & kBlockMask, 0);
@@ -309,6 +315,11 @@ uint64_t exit_pc(const L0Entry &entry) {
   const unsigned length = entry.hw_len ? entry.hw_len : 1;
   const unsigned first = entry.end_off + 1 >= length ? entry.end_off + 1 - length : 0;
   return block_pc(entry.block, first);
+}
+
+uint64_t after_exit(const L0Entry &entry) {
+  const uint64_t block = entry.end_off == 15 ? (entry.block + 1) & kBlockMask : entry.block;
+  return block_pc(block, entry.next_off);
 }
 
 // Main tables
@@ -767,6 +778,7 @@ Verdict compare(uint64_t start_pc, unsigned end_off, bool taken, unsigned kind, 
   request.block = block;
   request.end_off = decision.end_off;
   request.hw_len = decision.exit ? decision.end_off - decision.off + 1 : 1;
+  request.next_off = decision.exit ? (decision.off + decision.len) & 15 : 0;
   request.kind = decision.kind;
   request.taken = decision.taken;
   request.target = decision.target;
@@ -871,7 +883,7 @@ FtqWrite RefPredictor::from_entry(uint64_t start_pc, const L0Lookup &lookup, uin
   write.hist = history;
   write.exit = entry.taken ? exit_pc(entry) : 0;
   write.op = ras_op(entry.kind, entry.taken);
-  write.push = write.op == kRasPush ? (write.exit + 2 * entry.hw_len) & kPcMask : 0;
+  write.push = write.op == kRasPush ? after_exit(entry) : 0;
   return write;
 }
 

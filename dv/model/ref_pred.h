@@ -24,7 +24,7 @@ uint64_t history_shift(uint64_t history, uint64_t pc);
 struct L0Entry {
   bool valid = false;
   uint64_t block = 0;
-  unsigned end_off = 0, hw_len = 0, kind = 0;
+  unsigned end_off = 0, hw_len = 0, next_off = 0, kind = 0;
   bool taken = false;
   uint64_t target = 0;
   bool link_valid = false;
@@ -35,7 +35,7 @@ struct L0Entry {
 struct L0Request {
   bool valid = false;
   uint64_t block = 0;
-  unsigned end_off = 0, hw_len = 0, kind = 0;
+  unsigned end_off = 0, hw_len = 0, next_off = 0, kind = 0;
   bool taken = false;
   uint64_t target = 0;
   std::string str() const;
@@ -390,6 +390,8 @@ class RefPredictor {
 
 // Address of the first halfword of an entry's taken exit
 uint64_t exit_pc(const L0Entry &entry);
+// Address after the exit instruction, which a call pushes
+uint64_t after_exit(const L0Entry &entry);
 
 }  // namespace afref
 

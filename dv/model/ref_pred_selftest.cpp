@@ -56,6 +56,7 @@ L0Request request(uint64_t block, unsigned end_off, bool taken, uint64_t target)
   result.block = block;
   result.end_off = end_off;
   result.hw_len = taken ? 2 : 1;
+  result.next_off = taken ? (end_off + 1) & 15 : 0;
   result.kind = taken ? 2 : 0;
   result.taken = taken;
   result.target = target;
@@ -76,21 +77,22 @@ void history_cases() {
 void training_cases() {
   printf("== training requests\n");
   L0Request taken = training_request(record(0x80000004, 6, 2, 1, true, 0x80000120));
-  check(taken.valid && taken.block == 0x4000000 && taken.end_off == 7 && taken.hw_len == 2 && taken.taken &&
-            taken.kind == 1 && taken.target == 0x80000120,
+  check(taken.valid && taken.block == 0x4000000 && taken.end_off == 7 && taken.hw_len == 2 && taken.next_off == 8 &&
+            taken.taken && taken.kind == 1 && taken.target == 0x80000120,
         "taken record at offset 6, 2 halfwords");
   L0Request straddle = training_request(record(0x80000000, 15, 2, 2, true, 0x80000400));
-  check(straddle.valid && straddle.end_off == 15 && straddle.hw_len == 1,
-        "taken exit at offset 15 clips end_off to 15 and trains hw_len 1");
+  check(straddle.valid && straddle.end_off == 15 && straddle.hw_len == 1 && straddle.next_off == 1,
+        "taken exit at offset 15 clips end_off to 15, trains hw_len 1 and next_off 1");
   L0Request last_two = training_request(record(0x80000000, 14, 2, 1, true, 0x80000400));
-  check(last_two.valid && last_two.end_off == 15 && last_two.hw_len == 2, "taken exit at offset 14 ends at 15");
+  check(last_two.valid && last_two.end_off == 15 && last_two.hw_len == 2 && last_two.next_off == 0,
+        "taken exit at offset 14 ends at 15 with next_off 0");
   RefL0 l0;
   l0.reset();
   L0Request requests[3] = {straddle, L0Request(), L0Request()};
   write_now(l0, requests);
   check(exit_pc(l0.entry(0)) == 0x8000001e, "straddling exit folds the history at halfword 15");
   L0Request through = training_request(record(0x80000000, 14, 2, 1, false, 0x80000020));
-  check(through.valid && through.end_off == 15 && !through.taken && through.kind == 0 &&
+  check(through.valid && through.end_off == 15 && !through.taken && through.kind == 0 && through.next_off == 0 &&
             through.target == 0x80000020,
         "not-taken record reaching the block end is a fall-through entry");
   L0Request spill = training_request(record(0x8000001e, 15, 2, 0, false, 0x80000022));
@@ -648,7 +650,7 @@ void compare_cases() {
             verdict.target == 0x80000100,
         "override truncates at the earlier exit");
   check(verdict.l0.valid && verdict.l0.block == kBlock && verdict.l0.end_off == 4 && verdict.l0.hw_len == 2 &&
-            verdict.l0.taken,
+            verdict.l0.next_off == 5 && verdict.l0.taken,
         "L0 request 2 with the decision");
   check(compare(start, 4, true, kKindCond, 0x80000100, decision).pass, "equal entry passes");
   verdict = compare(start, 4, true, kKindCond, 0x80000104, decision);
@@ -677,7 +679,22 @@ void compare_cases() {
   straddle.off = 15;
   straddle.end_off = 15;
   verdict = compare(start, 15, false, 0, 0x80000060, straddle);
-  check(verdict.l0.end_off == 15 && verdict.l0.hw_len == 1, "straddling exit trains hw_len 1");
+  check(verdict.l0.end_off == 15 && verdict.l0.hw_len == 1 && verdict.l0.next_off == 1,
+        "straddling exit trains hw_len 1 and next_off 1");
+
+  // Fused auipc/jalr call of four halfwords at 12, which ends at the block end
+  Decision fused = decision;
+  fused.off = 12;
+  fused.len = 4;
+  fused.end_off = 15;
+  fused.kind = kKindCall;
+  verdict = compare(start, 15, false, 0, 0x80000060, fused);
+  check(verdict.l0.end_off == 15 && verdict.l0.hw_len == 4 && verdict.l0.next_off == 0,
+        "fused call ending at 15 trains hw_len 4 and next_off 0");
+  verdict = compare(start, 15, false, 0, 0x80000060, none);
+  check(verdict.pass, "no exit at end 15 passes");
+  verdict = compare(start, 4, true, kKindCond, 0x80000100, none);
+  check(!verdict.pass && verdict.l0.hw_len == 1 && verdict.l0.next_off == 0, "decision without exit has next_off 0");
 }
 
 UpdateRecord main_record(unsigned off, unsigned hw_len, unsigned kind, bool taken, uint64_t target) {
@@ -904,6 +921,84 @@ void return_stack_cases() {
   check(!(out[0].meta & kMetaQuiet) && !(out[1].meta & kMetaQuiet), "P1 writes QUIET as 0");
 }
 
+// Calls that end at or past the block end push the address after the whole call
+void straddling_call_cases() {
+  printf("== straddling calls\n");
+  const L0Request call15 = training_request(record(block_pc(0x401, 0), 15, 2, kKindCall, true, block_pc(0x500, 0)));
+  const L0Request fused4 = training_request(record(block_pc(0x601, 0), 12, 4, kKindCall, true, block_pc(0x500, 0)));
+  const L0Request fused3 = training_request(record(block_pc(0x603, 0), 13, 3, kKindCall, true, block_pc(0x500, 0)));
+  check(call15.end_off == 15 && call15.hw_len == 1 && call15.next_off == 1, "4-byte call at 15 trains next_off 1");
+  check(fused4.end_off == 15 && fused4.hw_len == 4 && fused4.next_off == 0,
+        "auipc and jalr at 12 train end 15, hw_len 4, next_off 0");
+  check(fused3.end_off == 15 && fused3.hw_len == 3 && fused3.next_off == 0,
+        "auipc at 13 and c.jalr at 15 train end 15, hw_len 3, next_off 0");
+
+  // Exit and return address of each entry
+  RefL0 l0;
+  l0.reset();
+  L0Request requests[3];
+  requests[0] = call15;
+  write_now(l0, requests);
+  requests[0] = fused4;
+  write_now(l0, requests);
+  requests[0] = fused3;
+  write_now(l0, requests);
+  check(exit_pc(l0.entry(0)) == block_pc(0x401, 15) && after_exit(l0.entry(0)) == block_pc(0x402, 1),
+        "4-byte call at 15 exits at 15 and returns to halfword 1 of the next block");
+  check(exit_pc(l0.entry(1)) == block_pc(0x601, 12) && after_exit(l0.entry(1)) == block_pc(0x602, 0),
+        "fused call at 12 exits at 12 and returns to halfword 0 of the next block");
+  check(exit_pc(l0.entry(2)) == block_pc(0x603, 13) && after_exit(l0.entry(2)) == block_pc(0x604, 0),
+        "fused call at 13 exits at 13 and returns to halfword 0 of the next block");
+  requests[0] = training_request(record(block_pc(0x401, 0), 15, 1, kKindCall, true, block_pc(0x500, 0)));
+  const L0Cycle cycle = write_now(l0, requests);
+  check(cycle.change[0] && cycle.write[0].valid && l0.entry(0).next_off == 0 && after_exit(l0.entry(0)) == block_pc(0x402, 0),
+        "a 2-byte call at 15 changes next_off alone and returns to halfword 0");
+
+  // Call in entry 0, return in entry 1: Q jumps to C, whose call at 15 goes to F
+  RefPredictor predictor;
+  predictor.reset(block_pc(0x400, 0));
+  requests[0] = training_request(record(block_pc(0x500, 0), 1, 2, kKindRet, true, block_pc(0x402, 1)));
+  write_now(predictor.l0, requests);
+  requests[0] = call15;
+  write_now(predictor.l0, requests);
+  requests[0] = request(0x400, 3, true, block_pc(0x401, 0));
+  write_now(predictor.l0, requests);
+  predictor.flush(block_pc(0x400, 0), 0, 0);
+  FtqWrite out[2];
+  predictor.advance(out, predictor.predict(false, out), 0);
+  check(predictor.follows_link() && predictor.predict(false, out) == 2, "call block and return block form a pair");
+  check(out[0].exit == block_pc(0x401, 15) && out[0].push == block_pc(0x402, 1) && out[1].ras_top == block_pc(0x402, 1) &&
+            out[1].target == block_pc(0x402, 1),
+        "the return in entry 1 takes halfword 1 of the block after the call");
+  predictor.advance(out, 2, 1);
+  check(predictor.pc() == block_pc(0x402, 1) && predictor.ras.state.sp == 0, "P1 continues at halfword 1");
+
+  // Call in entry 1: S jumps to R, which jumps to C
+  predictor.reset(block_pc(0x420, 0));
+  requests[0] = call15;
+  write_now(predictor.l0, requests);
+  requests[0] = request(0x410, 3, true, block_pc(0x401, 0));
+  write_now(predictor.l0, requests);
+  requests[0] = request(0x420, 3, true, block_pc(0x410, 0));
+  write_now(predictor.l0, requests);
+  predictor.flush(block_pc(0x420, 0), 0, 0);
+  predictor.advance(out, predictor.predict(false, out), 0);
+  check(predictor.follows_link() && predictor.predict(false, out) == 2 && out[1].kind == kKindCall,
+        "the call block is entry 1 of a pair");
+  check(out[1].push == block_pc(0x402, 1), "entry 1 pushes halfword 1 of the block after the call");
+  predictor.advance(out, 2, 1);
+  check(predictor.ras.top() == block_pc(0x402, 1) && predictor.ras.state.sp == 1 && predictor.pc() == block_pc(0x500, 0),
+        "the stack top after the pair is halfword 1 of the block after the call");
+
+  // Fused call ending at 15 in entry 0
+  predictor.reset(block_pc(0x600, 0));
+  requests[0] = fused4;
+  write_now(predictor.l0, requests);
+  predictor.flush(block_pc(0x601, 0), 0, 0);
+  check(predictor.predict(false, out) == 1 && out[0].exit == block_pc(0x601, 12) && out[0].push == block_pc(0x602, 0),
+        "fused call at 12 pushes halfword 0 of the next block");
+}
+
 }  // namespace
 
 int main() {
@@ -920,6 +1015,7 @@ int main() {
   table_training_cases();
   return_way_cases();
   return_stack_cases();
+  straddling_call_cases();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -71,6 +71,26 @@ auto drive_port2_index(Top &top, unsigned index, int) -> decltype(top.l0_rd2_idx
 template <typename Top>
 void drive_port2_index(Top &, unsigned, long) {}
 
+// The offset after the exit, driven and read only where the unit has it, so that a unit without it
+// fails the straddle case instead of the build
+template <typename Top>
+auto drive_next_off(Top &top, unsigned request, unsigned value, int) -> decltype(top.l0_wr_next_off, bool()) {
+  put(top.l0_wr_next_off, request * 4, 4, value);
+  return true;
+}
+template <typename Top>
+bool drive_next_off(Top &, unsigned, unsigned, long) {
+  return false;
+}
+template <typename Top>
+auto read_next_off(const Top &top, unsigned port, int) -> decltype(top.l0_e1_next_off, top.l0_e2_next_off, int()) {
+  return int(port == 1 ? top.l0_e1_next_off : top.l0_e2_next_off);
+}
+template <typename Top>
+int read_next_off(const Top &, unsigned, long) {
+  return -1;
+}
+
 // Outputs for P1's registered next state, read only where the unit has them
 struct NextState {
   bool present = false;
@@ -123,6 +143,7 @@ class Bench {
   uint64_t cycle = 0;
   unsigned long lookups = 0, hits1 = 0, hits2 = 0, writes = 0, allocs = 0, dual_writes = 0, next_checks = 0, cam_next_checks = 0;
   std::mt19937_64 &rng() { return rng_; }
+  bool has_next_off() const { return drive_next_off(*top_, 0, 0, 0) && read_next_off(*top_, 1, 0) >= 0; }
 
   // Drive one cycle, compare the same-cycle outputs, then clock both sides
   bool run(const Stimulus &stimulus) {
@@ -187,6 +208,7 @@ class Bench {
       put(top_->l0_wr_block, i * kBlockBits, kBlockBits, request.block);
       put(top_->l0_wr_end_off, i * 4, 4, request.end_off);
       put(top_->l0_wr_hw_len, i * 3, 3, request.hw_len);
+      drive_next_off(*top_, i, request.next_off, 0);
       put(top_->l0_wr_kind, i * 3, 3, request.kind);
       put(top_->l0_wr_taken, i, 1, request.taken);
       put(top_->l0_wr_target, i * kPcBits, kPcBits, request.target);
@@ -194,16 +216,18 @@ class Bench {
     top_->l0_wr_req = valid;
   }
 
-  bool compare_entry(const char *port, const L0Entry &want, unsigned end_off, unsigned hw_len, unsigned kind,
-                     bool taken, uint64_t target, bool link_valid, unsigned link) {
-    const bool same = want.end_off == end_off && want.hw_len == hw_len && want.kind == kind && want.taken == taken &&
-                      want.target == target && want.link_valid == link_valid &&
+  bool compare_entry(const char *port, const L0Entry &want, unsigned end_off, unsigned hw_len, int next_off,
+                     unsigned kind, bool taken, uint64_t target, bool link_valid, unsigned link) {
+    const bool same = want.end_off == end_off && want.hw_len == hw_len &&
+                      (next_off < 0 || want.next_off == unsigned(next_off)) && want.kind == kind &&
+                      want.taken == taken && want.target == target && want.link_valid == link_valid &&
                       (!want.link_valid || want.link == link);
     if (!same) {
       char text[320];
       snprintf(text, sizeof text,
-               "%s entry fields: expected %s, seen end %u len %u kind %u taken %d target %010llx link %d/%u", port,
-               want.str().c_str(), end_off, hw_len, kind, taken, (unsigned long long)target, link_valid, link);
+               "%s entry fields: expected %s, seen end %u len %u next %d kind %u taken %d target %010llx link %d/%u",
+               port, want.str().c_str(), end_off, hw_len, next_off, kind, taken, (unsigned long long)target,
+               link_valid, link);
       fail(text);
     }
     return same;
@@ -229,7 +253,7 @@ class Bench {
       } else if (first.hit) {
         hits1++;
         ok &= compare_entry("port 1", model.entry(first.index), top_->l0_e1_end_off, top_->l0_e1_hw_len,
-                            top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
+                            read_next_off(*top_, 1, 0), top_->l0_e1_kind, top_->l0_e1_taken, get(top_->l0_e1_target, 0, kPcBits),
                             top_->l0_e1_link_valid, top_->l0_e1_link);
       }
       // Next-state outputs of an indexed port-1 hit, each only where the links it follows are valid.
@@ -288,7 +312,7 @@ class Bench {
           ok = false;
         }
         ok &= compare_entry("port 2", model.entry(second.index), top_->l0_e2_end_off, top_->l0_e2_hw_len,
-                            top_->l0_e2_kind, top_->l0_e2_taken, get(top_->l0_e2_target, 0, kPcBits),
+                            read_next_off(*top_, 2, 0), top_->l0_e2_kind, top_->l0_e2_taken, get(top_->l0_e2_target, 0, kPcBits),
                             top_->l0_e2_link_valid, top_->l0_e2_link);
       }
     }
@@ -342,6 +366,7 @@ L0Request taken_request(uint64_t block, unsigned end_off, unsigned hw_len, unsig
   request.block = block;
   request.end_off = end_off;
   request.hw_len = hw_len;
+  request.next_off = (end_off + 1) & 15;
   request.kind = kind;
   request.taken = true;
   request.target = target & kPcMask;
@@ -366,6 +391,7 @@ L0Request held_request(const L0Entry &entry) {
   request.block = entry.block;
   request.end_off = entry.end_off;
   request.hw_len = entry.hw_len;
+  request.next_off = entry.next_off;
   request.kind = entry.kind;
   request.taken = entry.taken;
   request.target = entry.target;
@@ -668,6 +694,74 @@ void test_write_hazards(Bench &bench) {
   }
 }
 
+std::string hex_block(uint64_t block) {
+  char text[24];
+  snprintf(text, sizeof text, "%09llx", (unsigned long long)block);
+  return text;
+}
+
+// Exits that reach the block end, whose next_off lies in the next block
+void test_straddle(Bench &bench) {
+  if (!bench.has_next_off()) {
+    bench.fail("the L0 has no next_off on its write request or its read ports");
+    return;
+  }
+  const uint64_t callee = kBase + 0x400;
+  const uint64_t call_block = block_of(kBase + 0x100);
+  L0Request call15 = taken_request(call_block, 15, 1, kKindCall, callee);
+  call15.next_off = 1;
+  L0Request fused = taken_request(call_block + 2, 15, 4, kKindCall, callee);
+  fused.next_off = 0;
+  L0Request jump14 = taken_request(call_block + 4, 15, 2, kKindJump, callee);
+  jump14.next_off = 0;
+  L0Request cond15 = taken_request(call_block + 7, 15, 1, kKindCond, callee);
+  cond15.next_off = 1;
+  const L0Request ret = taken_request(block_of(callee), 1, 1, kKindRet, block_pc(call_block + 1, 1));
+
+  // Write the callee first, so that every exit links to it
+  bench.run(write_one(ret));
+  for (const L0Request &request : {call15, fused, jump14, cond15}) bench.run(write_one(request));
+  bench.run(Stimulus());
+
+  // Read each entry by compare at offsets 0 and 15, then by index with port 2 on the callee
+  auto read_all = [&](uint64_t block) {
+    bench.run(lookup_at(block_pc(block, 0)));
+    bench.run(lookup_at(block_pc(block, 15)));
+    const L0Lookup cam = bench.model.lookup(block, 0);
+    if (!cam.hit) {
+      bench.fail("model: block " + hex_block(block) + " not held");
+      return;
+    }
+    Stimulus stimulus = lookup_at(block_pc(block, 0));
+    stimulus.cam = false;
+    stimulus.index = cam.index;
+    bench.run(stimulus);
+  };
+  for (const L0Request &request : {call15, fused, jump14, cond15}) read_all(request.block);
+
+  // Change next_off alone: the call at 15 becomes a 2-byte one, then P2 writes the 4-byte call back
+  L0Request call15_short = call15;
+  call15_short.next_off = 0;
+  bench.run(write_one(call15_short));
+  bench.run(Stimulus());
+  read_all(call_block);
+  Stimulus p2_write;
+  p2_write.requests[2] = call15;
+  bench.run(p2_write);
+  bench.run(Stimulus());
+  read_all(call_block);
+
+  // Two records in one cycle, record 0 unchanged and record 1 changing next_off alone
+  Stimulus both;
+  both.requests[0] = call15;
+  L0Request cond15_short = cond15;
+  cond15_short.next_off = 0;
+  both.requests[1] = cond15_short;
+  bench.run(both);
+  bench.run(Stimulus());
+  read_all(cond15.block);
+}
+
 void test_reset_traffic(Bench &bench) {
   write_ab(bench);
   Stimulus stimulus = lookup_at(kBase);
@@ -710,7 +804,9 @@ void test_random(Bench &bench, unsigned cycles, bool with_resets) {
     if (below(4) == 0) return through_request(block, 1 + below(4));
     const unsigned hw_len = 1 + below(4);
     const unsigned end_off = below(16);
-    return taken_request(block, end_off, hw_len, 1 + below(5), block_pc(random_block(), below(16)));
+    L0Request request = taken_request(block, end_off, hw_len, 1 + below(5), block_pc(random_block(), below(16)));
+    if (end_off == 15) request.next_off = below(4);
+    return request;
   };
 
   unsigned reset_left = 0;
@@ -776,6 +872,7 @@ int main(int argc, char **argv) {
       {"two_writes", "update and P2 writes in one cycle", test_two_writes},
       {"two_allocs", "two allocations in one cycle", test_two_allocations},
       {"write_hazards", "writes meeting reads and records", test_write_hazards},
+      {"straddle", "exits that reach the block end", test_straddle},
       {"reset_traffic", "reset under traffic", test_reset_traffic},
       {"random", "random", [](Bench &bench) { test_random(bench, 20000, false); }},
       {"random_resets", "random with resets", [](Bench &bench) { test_random(bench, 20000, true); }},
