@@ -129,6 +129,7 @@ module af_bpu #(
   wire [IDX_W-1:0] l0_hit1_idx;
   wire [OFF_W-1:0] l0_e1_end_off;
   wire [HW_LEN_W-1:0] l0_e1_hw_len;
+  wire [OFF_W-1:0] l0_e1_next_off;
   wire [KIND_W-1:0] l0_e1_kind;
   wire l0_e1_taken;
   wire [PC_W-1:0] l0_e1_target;
@@ -142,6 +143,7 @@ module af_bpu #(
   wire [IDX_W-1:0] l0_hit2_idx;
   wire [OFF_W-1:0] l0_e2_end_off;
   wire [HW_LEN_W-1:0] l0_e2_hw_len;
+  wire [OFF_W-1:0] l0_e2_next_off;
   wire [KIND_W-1:0] l0_e2_kind;
   wire l0_e2_taken;
   wire [PC_W-1:0] l0_e2_target;
@@ -153,6 +155,7 @@ module af_bpu #(
   wire [3*BLOCK_W-1:0] l0_wr_block;
   wire [3*OFF_W-1:0] l0_wr_end_off;
   wire [3*HW_LEN_W-1:0] l0_wr_hw_len;
+  wire [3*OFF_W-1:0] l0_wr_next_off;
   wire [3*KIND_W-1:0] l0_wr_kind;
   wire [2:0] l0_wr_taken;
   wire [3*PC_W-1:0] l0_wr_target;
@@ -179,6 +182,7 @@ module af_bpu #(
       .l0_hit1_idx     (l0_hit1_idx),
       .l0_e1_end_off   (l0_e1_end_off),
       .l0_e1_hw_len    (l0_e1_hw_len),
+      .l0_e1_next_off  (l0_e1_next_off),
       .l0_e1_kind      (l0_e1_kind),
       .l0_e1_taken     (l0_e1_taken),
       .l0_e1_target    (l0_e1_target),
@@ -192,6 +196,7 @@ module af_bpu #(
       .l0_hit2_idx     (l0_hit2_idx),
       .l0_e2_end_off   (l0_e2_end_off),
       .l0_e2_hw_len    (l0_e2_hw_len),
+      .l0_e2_next_off  (l0_e2_next_off),
       .l0_e2_kind      (l0_e2_kind),
       .l0_e2_taken     (l0_e2_taken),
       .l0_e2_target    (l0_e2_target),
@@ -203,6 +208,7 @@ module af_bpu #(
       .l0_wr_block     (l0_wr_block),
       .l0_wr_end_off   (l0_wr_end_off),
       .l0_wr_hw_len    (l0_wr_hw_len),
+      .l0_wr_next_off  (l0_wr_next_off),
       .l0_wr_kind      (l0_wr_kind),
       .l0_wr_taken     (l0_wr_taken),
       .l0_wr_target    (l0_wr_target),
@@ -257,6 +263,7 @@ module af_bpu #(
   reg [BLOCK_W-1:0] ovr_block_reg;
   reg [OFF_W-1:0] dec_end_off_reg;
   reg [HW_LEN_W-1:0] dec_hw_len_reg;
+  reg [OFF_W-1:0] dec_next_off_reg;
   reg dec_taken_reg;
   reg [KIND_W-1:0] dec_kind_reg;
   reg [PC_W-1:0] dec_target_reg;
@@ -343,16 +350,14 @@ module af_bpu #(
   wire call1 = l0_e2_taken && l0_e2_kind == `AF_KIND_CALL;
   wire ret1 = l0_e2_taken && l0_e2_kind == `AF_KIND_RET;
 
-  // Push the address after the exit, which is halfword end_off + 1 of the block.
-  // Entry 1 takes its start from port 2, which never waits for the compare
-  // of all blocks.
+  // Push the address after the exit, which is halfword next_off of the block,
+  // or of the next block when the exit reaches the block end. Entry 1 takes
+  // its start from port 2, which never waits for the compare of all blocks.
   wire [BLOCK_W-1:0] target1_block = l0_e2_start[PC_W-1:BLOCK_LSB];
-  wire [OFF_W:0] after0 = {1'b0, l0_e1_end_off} + 1'b1;
-  wire [OFF_W:0] after1 = {1'b0, l0_e2_end_off} + 1'b1;
-  wire [PC_W-1:0] push0 = after0[OFF_W] ? {pc_block + 1'b1, {BLOCK_LSB{1'b0}}} :
-      {pc_block, after0[OFF_W-1:0], 1'b0};
-  wire [PC_W-1:0] push1 = after1[OFF_W] ? {target1_block + 1'b1, {BLOCK_LSB{1'b0}}} :
-      {target1_block, after1[OFF_W-1:0], 1'b0};
+  wire [BLOCK_W-1:0] push0_block = l0_e1_end_off == LAST_OFF ? pc_block + 1'b1 : pc_block;
+  wire [BLOCK_W-1:0] push1_block = l0_e2_end_off == LAST_OFF ? target1_block + 1'b1 : target1_block;
+  wire [PC_W-1:0] push0 = {push0_block, l0_e1_next_off, 1'b0};
+  wire [PC_W-1:0] push1 = {push1_block, l0_e2_next_off, 1'b0};
 
   // Use port 2 after a return only when the L0 target is the stack top,
   // because the link was made for the stored target
@@ -463,6 +468,7 @@ module af_bpu #(
   wire [2*PC_W-1:0] p2_new_push_pc;
   wire [2*OFF_W-1:0] p2_dec_end_off;
   wire [2*HW_LEN_W-1:0] p2_dec_hw_len;
+  wire [2*OFF_W-1:0] p2_dec_next_off;
   wire [1:0] p2_dec_taken;
   wire [2*KIND_W-1:0] p2_dec_kind;
   wire [2*PC_W-1:0] p2_dec_target;
@@ -474,36 +480,37 @@ module af_bpu #(
       wire [WAYS-1:0] hit = btb_rd_hit[bank*WAYS+:WAYS];
 
       af_bpu_p2 u_p2 (
-          .p2_block      (p2_block_reg[e*BLOCK_W+:BLOCK_W]),
-          .p2_start_off  (p2_start_off_reg[e*OFF_W+:OFF_W]),
-          .p2_end_off    (p2_end_off_reg[e*OFF_W+:OFF_W]),
-          .p2_taken      (p2_taken_reg[e]),
-          .p2_kind       (p2_kind_reg[e*KIND_W+:KIND_W]),
-          .p2_target     (p2_target_reg[e*PC_W+:PC_W]),
-          .p2_ras_top    (p2_ras_top_reg[e*PC_W+:PC_W]),
-          .btb_rd_hit    (hit),
-          .btb_rd_off    (btb_rd_off[bank*WAYS*OFF_W+:WAYS*OFF_W]),
-          .btb_rd_kind   (btb_rd_kind[bank*WAYS*KIND_W+:WAYS*KIND_W]),
-          .btb_rd_len    (btb_rd_len[bank*WAYS*HW_LEN_W+:WAYS*HW_LEN_W]),
-          .btb_rd_target (btb_rd_target[bank*WAYS*PC_W+:WAYS*PC_W]),
-          .tage_rd_taken (tage_rd_taken[bank*HW+:HW]),
-          .tage_rd_quiet (tage_rd_quiet[bank*HW+:HW]),
-          .itt_rd_hit    (itt_rd_hit[bank]),
-          .itt_rd_target (itt_rd_target[bank*PC_W+:PC_W]),
-          .itt_rd_conf   (itt_rd_conf[bank*2+:2]),
-          .p2_override   (p2_override[e]),
-          .p2_quiet      (p2_quiet[e]),
-          .p2_new_end_off(p2_new_end_off[e*OFF_W+:OFF_W]),
-          .p2_new_taken  (p2_new_taken[e]),
-          .p2_new_kind   (p2_new_kind[e*KIND_W+:KIND_W]),
-          .p2_new_target (p2_new_target[e*PC_W+:PC_W]),
-          .p2_new_exit_pc(p2_new_exit_pc[e*PC_W+:PC_W]),
-          .p2_new_push_pc(p2_new_push_pc[e*PC_W+:PC_W]),
-          .p2_dec_end_off(p2_dec_end_off[e*OFF_W+:OFF_W]),
-          .p2_dec_hw_len (p2_dec_hw_len[e*HW_LEN_W+:HW_LEN_W]),
-          .p2_dec_taken  (p2_dec_taken[e]),
-          .p2_dec_kind   (p2_dec_kind[e*KIND_W+:KIND_W]),
-          .p2_dec_target (p2_dec_target[e*PC_W+:PC_W])
+          .p2_block       (p2_block_reg[e*BLOCK_W+:BLOCK_W]),
+          .p2_start_off   (p2_start_off_reg[e*OFF_W+:OFF_W]),
+          .p2_end_off     (p2_end_off_reg[e*OFF_W+:OFF_W]),
+          .p2_taken       (p2_taken_reg[e]),
+          .p2_kind        (p2_kind_reg[e*KIND_W+:KIND_W]),
+          .p2_target      (p2_target_reg[e*PC_W+:PC_W]),
+          .p2_ras_top     (p2_ras_top_reg[e*PC_W+:PC_W]),
+          .btb_rd_hit     (hit),
+          .btb_rd_off     (btb_rd_off[bank*WAYS*OFF_W+:WAYS*OFF_W]),
+          .btb_rd_kind    (btb_rd_kind[bank*WAYS*KIND_W+:WAYS*KIND_W]),
+          .btb_rd_len     (btb_rd_len[bank*WAYS*HW_LEN_W+:WAYS*HW_LEN_W]),
+          .btb_rd_target  (btb_rd_target[bank*WAYS*PC_W+:WAYS*PC_W]),
+          .tage_rd_taken  (tage_rd_taken[bank*HW+:HW]),
+          .tage_rd_quiet  (tage_rd_quiet[bank*HW+:HW]),
+          .itt_rd_hit     (itt_rd_hit[bank]),
+          .itt_rd_target  (itt_rd_target[bank*PC_W+:PC_W]),
+          .itt_rd_conf    (itt_rd_conf[bank*2+:2]),
+          .p2_override    (p2_override[e]),
+          .p2_quiet       (p2_quiet[e]),
+          .p2_new_end_off (p2_new_end_off[e*OFF_W+:OFF_W]),
+          .p2_new_taken   (p2_new_taken[e]),
+          .p2_new_kind    (p2_new_kind[e*KIND_W+:KIND_W]),
+          .p2_new_target  (p2_new_target[e*PC_W+:PC_W]),
+          .p2_new_exit_pc (p2_new_exit_pc[e*PC_W+:PC_W]),
+          .p2_new_push_pc (p2_new_push_pc[e*PC_W+:PC_W]),
+          .p2_dec_end_off (p2_dec_end_off[e*OFF_W+:OFF_W]),
+          .p2_dec_hw_len  (p2_dec_hw_len[e*HW_LEN_W+:HW_LEN_W]),
+          .p2_dec_next_off(p2_dec_next_off[e*OFF_W+:OFF_W]),
+          .p2_dec_taken   (p2_dec_taken[e]),
+          .p2_dec_kind    (p2_dec_kind[e*KIND_W+:KIND_W]),
+          .p2_dec_target  (p2_dec_target[e*PC_W+:PC_W])
       );
     end
   endgenerate
@@ -647,6 +654,7 @@ module af_bpu #(
     ovr_block_reg <= p2_block_reg[sel*BLOCK_W+:BLOCK_W];
     dec_end_off_reg <= p2_dec_end_off[sel*OFF_W+:OFF_W];
     dec_hw_len_reg <= p2_dec_hw_len[sel*HW_LEN_W+:HW_LEN_W];
+    dec_next_off_reg <= p2_dec_next_off[sel*OFF_W+:OFF_W];
     dec_taken_reg <= p2_dec_taken[sel];
     dec_kind_reg <= p2_dec_kind[sel*KIND_W+:KIND_W];
     dec_target_reg <= p2_dec_target[sel*PC_W+:PC_W];
@@ -679,46 +687,48 @@ module af_bpu #(
   assign l0_wr_block[2*BLOCK_W+:BLOCK_W] = ovr_block_reg;
   assign l0_wr_end_off[2*OFF_W+:OFF_W] = dec_end_off_reg;
   assign l0_wr_hw_len[2*HW_LEN_W+:HW_LEN_W] = dec_hw_len_reg;
+  assign l0_wr_next_off[2*OFF_W+:OFF_W] = dec_next_off_reg;
   assign l0_wr_kind[2*KIND_W+:KIND_W] = dec_kind_reg;
   assign l0_wr_taken[2] = dec_taken_reg;
   assign l0_wr_target[2*PC_W+:PC_W] = dec_target_reg;
 
   // Train the L0 and the main tables from the update records
   af_bpu_train u_train (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .walk_done     (walk_done_reg),
-      .p1_must_run   (restart_reg || ovr_valid_reg),
-      .ftq_upd_valid (ftq_upd_valid),
-      .ftq_upd_skip  (ftq_upd_skip),
-      .ftq_upd_rec   (ftq_upd_rec),
-      .bpu_upd_take  (bpu_upd_take),
-      .l0_upd_change (l0_upd_change),
-      .l0_upd_req    (l0_wr_req[1:0]),
-      .l0_upd_block  (l0_wr_block[2*BLOCK_W-1:0]),
-      .l0_upd_end_off(l0_wr_end_off[2*OFF_W-1:0]),
-      .l0_upd_hw_len (l0_wr_hw_len[2*HW_LEN_W-1:0]),
-      .l0_upd_kind   (l0_wr_kind[2*KIND_W-1:0]),
-      .l0_upd_taken  (l0_wr_taken[1:0]),
-      .l0_upd_target (l0_wr_target[2*PC_W-1:0]),
-      .p1_reads      (p1_reads),
-      .trn_force     (trn_force),
-      .trn_rd_en     (trn_rd_en),
-      .trn_rd_block  (trn_rd_block),
-      .trn_rd_hist   (trn_rd_hist),
-      .trn_valid     (trn_valid),
-      .trn_bank      (trn_bank),
-      .trn_off       (trn_off),
-      .trn_len       (trn_len),
-      .trn_kind      (trn_kind),
-      .trn_taken     (trn_taken),
-      .trn_target    (trn_target),
-      .btb_wr_need   (btb_wr_need),
-      .tage_wr_need  (tage_wr_need),
-      .itt_wr_need   (itt_wr_need),
-      .trn_wr        (trn_wr),
-      .ras_cmt_op    (ras_cmt_op),
-      .ras_cmt_addr  (ras_cmt_addr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .walk_done      (walk_done_reg),
+      .p1_must_run    (restart_reg || ovr_valid_reg),
+      .ftq_upd_valid  (ftq_upd_valid),
+      .ftq_upd_skip   (ftq_upd_skip),
+      .ftq_upd_rec    (ftq_upd_rec),
+      .bpu_upd_take   (bpu_upd_take),
+      .l0_upd_change  (l0_upd_change),
+      .l0_upd_req     (l0_wr_req[1:0]),
+      .l0_upd_block   (l0_wr_block[2*BLOCK_W-1:0]),
+      .l0_upd_end_off (l0_wr_end_off[2*OFF_W-1:0]),
+      .l0_upd_hw_len  (l0_wr_hw_len[2*HW_LEN_W-1:0]),
+      .l0_upd_next_off(l0_wr_next_off[2*OFF_W-1:0]),
+      .l0_upd_kind    (l0_wr_kind[2*KIND_W-1:0]),
+      .l0_upd_taken   (l0_wr_taken[1:0]),
+      .l0_upd_target  (l0_wr_target[2*PC_W-1:0]),
+      .p1_reads       (p1_reads),
+      .trn_force      (trn_force),
+      .trn_rd_en      (trn_rd_en),
+      .trn_rd_block   (trn_rd_block),
+      .trn_rd_hist    (trn_rd_hist),
+      .trn_valid      (trn_valid),
+      .trn_bank       (trn_bank),
+      .trn_off        (trn_off),
+      .trn_len        (trn_len),
+      .trn_kind       (trn_kind),
+      .trn_taken      (trn_taken),
+      .trn_target     (trn_target),
+      .btb_wr_need    (btb_wr_need),
+      .tage_wr_need   (tage_wr_need),
+      .itt_wr_need    (itt_wr_need),
+      .trn_wr         (trn_wr),
+      .ras_cmt_op     (ras_cmt_op),
+      .ras_cmt_addr   (ras_cmt_addr)
   );
 
   // Clear every table RAM after reset

@@ -37,6 +37,7 @@ module af_bpu_p2 (
     // Decision for the L0
     output wire [`AF_OFF_W-1:0] p2_dec_end_off,
     output wire [2:0] p2_dec_hw_len,
+    output wire [`AF_OFF_W-1:0] p2_dec_next_off,
     output wire p2_dec_taken,
     output wire [`AF_KIND_W-1:0] p2_dec_kind,
     output wire [`AF_PC_W-1:0] p2_dec_target
@@ -97,8 +98,8 @@ module af_bpu_p2 (
           (btb_rd_target[w*PC_W+:PC_W] == p2_target);
       way_same[w] = end_off == p2_end_off && p2_taken && kind == p2_kind && target_eq;
       if (kind == `AF_KIND_COND) way_quiet[w] = tage_rd_quiet[off];
-      else if (indirect) way_quiet[w] = itt_rd_conf == 2'd3 &&
-          btb_rd_target[w*PC_W+:PC_W] == itt_rd_target;
+      else if (indirect)
+        way_quiet[w] = itt_rd_conf == 2'd3 && btb_rd_target[w*PC_W+:PC_W] == itt_rd_target;
       else way_quiet[w] = 1'b1;
     end
   end
@@ -181,6 +182,7 @@ module af_bpu_p2 (
 
   assign p2_dec_end_off = has_exit ? exit_end : LAST_OFF;
   assign p2_dec_hw_len = has_exit ? exit_in_len : 3'd1;
+  assign p2_dec_next_off = has_exit ? exit_push[BLOCK_LSB-1:1] : {OFF_W{1'b0}};
   assign p2_dec_taken = has_exit;
   assign p2_dec_kind = has_exit ? exit_kind : `AF_KIND_NONE;
   assign p2_dec_target = has_exit ? exit_target : next_block_pc;

@@ -23,6 +23,7 @@ module af_bpu_train (
     output wire [2*`AF_BLOCK_W-1:0] l0_upd_block,
     output wire [2*`AF_OFF_W-1:0] l0_upd_end_off,
     output wire [2*3-1:0] l0_upd_hw_len,
+    output wire [2*`AF_OFF_W-1:0] l0_upd_next_off,
     output wire [2*`AF_KIND_W-1:0] l0_upd_kind,
     output wire [1:0] l0_upd_taken,
     output wire [2*`AF_PC_W-1:0] l0_upd_target,
@@ -105,6 +106,7 @@ module af_bpu_train (
       assign l0_upd_block[u*BLOCK_W+:BLOCK_W] = block;
       assign l0_upd_end_off[u*OFF_W+:OFF_W] = taken ? taken_end : LAST_OFF;
       assign l0_upd_hw_len[u*HW_LEN_W+:HW_LEN_W] = taken ? in_block[HW_LEN_W-1:0] : hw_len;
+      assign l0_upd_next_off[u*OFF_W+:OFF_W] = taken ? exit_end[OFF_W-1:0] : {OFF_W{1'b0}};
       assign l0_upd_kind[u*KIND_W+:KIND_W] = taken ? kind : `AF_KIND_NONE;
       assign l0_upd_taken[u] = taken;
       assign l0_upd_target[u*PC_W+:PC_W] = taken ? rec[`AF_UPD_TARGET] :
@@ -144,7 +146,7 @@ module af_bpu_train (
   wire take1 = take0 && ftq_upd_valid[1] && !need[0] && !need[1] && !l0_upd_change[0];
   wire start = take0 && need[0];
 
-  assign bpu_upd_take = take1 ? 2'd2 : take0 ? 2'd1 : 2'd0;
+  assign bpu_upd_take  = take1 ? 2'd2 : take0 ? 2'd1 : 2'd0;
 
   // Request L0 writes only for records that can be taken. The L0 itself drops
   // request 1 when request 0 changes an entry, which is the rest of take1.
@@ -192,7 +194,7 @@ module af_bpu_train (
   // Step the trainer
   always @* begin
     state_next = state_reg;
-    wait_next = wait_reg;
+    wait_next  = wait_reg;
     case (state_reg)
       ST_IDLE: begin
         wait_next = 3'd0;

@@ -18,6 +18,7 @@ module af_l0_btb #(
     output wire [`AF_L0_IDX_W-1:0] l0_hit1_idx,
     output wire [`AF_OFF_W-1:0] l0_e1_end_off,
     output wire [2:0] l0_e1_hw_len,
+    output wire [`AF_OFF_W-1:0] l0_e1_next_off,
     output wire [`AF_KIND_W-1:0] l0_e1_kind,
     output wire l0_e1_taken,
     output wire [`AF_PC_W-1:0] l0_e1_target,
@@ -32,6 +33,7 @@ module af_l0_btb #(
     output wire [`AF_L0_IDX_W-1:0] l0_hit2_idx,
     output wire [`AF_OFF_W-1:0] l0_e2_end_off,
     output wire [2:0] l0_e2_hw_len,
+    output wire [`AF_OFF_W-1:0] l0_e2_next_off,
     output wire [`AF_KIND_W-1:0] l0_e2_kind,
     output wire l0_e2_taken,
     output wire [`AF_PC_W-1:0] l0_e2_target,
@@ -46,6 +48,7 @@ module af_l0_btb #(
     input wire [3*`AF_BLOCK_W-1:0] l0_wr_block,
     input wire [3*`AF_OFF_W-1:0] l0_wr_end_off,
     input wire [3*3-1:0] l0_wr_hw_len,
+    input wire [3*`AF_OFF_W-1:0] l0_wr_next_off,
     input wire [3*`AF_KIND_W-1:0] l0_wr_kind,
     input wire [2:0] l0_wr_taken,
     input wire [3*`AF_PC_W-1:0] l0_wr_target,
@@ -72,6 +75,7 @@ module af_l0_btb #(
   reg [BLOCK_W-1:0] block_reg[0:ENTRIES-1];
   reg [OFF_W-1:0] end_off_reg[0:ENTRIES-1];
   reg [HW_LEN_W-1:0] hw_len_reg[0:ENTRIES-1];
+  reg [OFF_W-1:0] next_off_reg[0:ENTRIES-1];
   reg [KIND_W-1:0] kind_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] taken_reg;
   reg [PC_W-1:0] target_reg[0:ENTRIES-1];
@@ -116,6 +120,7 @@ module af_l0_btb #(
   // Read port 1 through the compare of all blocks
   reg [OFF_W-1:0] cam_end_off;
   reg [HW_LEN_W-1:0] cam_hw_len;
+  reg [OFF_W-1:0] cam_next_off;
   reg [KIND_W-1:0] cam_kind;
   reg cam_taken;
   reg [PC_W-1:0] cam_target;
@@ -126,6 +131,7 @@ module af_l0_btb #(
   always @* begin
     cam_end_off = {OFF_W{1'b0}};
     cam_hw_len = {HW_LEN_W{1'b0}};
+    cam_next_off = {OFF_W{1'b0}};
     cam_kind = {KIND_W{1'b0}};
     cam_taken = 1'b0;
     cam_target = {PC_W{1'b0}};
@@ -135,6 +141,7 @@ module af_l0_btb #(
       if (rd1_match[m]) begin
         cam_end_off = cam_end_off | end_off_reg[m];
         cam_hw_len = cam_hw_len | hw_len_reg[m];
+        cam_next_off = cam_next_off | next_off_reg[m];
         cam_kind = cam_kind | kind_reg[m];
         cam_taken = cam_taken | taken_reg[m];
         cam_target = cam_target | target_reg[m];
@@ -156,6 +163,7 @@ module af_l0_btb #(
   assign l0_hit1_idx = l0_rd1_cam ? cam_idx : l0_rd1_idx;
   assign l0_e1_end_off = l0_rd1_cam ? cam_end_off : end_off_reg[l0_rd1_idx];
   assign l0_e1_hw_len = l0_rd1_cam ? cam_hw_len : hw_len_reg[l0_rd1_idx];
+  assign l0_e1_next_off = l0_rd1_cam ? cam_next_off : next_off_reg[l0_rd1_idx];
   assign l0_e1_kind = l0_rd1_cam ? cam_kind : kind_reg[l0_rd1_idx];
   assign l0_e1_taken = l0_rd1_cam ? cam_taken : taken_reg[l0_rd1_idx];
   assign l0_e1_target = l0_rd1_cam ? cam_target : target_reg[l0_rd1_idx];
@@ -185,6 +193,7 @@ module af_l0_btb #(
       assign l0_e2_after_ret = taken_reg[l0_rd1_idx] && kind_reg[l0_rd1_idx] == `AF_KIND_RET;
       assign l0_e2_end_off = end_off_reg[idx2];
       assign l0_e2_hw_len = hw_len_reg[idx2];
+      assign l0_e2_next_off = next_off_reg[idx2];
       assign l0_e2_kind = kind_reg[idx2];
       assign l0_e2_taken = taken_reg[idx2];
       assign l0_e2_target = target_reg[idx2];
@@ -199,6 +208,7 @@ module af_l0_btb #(
       assign l0_hit2_idx = {IDX_W{1'b0}};
       assign l0_e2_end_off = {OFF_W{1'b0}};
       assign l0_e2_hw_len = {HW_LEN_W{1'b0}};
+      assign l0_e2_next_off = {OFF_W{1'b0}};
       assign l0_e2_kind = {KIND_W{1'b0}};
       assign l0_e2_taken = 1'b0;
       assign l0_e2_target = {PC_W{1'b0}};
@@ -222,6 +232,7 @@ module af_l0_btb #(
         assign look_same_vec[r*ENTRIES+e] = look_hit_vec[r*ENTRIES+e] &&
             end_off_reg[e] == l0_wr_end_off[r*OFF_W+:OFF_W] &&
             hw_len_reg[e] == l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] &&
+            next_off_reg[e] == l0_wr_next_off[r*OFF_W+:OFF_W] &&
             kind_reg[e] == l0_wr_kind[r*KIND_W+:KIND_W] && taken_reg[e] == l0_wr_taken[r] &&
             target_reg[e] == l0_wr_target[r*PC_W+:PC_W];
       end
@@ -252,6 +263,7 @@ module af_l0_btb #(
   reg [REQS*BLOCK_W-1:0] held_block_reg;
   reg [REQS*OFF_W-1:0] held_end_off_reg;
   reg [REQS*HW_LEN_W-1:0] held_hw_len_reg;
+  reg [REQS*OFF_W-1:0] held_next_off_reg;
   reg [REQS*KIND_W-1:0] held_kind_reg;
   reg [REQS-1:0] held_taken_reg;
   reg [REQS*PC_W-1:0] held_target_reg;
@@ -266,6 +278,7 @@ module af_l0_btb #(
     held_block_reg <= l0_wr_block;
     held_end_off_reg <= l0_wr_end_off;
     held_hw_len_reg <= l0_wr_hw_len;
+    held_next_off_reg <= l0_wr_next_off;
     held_kind_reg <= l0_wr_kind;
     held_taken_reg <= l0_wr_taken;
     held_target_reg <= l0_wr_target;
@@ -277,7 +290,7 @@ module af_l0_btb #(
 
   // Compare each request with the requests written at the end of this
   // cycle, the entries that they leave being its only stale compares
-  localparam FIELDS_W = OFF_W + HW_LEN_W + KIND_W + 1 + PC_W;
+  localparam FIELDS_W = 2 * OFF_W + HW_LEN_W + KIND_W + 1 + PC_W;
 
   wire [REQS*REQS-1:0] look_block_eq;
   wire [REQS*REQS-1:0] look_target_eq;
@@ -289,6 +302,7 @@ module af_l0_btb #(
       wire [FIELDS_W-1:0] fields = {
         l0_wr_end_off[r*OFF_W+:OFF_W],
         l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W],
+        l0_wr_next_off[r*OFF_W+:OFF_W],
         l0_wr_kind[r*KIND_W+:KIND_W],
         l0_wr_taken[r],
         l0_wr_target[r*PC_W+:PC_W]
@@ -299,6 +313,7 @@ module af_l0_btb #(
         wire [FIELDS_W-1:0] source_fields = {
           held_end_off_reg[p*OFF_W+:OFF_W],
           held_hw_len_reg[p*HW_LEN_W+:HW_LEN_W],
+          held_next_off_reg[p*OFF_W+:OFF_W],
           held_kind_reg[p*KIND_W+:KIND_W],
           held_taken_reg[p],
           held_target_reg[p*PC_W+:PC_W]
@@ -702,6 +717,7 @@ module af_l0_btb #(
         block_reg[w] <= p2_block;
         end_off_reg[w] <= held_end_off_reg[P2_REQ*OFF_W+:OFF_W];
         hw_len_reg[w] <= held_hw_len_reg[P2_REQ*HW_LEN_W+:HW_LEN_W];
+        next_off_reg[w] <= held_next_off_reg[P2_REQ*OFF_W+:OFF_W];
         kind_reg[w] <= held_kind_reg[P2_REQ*KIND_W+:KIND_W];
         target_reg[w] <= held_target_reg[P2_REQ*PC_W+:PC_W];
         link_reg[w] <= req_link_idx[P2_REQ*IDX_W+:IDX_W];
@@ -709,6 +725,7 @@ module af_l0_btb #(
         block_reg[w] <= held_block_reg[0+:BLOCK_W];
         end_off_reg[w] <= held_end_off_reg[0+:OFF_W];
         hw_len_reg[w] <= held_hw_len_reg[0+:HW_LEN_W];
+        next_off_reg[w] <= held_next_off_reg[0+:OFF_W];
         kind_reg[w] <= held_kind_reg[0+:KIND_W];
         target_reg[w] <= held_target_reg[0+:PC_W];
         link_reg[w] <= req_link_idx[0+:IDX_W];
@@ -716,6 +733,7 @@ module af_l0_btb #(
         block_reg[w] <= held_block_reg[BLOCK_W+:BLOCK_W];
         end_off_reg[w] <= held_end_off_reg[OFF_W+:OFF_W];
         hw_len_reg[w] <= held_hw_len_reg[HW_LEN_W+:HW_LEN_W];
+        next_off_reg[w] <= held_next_off_reg[OFF_W+:OFF_W];
         kind_reg[w] <= held_kind_reg[KIND_W+:KIND_W];
         target_reg[w] <= held_target_reg[PC_W+:PC_W];
         link_reg[w] <= req_link_idx[IDX_W+:IDX_W];

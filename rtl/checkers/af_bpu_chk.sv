@@ -57,6 +57,7 @@ module af_bpu_chk #(
     input logic [    `AF_L0_IDX_W-1:0] l0_hit1_idx,
     input logic [       `AF_OFF_W-1:0] l0_e1_end_off,
     input logic [                 2:0] l0_e1_hw_len,
+    input logic [       `AF_OFF_W-1:0] l0_e1_next_off,
     input logic [      `AF_KIND_W-1:0] l0_e1_kind,
     input logic                        l0_e1_taken,
     input logic [        `AF_PC_W-1:0] l0_e1_target,
@@ -67,6 +68,7 @@ module af_bpu_chk #(
     input logic [    `AF_L0_IDX_W-1:0] l0_hit2_idx,
     input logic [       `AF_OFF_W-1:0] l0_e2_end_off,
     input logic [                 2:0] l0_e2_hw_len,
+    input logic [       `AF_OFF_W-1:0] l0_e2_next_off,
     input logic [      `AF_KIND_W-1:0] l0_e2_kind,
     input logic                        l0_e2_taken,
     input logic [        `AF_PC_W-1:0] l0_e2_target,
@@ -76,6 +78,7 @@ module af_bpu_chk #(
     input logic [   3*`AF_BLOCK_W-1:0] l0_wr_block,
     input logic [     3*`AF_OFF_W-1:0] l0_wr_end_off,
     input logic [             3*3-1:0] l0_wr_hw_len,
+    input logic [     3*`AF_OFF_W-1:0] l0_wr_next_off,
     input logic [    3*`AF_KIND_W-1:0] l0_wr_kind,
     input logic [                 2:0] l0_wr_taken,
     input logic [      3*`AF_PC_W-1:0] l0_wr_target,
@@ -253,7 +256,10 @@ module af_bpu_chk #(
   wire ret1 = l0_e2_taken && l0_e2_kind == `AF_KIND_RET;
   wire pair_due = l0_hit2 && (!ret0 || l0_e1_target == ras_top) &&
       (second_block[0] != pc_block[0] || second_block == pc_block);
-  wire [PC_W-1:0] call0_push = exit_pc[0] + PC_W'({hw_len[0], 1'b0});
+  // A call pushes halfword next_off of its block, or of the next block when
+  // the exit reaches the block end
+  wire [BLOCK_W-1:0] call0_block = end_off[0] == '1 ? pc_block + 1'b1 : pc_block;
+  wire [PC_W-1:0] call0_push = {call0_block, l0_e1_next_off, 1'b0};
   wire [PC_W-1:0] top1 = call0 ? call0_push : ret0 ? ras_second : ras_top;
 
   logic [META_W-1:0] meta1_due;
@@ -415,6 +421,7 @@ module af_bpu_chk #(
         l0_wr_end_off[r*OFF_W+:OFF_W] == rec_end_off &&
         l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W] ==
         (rec_taken ? 3'(rec_end_off - rec[`AF_UPD_OFF] + 1'b1) : rec[`AF_UPD_HWLEN]) &&
+        l0_wr_next_off[r*OFF_W+:OFF_W] == (rec_taken ? 4'(rec_end) : 4'd0) &&
         l0_wr_kind[r*KIND_W+:KIND_W] == (rec_taken ? rec[`AF_UPD_KIND] : `AF_KIND_NONE) &&
         l0_wr_target[r*PC_W+:PC_W] == (rec_taken ? rec[`AF_UPD_TARGET] : {rec_block + 1'b1, 5'b00000}))
     else $error("af_bpu_chk: record %0d request fields differ from the training rule", r);
@@ -539,6 +546,7 @@ bind af_bpu af_bpu_chk #(
     .l0_hit1_idx     (l0_hit1_idx),
     .l0_e1_end_off   (l0_e1_end_off),
     .l0_e1_hw_len    (l0_e1_hw_len),
+    .l0_e1_next_off  (l0_e1_next_off),
     .l0_e1_kind      (l0_e1_kind),
     .l0_e1_taken     (l0_e1_taken),
     .l0_e1_target    (l0_e1_target),
@@ -549,6 +557,7 @@ bind af_bpu af_bpu_chk #(
     .l0_hit2_idx     (l0_hit2_idx),
     .l0_e2_end_off   (l0_e2_end_off),
     .l0_e2_hw_len    (l0_e2_hw_len),
+    .l0_e2_next_off  (l0_e2_next_off),
     .l0_e2_kind      (l0_e2_kind),
     .l0_e2_taken     (l0_e2_taken),
     .l0_e2_target    (l0_e2_target),
@@ -558,6 +567,7 @@ bind af_bpu af_bpu_chk #(
     .l0_wr_block     (l0_wr_block),
     .l0_wr_end_off   (l0_wr_end_off),
     .l0_wr_hw_len    (l0_wr_hw_len),
+    .l0_wr_next_off  (l0_wr_next_off),
     .l0_wr_kind      (l0_wr_kind),
     .l0_wr_taken     (l0_wr_taken),
     .l0_wr_target    (l0_wr_target),

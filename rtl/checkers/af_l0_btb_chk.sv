@@ -16,6 +16,7 @@ module af_l0_btb_chk #(
     input logic [  `AF_L0_IDX_W-1:0] l0_hit1_idx,
     input logic [     `AF_OFF_W-1:0] l0_e1_end_off,
     input logic [               2:0] l0_e1_hw_len,
+    input logic [     `AF_OFF_W-1:0] l0_e1_next_off,
     input logic [    `AF_KIND_W-1:0] l0_e1_kind,
     input logic                      l0_e1_taken,
     input logic [      `AF_PC_W-1:0] l0_e1_target,
@@ -27,6 +28,7 @@ module af_l0_btb_chk #(
     input logic [  `AF_L0_IDX_W-1:0] l0_hit2_idx,
     input logic [     `AF_OFF_W-1:0] l0_e2_end_off,
     input logic [               2:0] l0_e2_hw_len,
+    input logic [     `AF_OFF_W-1:0] l0_e2_next_off,
     input logic [    `AF_KIND_W-1:0] l0_e2_kind,
     input logic                      l0_e2_taken,
     input logic [      `AF_PC_W-1:0] l0_e2_target,
@@ -36,6 +38,7 @@ module af_l0_btb_chk #(
     input logic [ 3*`AF_BLOCK_W-1:0] l0_wr_block,
     input logic [   3*`AF_OFF_W-1:0] l0_wr_end_off,
     input logic [           3*3-1:0] l0_wr_hw_len,
+    input logic [   3*`AF_OFF_W-1:0] l0_wr_next_off,
     input logic [  3*`AF_KIND_W-1:0] l0_wr_kind,
     input logic [               2:0] l0_wr_taken,
     input logic [    3*`AF_PC_W-1:0] l0_wr_target,
@@ -47,6 +50,7 @@ module af_l0_btb_chk #(
     input logic [   `AF_BLOCK_W-1:0] block           [`AF_L0_ENTRIES],
     input logic [     `AF_OFF_W-1:0] end_off         [`AF_L0_ENTRIES],
     input logic [               2:0] hw_len          [`AF_L0_ENTRIES],
+    input logic [     `AF_OFF_W-1:0] next_off        [`AF_L0_ENTRIES],
     input logic [    `AF_KIND_W-1:0] kind            [`AF_L0_ENTRIES],
     input logic [`AF_L0_ENTRIES-1:0] taken,
     input logic [      `AF_PC_W-1:0] target          [`AF_L0_ENTRIES],
@@ -76,6 +80,7 @@ module af_l0_btb_chk #(
     logic [BLOCK_W-1:0] block;
     logic [OFF_W-1:0] end_off;
     logic [HW_LEN_W-1:0] hw_len;
+    logic [OFF_W-1:0] next_off;
     logic [KIND_W-1:0] kind;
     logic taken;
     logic [PC_W-1:0] target;
@@ -84,7 +89,7 @@ module af_l0_btb_chk #(
   entry_t cur[ENTRIES];
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      cur[e] = '{block[e], end_off[e], hw_len[e], kind[e], taken[e], target[e]};
+      cur[e] = '{block[e], end_off[e], hw_len[e], next_off[e], kind[e], taken[e], target[e]};
     end
   end
 
@@ -94,6 +99,7 @@ module af_l0_btb_chk #(
         l0_wr_block[r*BLOCK_W+:BLOCK_W],
         l0_wr_end_off[r*OFF_W+:OFF_W],
         l0_wr_hw_len[r*HW_LEN_W+:HW_LEN_W],
+        l0_wr_next_off[r*OFF_W+:OFF_W],
         l0_wr_kind[r*KIND_W+:KIND_W],
         l0_wr_taken[r],
         l0_wr_target[r*PC_W+:PC_W]
@@ -175,6 +181,15 @@ module af_l0_btb_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid[e] |-> valid[e-1])
       else $error("af_l0_btb_chk: entry %0d is valid above an invalid entry", e);
     end
+
+    // The offset after the exit follows end_off inside the block, and past
+    // the block end it leaves the exit at most four halfwords long
+    a_next_off :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && valid[e] |->
+        (taken[e] ? (end_off[e] != '1 ? next_off[e] == end_off[e] + 1'b1 :
+                     5'(next_off[e]) + 5'(hw_len[e]) <= 5'd4) : next_off[e] == '0))
+    else $error("af_l0_btb_chk: next_off of entry %0d does not follow its exit", e);
 
     a_link_target :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -321,6 +336,7 @@ module af_l0_btb_chk #(
           l0_rd1_block,
           l0_e1_end_off,
           l0_e1_hw_len,
+          l0_e1_next_off,
           l0_e1_kind,
           l0_e1_taken,
           l0_e1_target
@@ -355,6 +371,7 @@ module af_l0_btb_chk #(
             l0_e1_target[PC_W-1:BLOCK_LSB],
             l0_e2_end_off,
             l0_e2_hw_len,
+            l0_e2_next_off,
             l0_e2_kind,
             l0_e2_taken,
             l0_e2_target
@@ -396,6 +413,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .l0_hit1_idx     (l0_hit1_idx),
     .l0_e1_end_off   (l0_e1_end_off),
     .l0_e1_hw_len    (l0_e1_hw_len),
+    .l0_e1_next_off  (l0_e1_next_off),
     .l0_e1_kind      (l0_e1_kind),
     .l0_e1_taken     (l0_e1_taken),
     .l0_e1_target    (l0_e1_target),
@@ -407,6 +425,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .l0_hit2_idx     (l0_hit2_idx),
     .l0_e2_end_off   (l0_e2_end_off),
     .l0_e2_hw_len    (l0_e2_hw_len),
+    .l0_e2_next_off  (l0_e2_next_off),
     .l0_e2_kind      (l0_e2_kind),
     .l0_e2_taken     (l0_e2_taken),
     .l0_e2_target    (l0_e2_target),
@@ -416,6 +435,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .l0_wr_block     (l0_wr_block),
     .l0_wr_end_off   (l0_wr_end_off),
     .l0_wr_hw_len    (l0_wr_hw_len),
+    .l0_wr_next_off  (l0_wr_next_off),
     .l0_wr_kind      (l0_wr_kind),
     .l0_wr_taken     (l0_wr_taken),
     .l0_wr_target    (l0_wr_target),
@@ -427,6 +447,7 @@ bind af_l0_btb af_l0_btb_chk #(
     .block           (block_reg),
     .end_off         (end_off_reg),
     .hw_len          (hw_len_reg),
+    .next_off        (next_off_reg),
     .kind            (kind_reg),
     .taken           (taken_reg),
     .target          (target_reg),
