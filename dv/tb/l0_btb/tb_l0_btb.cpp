@@ -805,7 +805,8 @@ void test_random(Bench &bench, unsigned cycles, bool with_resets) {
     const unsigned hw_len = 1 + below(4);
     const unsigned end_off = below(16);
     L0Request request = taken_request(block, end_off, hw_len, 1 + below(5), block_pc(random_block(), below(16)));
-    if (end_off == 15) request.next_off = below(4);
+    // Keep a straddling exit at four halfwords at most
+    if (end_off == 15) request.next_off = below(5 - hw_len);
     return request;
   };
 
