@@ -119,9 +119,10 @@ class PredCheck : public TbCheck {
 
   void begin(const RunConfig &, Memory &memory) override {
     memory_ = &memory;
-    short_pushes_ = 0;
-    straddling_calls_[0] = straddling_calls_[1] = 0;
-    first_short_push_.clear();
+    for (unsigned slot = 0; slot < 2; slot++) {
+      straddling_calls_[slot] = short_pushes_[slot] = 0;
+      first_short_push_[slot].clear();
+    }
     error_.clear();
     cycle_ = 0;
     polls_ = 0;
@@ -163,12 +164,13 @@ class PredCheck : public TbCheck {
       checks["l0-exit:" + check.name] = result;
     }
 
-    // P1 writes of straddling calls in each pair slot, the second only with the second port built
+    // P1 writes of straddling calls in each pair slot, the second only with the second port built. A push
+    // other than the address after the call's last halfword in memory is a fault.
     for (unsigned slot = 0; cover_calls_ && slot < (TB_DUAL_TAKEN_EN ? 2u : 1u); slot++) {
       FaultCheck result;
       result.checked = straddling_calls_[slot];
-      if (short_pushes_ && slot == 0)
-        result.note = num(short_pushes_) + " of both slots pushed short, first " + first_short_push_;
+      result.faults = short_pushes_[slot];
+      result.first = first_short_push_[slot];
       checks["cover-call15-slot" + num(slot)] = result;
     }
   }
@@ -199,9 +201,6 @@ class PredCheck : public TbCheck {
             " with 32 or more committed calls live), " + num(override_on_read_) + " P2 and update writes together with one on an " +
             "entry that P1 read, " + num(writes_on_link_) + " writes on P1's link path, " + num(replaced_records_) +
             " update writes of a block replaced a cycle before";
-    if (short_pushes_)
-      line += ", " + num(short_pushes_) + " pushes of a 4-byte call at halfword 15 short of its end (first " +
-              first_short_push_ + ")";
     return line;
   }
 
@@ -299,10 +298,9 @@ class PredCheck : public TbCheck {
   };
   std::vector<ExitCheck> exit_checks_;
   Memory *memory_ = nullptr;
-  unsigned long short_pushes_ = 0;
-  unsigned straddling_calls_[2] = {0, 0};
+  unsigned straddling_calls_[2] = {0, 0}, short_pushes_[2] = {0, 0};
   bool cover_calls_ = false;
-  std::string first_short_push_;
+  std::string first_short_push_[2];
   uint64_t override_start_ = 0, pending_override_start_ = 0;
   bool ras_ops_last_ = false;
   unsigned committed_depth_ = 0;
@@ -389,13 +387,15 @@ class PredCheck : public TbCheck {
     }
   }
 
-  // Count 4-byte calls at halfword 15 by pair slot, and those whose push falls short of the call's end
+  // Count 4-byte calls at halfword 15 by pair slot, and those whose push is not the address after the call
   void note_push(const FtqWrite &entry, unsigned slot) {
     if (entry.op != kRasPush || offset_of(entry.exit) != 15 || !memory_ || !memory_->in_ram(entry.exit)) return;
     if ((memory_->read(entry.exit, 2) & 3) != 3) return;
     straddling_calls_[slot]++;
     if (entry.push == ((entry.exit + 4) & kPcMask)) return;
-    if (short_pushes_++ == 0) first_short_push_ = "call at " + hex(entry.exit) + " pushed " + hex(entry.push);
+    if (short_pushes_[slot]++ == 0)
+      first_short_push_[slot] = "monitor cycle " + num(cycle_) + ": call at " + hex(entry.exit) + " pushed " +
+                                hex(entry.push);
   }
 
   bool any_table_write(const Sample &sample) const {
@@ -808,6 +808,19 @@ class PredCheck : public TbCheck {
       starts[i] = sample.records[i].start_pc;
     }
     requests[2] = override_request_;
+
+    // Fields of the update requests presented, where the record writes the L0
+    for (unsigned i = 0; i < 2; i++) {
+      const L0Request &seen = sample.l0_request[i];
+      if (!((sample.l0_req >> i) & 1) || !offered[i].valid) continue;
+      if (seen.block != offered[i].block || seen.end_off != offered[i].end_off || seen.hw_len != offered[i].hw_len ||
+          seen.next_off != offered[i].next_off || seen.kind != offered[i].kind || seen.taken != offered[i].taken ||
+          seen.target != offered[i].target) {
+        fail("L0 write request " + num(i) + " of " + sample.records[i].str() + ": expected " + offered[i].str() +
+             ", seen " + seen.str());
+        return;
+      }
+    }
     if (bool((sample.l0_req >> 2) & 1) != requests[2].valid) {
       fail("L0 write request 2: expected " + num(requests[2].valid) + ", seen " + num((sample.l0_req >> 2) & 1) +
            (requests[2].valid ? " for " + requests[2].str() : std::string()));
@@ -816,8 +829,8 @@ class PredCheck : public TbCheck {
     if (requests[2].valid) {
       const L0Request &seen = sample.l0_request[2];
       if (seen.block != requests[2].block || seen.end_off != requests[2].end_off ||
-          seen.hw_len != requests[2].hw_len || seen.kind != requests[2].kind || seen.taken != requests[2].taken ||
-          seen.target != requests[2].target) {
+          seen.hw_len != requests[2].hw_len || seen.next_off != requests[2].next_off ||
+          seen.kind != requests[2].kind || seen.taken != requests[2].taken || seen.target != requests[2].target) {
         fail("L0 write request 2: expected " + requests[2].str() + ", seen " + seen.str());
         return;
       }
@@ -1008,12 +1021,14 @@ PredCheck g_check;
 [[maybe_unused]] const bool g_registered = tb_register_check(&g_check);
 
 L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const svBitVecVal *hw_len,
-                     const svBitVecVal *kind, const svBitVecVal *taken, const svBitVecVal *target, unsigned port) {
+                     const svBitVecVal *next_off, const svBitVecVal *kind, const svBitVecVal *taken,
+                     const svBitVecVal *target, unsigned port) {
   L0Request request;
   request.valid = true;
   request.block = bits(block, 34 * port, 34);
   request.end_off = unsigned(bits(end_off, 4 * port, 4));
   request.hw_len = unsigned(bits(hw_len, 3 * port, 3));
+  request.next_off = unsigned(bits(next_off, 4 * port, 4));
   request.kind = unsigned(bits(kind, 3 * port, 3));
   request.taken = bits(taken, port, 1);
   request.target = bits(target, 39 * port, 39);
@@ -1022,7 +1037,7 @@ L0Request l0_request(const svBitVecVal *block, const svBitVecVal *end_off, const
 
 }  // namespace
 
-extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_skip, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
+extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit rs_valid, svBit rs_flush, const svBitVecVal *rs_pc_off, const svBitVecVal *rs_hw_len, const svBitVecVal *rs_kind, svBit rs_taken, const svBitVecVal *rs_target, svBit ctrl_dual_dis, const svBitVecVal *ftq_tail, const svBitVecVal *ftq_rs_start_pc, const svBitVecVal *ftq_rs_hist, const svBitVecVal *ftq_rs_ras, const svBitVecVal *bpu_wr_valid, const svBitVecVal *bpu_wr_start_pc, const svBitVecVal *bpu_wr_end_off, const svBitVecVal *bpu_wr_taken, const svBitVecVal *bpu_wr_kind, const svBitVecVal *bpu_wr_target, const svBitVecVal *bpu_wr_meta, const svBitVecVal *bpu_wr_hist, const svBitVecVal *bpu_wr_ras, const svBitVecVal *bpu_verify, const svBitVecVal *bpu_verify_quiet, svBit bpu_ovr_valid, const svBitVecVal *bpu_ovr_idx, const svBitVecVal *bpu_ovr_end_off, svBit bpu_ovr_taken, const svBitVecVal *bpu_ovr_kind, const svBitVecVal *bpu_ovr_target, const svBitVecVal *bpu_ovr_meta, const svBitVecVal *ftq_upd_valid, const svBitVecVal *ftq_upd_skip, const svBitVecVal *ftq_upd_rec, const svBitVecVal *bpu_upd_take, const svBitVecVal *l0_wr_req, const svBitVecVal *l0_wr_block, const svBitVecVal *l0_wr_end_off, const svBitVecVal *l0_wr_hw_len, const svBitVecVal *l0_wr_next_off, const svBitVecVal *l0_wr_kind, const svBitVecVal *l0_wr_taken, const svBitVecVal *l0_wr_target, const svBitVecVal *l0_wr_valid, const svBitVecVal *l0_wr_idx, const svBitVecVal *l0_wr_alloc, const svBitVecVal *tbl_rd_en, const svBitVecVal *tbl_rd_block, const svBitVecVal *tbl_rd_hist, svBit walk_valid, const svBitVecVal *walk_row, svBit trn_valid, svBit trn_bank, const svBitVecVal *trn_off, const svBitVecVal *trn_len, const svBitVecVal *trn_kind, svBit trn_taken, const svBitVecVal *trn_target, svBit btb_wr_need, svBit tage_wr_need, svBit itt_wr_need, svBit trn_wr, const svBitVecVal *btb_wr_en, const svBitVecVal *btb_wr_set, const svBitVecVal *btb_wr_data, const svBitVecVal *bim_wr_en, const svBitVecVal *bim_wr_row, const svBitVecVal *bim_wr_data, const svBitVecVal *tag_wr_en, const svBitVecVal *tag_wr_row, const svBitVecVal *tag_wr_data, const svBitVecVal *useful_wr_en, const svBitVecVal *useful_wr_row, const svBitVecVal *useful_wr_data, svBit useful_clear, const svBitVecVal *itt_wr_en, const svBitVecVal *itt_wr_row, const svBitVecVal *itt_wr_data, svBit ras_fix_valid, const svBitVecVal *ras_fix_ckpt, const svBitVecVal *ras_fix_op, const svBitVecVal *ras_fix_addr, const svBitVecVal *ras_cmt_op, const svBitVecVal *ras_cmt_addr) {
   Sample sample;
   sample.rst_n = rst_n;
   sample.reset_pc = bits(reset_pc, 0, 39);
@@ -1072,7 +1087,8 @@ extern "C" void af_bpu_mon_cycle(svBit rst_n, const svBitVecVal *reset_pc, svBit
   sample.l0_req = unsigned(bits(l0_wr_req, 0, 3));
   for (unsigned port = 0; port < 3; port++)
     sample.l0_request[port] =
-        l0_request(l0_wr_block, l0_wr_end_off, l0_wr_hw_len, l0_wr_kind, l0_wr_taken, l0_wr_target, port);
+        l0_request(l0_wr_block, l0_wr_end_off, l0_wr_hw_len, l0_wr_next_off, l0_wr_kind, l0_wr_taken, l0_wr_target,
+                   port);
   sample.l0_valid = unsigned(bits(l0_wr_valid, 0, 2));
   sample.l0_alloc = unsigned(bits(l0_wr_alloc, 0, 2));
   sample.rd_en = unsigned(bits(tbl_rd_en, 0, 2));
