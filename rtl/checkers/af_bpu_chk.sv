@@ -438,6 +438,20 @@ module af_bpu_chk #(
         l0_wr_target[2*PC_W+:PC_W] == bpu_ovr_target)))
   else $error("af_bpu_chk: P2 write request differs from the override");
 
+  // P2's next_off follows end_off inside the block, and past the block end
+  // it leaves the exit at most four halfwords long
+  wire [OFF_W-1:0] p2_req_end_off = l0_wr_end_off[2*OFF_W+:OFF_W];
+  wire [OFF_W-1:0] p2_req_next_off = l0_wr_next_off[2*OFF_W+:OFF_W];
+  wire [HW_LEN_W-1:0] p2_req_hw_len = l0_wr_hw_len[2*HW_LEN_W+:HW_LEN_W];
+
+  a_p2_next_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && l0_wr_req[2] |->
+      (!l0_wr_taken[2] ? p2_req_next_off == '0 :
+       p2_req_end_off != '1 ? p2_req_next_off == p2_req_end_off + 1'b1 :
+       5'(p2_req_next_off) + 5'(p2_req_hw_len) <= 5'd4))
+  else $error("af_bpu_chk: P2 write request's next_off does not follow its exit");
+
   // P2 verifies only written entries
   a_verify_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

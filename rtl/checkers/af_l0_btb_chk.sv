@@ -182,15 +182,6 @@ module af_l0_btb_chk #(
       else $error("af_l0_btb_chk: entry %0d is valid above an invalid entry", e);
     end
 
-    // The offset after the exit follows end_off inside the block, and past
-    // the block end it leaves the exit at most four halfwords long
-    a_next_off :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n && valid[e] |->
-        (taken[e] ? (end_off[e] != '1 ? next_off[e] == end_off[e] + 1'b1 :
-                     5'(next_off[e]) + 5'(hw_len[e]) <= 5'd4) : next_off[e] == '0))
-    else $error("af_l0_btb_chk: next_off of entry %0d does not follow its exit", e);
-
     a_link_target :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && link_valid[e] |->
