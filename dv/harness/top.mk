@@ -83,14 +83,10 @@ TOP_KNOWN_itlb3 := latency
 #   an entry that ends at offset 15 in the block before it, so three blocks
 #   that fall through into each other are looked up one entry per cycle
 TOP_KNOWN_default   := uop-rate:physics uop-rate:threeblock
-#   ret checks: P1 pushes the next block's halfword 0 for a 4-byte call at
-#   halfword 15, because the L0 keeps the exit's length cut at the block end
 #   l0-exit:early: a P2 decision or an update record from a start past the
 #   block's taken exit writes an L0 entry over it that hides the exit
-TOP_KNOWN_RET := check:ret:slot0 check:ret:pair check:ret:slot1
-TOP_KNOWN_default   += $(TOP_KNOWN_RET) check:l0-exit:early
-TOP_KNOWN_no_uc     := $(TOP_KNOWN_RET)
-TOP_KNOWN_no_dual   := $(TOP_KNOWN_RET) check:l0-exit:early
+TOP_KNOWN_default   += check:l0-exit:early
+TOP_KNOWN_no_dual   := check:l0-exit:early
 
 TOP_SOURCES  := dv/harness/tb_main.cpp dv/harness/tb_backend.cpp dv/harness/tb_models.cpp \
                 dv/harness/tb_oracle.cpp $(wildcard dv/harness/check_*.cpp) \
