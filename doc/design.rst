@@ -927,7 +927,7 @@ tag          28      PC bits 38:11 of the block.
 start_off    4       Key start offset: the offset of the entry's first instruction.
 end_off      4       The range's end offset, as the FTQ end offset.
 spill        1       The last instruction continues into the next block.
-priv         2       Privilege level at fill.
+priv         2       Privilege level of the fill (see Fills).
 ic_way       3       Instruction cache way of the block's line (in flops).
 line_hi      1       PC bit 11, the top bit of the line's cache set (in flops).
 count        4       Micro-ops in the entry, 1 to 12.
@@ -984,11 +984,40 @@ queue takes its entry's last group, and it finds room when a slot is free
 after the fills that leave the buffer in that cycle (written or dropped).
 ``uc_fill_drop`` is raised in the cycle in which a complete fill is dropped,
 also for a fill that finds the buffer full. A fill of a key that is already present first
-invalidates the present entry. Every restart (``rs_valid``) and every
-override drops every fill not yet written, and no fill is written in a cycle
-with ``rs_valid``. A decode group that the queue takes in a cycle with
-``rs_valid`` neither starts, extends nor completes a fill, so nothing
-collected up to a FENCE.I or translation-change flush is written after it.
+invalidates the present entry.
+
+A complete fill holds the decode of the bytes of its key (block, start_off,
+priv), whichever path its entry was on, so restarts and overrides keep it. A
+restart (``rs_valid``, for a redirect or any flush) or an override in cycle c
+drops only the fill still being collected, which is that of an entry whose
+first group the queue took before cycle c and whose last group it had not
+taken by then. A group that the queue takes in a cycle with ``rs_valid``
+neither starts, extends nor completes a fill, and a group taken in an
+override's cycle is lost, as for CTRL bit 0, so its entry is not filled.
+Every fill that is complete in cycle c or earlier stays in the buffer or in
+the fill sequence and is written as usual, also in cycle c itself. Its priv
+is ``cur_priv`` in the cycle in which it became complete, which a flush
+changes only from the cycle after it. A fill dropped while it is still being
+collected never completes and raises no ``uc_fill_drop``.
+
+No fill is chosen (see Replacement) in the cycle of a restart, nor in any
+later cycle up to and including the cycle in which fetch presents its next
+lookup (``fetch_uc_valid`` bit 0). So no fill is written from the cycle after
+a restart up to the cycle after that lookup, and a write is never due in the
+cycle of the first lookup after a restart, which is never delayed. Apart from
+this hold a restart neither drops a fill in flight nor starts it again. While
+CTRL bit 0 is set fetch presents no lookup, so a fill that was complete before
+the restart waits until the bit is cleared and a lookup is presented. A
+waiting fill keeps counting its age, so its bank is held from that lookup on
+when it has waited four cycles.
+
+A clear (a restart with ``rs_flush`` set and ``rs_flush_kind`` FENCE.I or
+translation change) drops, in its cycle, every fill not yet written: each
+fill in the buffer, each fill in the fill sequence including one in its
+write cycle, and a fill that becomes complete in that cycle. It raises
+``uc_fill_drop`` when it drops one. No fill is written in the cycle of a
+clear. With the group rule above, nothing collected up to a clear is written
+after it.
 
 Invalidation and clear
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1079,11 +1108,12 @@ the bank can land before the write. So the choice sees every earlier hit.
 Fills move through these four cycles in order, one behind the other, so
 with their banks free one fill can be written in every cycle. A fill of the
 set and bank of an older fill still in flight reads its tags in the cycle
-after that fill's write. With its bank free of lookups, a fill is written in
-the fourth cycle after it becomes complete. The choice of a fill waits while
-the escape point changes (up to two cycles after the write of a fill that
-closes an epoch), so that it sees the new escape point. A fill waits
-counting the cycle in which it became complete as its first, so the bank of
+after that fill's write. With its bank free of lookups and no restart in
+between, a fill is written in the fourth cycle after it becomes complete. The
+choice of a fill waits while the escape point changes (up to two cycles after
+the write of a fill that closes an epoch), so that it sees the new escape
+point, and after a restart until fetch presents a lookup (see Fills). A fill
+waits counting the cycle in which it became complete as its first, so the bank of
 a fill that is not written by then is held from the fourth cycle after it
 became complete, and the fill is written three cycles later.
 
