@@ -109,8 +109,9 @@ does not exist yet says so.
      - A complete fill or a full MSHR buffer writes after the one-cycle clear
        of FENCE.I, so old code hits after FENCE.I.
      - high
-     - Every restart drops unwritten fills. FENCE.I bars every MSHR that has
-       not written its line. A clear wins over a write in the same cycle.
+     - A FENCE.I clear drops every unwritten fill. FENCE.I bars every MSHR
+       that has not written its line. A clear wins over a write in the same
+       cycle.
      - Instruction cache unit testbench (``make test-icache``: FENCE.I with
        a full line buffer and with a half written) and the top-level programs
        ``fencei`` and ``fencei_live``.

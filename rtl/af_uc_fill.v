@@ -6,8 +6,9 @@ module af_uc_fill (
     input wire clk,
     input wire rst_n,
 
-    // Restart bus, override and control
+    // Restart bus, clear, override and control
     input wire                     rs_valid,
+    input wire                     clear,
     input wire                     bpu_ovr_valid,
     input wire [`AF_FTQ_PTR_W-1:0] bpu_ovr_idx,
     input wire                     ctrl_uc_dis,
@@ -76,9 +77,6 @@ module af_uc_fill (
 
   integer i;
   integer j;
-
-  // Drop everything not yet written
-  wire kill_all = rs_valid | bpu_ovr_valid;
 
   // Collection state, declared here for the notice compare of new groups
   reg collect_active_reg;
@@ -234,8 +232,8 @@ module af_uc_fill (
     append              = collect_uops_reg;
     total               = {1'b0, collect_count_reg};
 
-    // Drop the entry being collected on an override or a notice of its line
-    drop_now            = bpu_ovr_valid || (collect_active_reg && collect_evicted);
+    // Drop the entry being collected on a notice of its line
+    drop_now            = collect_active_reg && collect_evicted;
 
     if (group_valid_reg) begin
       // Start a new entry on a new index
@@ -245,7 +243,7 @@ module af_uc_fill (
         collect_block_next = group_block_reg;
         collect_way_next   = group_way_reg;
         collect_count_next = {COUNT_W{1'b0}};
-        drop_now           = bpu_ovr_valid || group_evicted;
+        drop_now           = group_evicted;
       end
       collect_active_next = 1'b1;
       if (group_lost_reg) begin
@@ -275,8 +273,8 @@ module af_uc_fill (
       end
       collect_count_next = total > ENTRY_UOPS ? ENTRY_UOPS[COUNT_W-1:0] : total[COUNT_W-1:0];
 
-      // Close the entry. A fill that completes in the cycle of a drop is a
-      // complete fill dropped, and is reported.
+      // Close the entry. A fill that completes in the cycle of a notice of
+      // its line is a complete fill dropped, and is reported.
       if (group_entry_done_reg) begin
         collect_active_next = 1'b0;
         fill_complete = !collect_bad_next && collect_count_next != {COUNT_W{1'b0}} &&
@@ -285,18 +283,18 @@ module af_uc_fill (
         fill_complete = fill_complete && !drop_now;
       end
     end
-    if (drop_now) begin
+
+    // An override spoils the entry still being collected, but not a fill
+    // that completes in its cycle, whose last group came before it
+    if (drop_now || bpu_ovr_valid) begin
       collect_bad_next = 1'b1;
     end
 
-    // A restart discards the entry. The buffer takes the fill without this
-    // term and clears its valid bits instead, to keep the restart off the
-    // slot select.
+    // A restart ends the entry being collected and keeps a fill that
+    // completes in its cycle
     fill_ready = fill_complete;
     if (rs_valid) begin
       collect_active_next = 1'b0;
-      fill_killed         = fill_killed || fill_complete;
-      fill_complete       = 1'b0;
     end
   end
 
@@ -366,14 +364,14 @@ module af_uc_fill (
   always @(*) begin
     drop_any = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (slot_valid_reg[i] && (kill_all || slot_inv[i])) begin
+      if (slot_valid_reg[i] && (clear || slot_inv[i])) begin
         drop_any = 1'b1;
       end
     end
-    if (fill_killed) begin
+    if (fill_killed || (fill_complete && clear)) begin
       drop_any = 1'b1;
     end
-    if (fill_complete && !kill_all && slot_valid_reg == {SLOTS{1'b1}} &&
+    if (fill_complete && !clear && slot_valid_reg == {SLOTS{1'b1}} &&
         !(head_write || slot_inv != {SLOTS{1'b0}})) begin
       drop_any = 1'b1;
     end
@@ -381,9 +379,9 @@ module af_uc_fill (
 
   // Build the next buffer twice, with and without the head written this
   // cycle, and pick one by the write that is due. The due write leaves out
-  // the restart, the override and the first lookup, which arrive late: the
-  // first two clear every valid bit, and a first lookup never meets a due
-  // write. So the slot select waits for none of them.
+  // the clear and the first lookup, which arrive late: a clear empties the
+  // buffer, and a first lookup never meets a due write. So the slot select
+  // waits for neither.
   reg [SLOTS-1:0] keep_valid[0:1];
   reg [SLOTS*3-1:0] keep_age[0:1];
   reg [SLOTS*META_W-1:0] keep_meta[0:1];
@@ -421,7 +419,7 @@ module af_uc_fill (
     end
 
     head_leaves     = head_due && !slot_inv[0];
-    slot_valid_next = keep_valid[head_leaves] & {SLOTS{!kill_all}};
+    slot_valid_next = keep_valid[head_leaves] & {SLOTS{!clear}};
     slot_age_next   = keep_age[head_leaves];
     slot_meta_next  = keep_meta[head_leaves];
     slot_uops_next  = keep_uops[head_leaves];
@@ -458,7 +456,7 @@ module af_uc_fill (
       BLOCK_W+OFF_W];
   wire [ENTRY_UOPS*UOP_W-1:0] issue_uops = slot_uops_reg[issue_index*ENTRY_UOPS*UOP_W+:ENTRY_UOPS*UOP_W];
 
-  assign slot_drop = slot_valid_reg & (slot_inv | {SLOTS{kill_all}});
+  assign slot_drop = slot_valid_reg & (slot_inv | {SLOTS{clear}});
   assign issue_valid = slot_valid_reg[issue_index];
   assign issue_drop = slot_drop[issue_index];
   assign {issue_block, issue_start} = issue_key;

@@ -162,6 +162,7 @@ module af_uop_cache #(
       .clk              (clk),
       .rst_n            (rst_n),
       .rs_valid         (rs_valid),
+      .clear            (clear),
       .bpu_ovr_valid    (bpu_ovr_valid),
       .bpu_ovr_idx      (bpu_ovr_idx),
       .ctrl_uc_dis      (ctrl_uc_dis),
@@ -281,28 +282,30 @@ module af_uop_cache #(
   reg [HW*OFF_W-1:0] w_upto_reg;
   wire escape_turn;
   wire epoch_last;
+  reg restart_wait_reg;
 
   // Write: the oldest fill. Only a first lookup can take its bank.
   wire first_in_bank = fetch_uc_first && fetch_uc_valid[0] && !rs_valid &&
       (lk_bank[0] == w_bank_reg || (fetch_uc_valid[1] && lk_bank[1] == w_bank_reg));
-  assign fill_write = write_reg && !slot_drop[0] && !rs_valid && !first_in_bank &&
+  assign fill_write = write_reg && !slot_drop[0] && !first_in_bank &&
       ctrl_coarse_dis == coarse_dis_reg;
   wire w_abort = write_reg && !fill_write;
   assign fill_due = write_reg && ctrl_coarse_dis == coarse_dis_reg;
 
-  // Choice: waits while an epoch closes, so that it sees the new escape point
+  // Choice: waits while an epoch closes, so that it sees the new escape
+  // point, and from a restart until fetch presents a lookup
   wire [1:0] v_slot = {1'b0, write_reg};
   wire set_evicted = inv_valid_reg && inv_set_reg[SET_W-1:0] == v_set_reg;
-  wire choose_go = v_valid_reg && !slot_drop[v_slot] && !rs_valid && !bank_read[v_bank_reg] &&
+  wire choose_go = v_valid_reg && !slot_drop[v_slot] && !bank_read[v_bank_reg] &&
       !set_evicted && !w_abort;
-  wire choose_wait = escape_turn || (write_reg && epoch_last);
+  wire choose_wait = escape_turn || (write_reg && epoch_last) || rs_valid || restart_wait_reg;
   wire choose_ok = choose_go && !choose_wait;
   wire choose_hold = choose_go && choose_wait;
   wire v_abort = v_valid_reg && !choose_go;
 
   // Compare
   wire [1:0] c_slot = {1'b0, write_reg} + {1'b0, v_valid_reg};
-  wire compare_go = c_valid_reg && !slot_drop[c_slot] && !rs_valid && !bank_read[c_bank_reg] &&
+  wire compare_go = c_valid_reg && !slot_drop[c_slot] && !bank_read[c_bank_reg] &&
       !v_abort && !w_abort;
   wire compare_ok = compare_go && (!v_valid_reg || choose_ok);
   wire compare_hold = compare_go && !compare_ok;
@@ -313,12 +316,25 @@ module af_uop_cache #(
   wire issue_same_set = (c_valid_reg && issue_bank == c_bank_reg && issue_set == c_set_reg) ||
       (v_valid_reg && issue_bank == v_bank_reg && issue_set == v_set_reg) ||
       (write_reg && issue_bank == w_bank_reg && issue_set == w_set_reg);
-  wire probe = issue_valid && !issue_drop && !rs_valid && !bank_read[issue_bank] &&
+  wire probe = issue_valid && !issue_drop && !bank_read[issue_bank] &&
       !issue_same_set && (!c_valid_reg || compare_ok) && !c_abort && !v_abort && !w_abort;
 
   // CTRL bit 2 takes effect at the next choice
   always @(posedge clk) begin
     coarse_dis_q <= ctrl_coarse_dis;
+  end
+
+  // Hold the choice from a restart until fetch presents a lookup, so that
+  // no write is due in the cycle of the first lookup, whose bank fetch does
+  // not announce ahead
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_wait_reg <= 1'b0;
+    end else if (rs_valid) begin
+      restart_wait_reg <= 1'b1;
+    end else if (fetch_uc_valid[0]) begin
+      restart_wait_reg <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -400,10 +416,10 @@ module af_uop_cache #(
   wire [WAYS*DATA_W-1:0] data_wr_data;
 
   // Point the data RAM at the write set while a write is due in its bank.
-  // No write is due when a first lookup comes, because the restart before it
-  // dropped every fill and only the first entry's own groups can make a new
-  // one (asserted). The pick therefore uses registers alone, which keeps the
-  // restart and the lookup valid off the data RAM address.
+  // No write is due when a first lookup comes, because no fill is chosen
+  // from the restart before it until a lookup is presented (asserted). The
+  // pick therefore uses registers alone, which keeps the restart and the
+  // lookup valid off the data RAM address.
   wire [1:0] data_wr_pick = {2{write_reg}} & {w_bank_reg, !w_bank_reg};
 
   wire [1:0] tag_rd_en = bank_read | ({2{probe}} & {issue_bank, !issue_bank});

@@ -211,9 +211,9 @@ module af_uop_cache_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       uc_fill_valid |-> uc_fill_count >= 1 && uc_fill_count <= `AF_UC_ENTRY_UOPS);
 
-  a_no_fill_in_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_valid |-> tag_wr_en == '0)
-  else $error("af_uop_cache_chk: fill written with rs_valid");
+  a_no_fill_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> tag_wr_en == '0)
+  else $error("af_uop_cache_chk: fill written in the cycle of a clear");
 
   a_fill_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) uc_fill_valid |-> !bank_read[fill_bank])
@@ -226,8 +226,8 @@ module af_uop_cache_chk #(
       ((bank_writes & ~data_wr_pick) == 2'b00) && ((bank_read & data_wr_pick) == 2'b00))
   else $error("af_uop_cache_chk: data RAM address picks the wrong set");
 
-  // The data RAM address ignores first lookups, which a restart keeps
-  // apart from every fill write
+  // The data RAM address ignores first lookups. No fill is chosen from a
+  // restart until fetch presents a lookup, so none is due at the first one.
   a_no_write_at_first :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_due && fetch_uc_first))
   else $error("af_uop_cache_chk: fill write due in the cycle of a first lookup");

@@ -415,8 +415,13 @@ module tb;
     $display("== fill of the first entry after a restart that P2 overrode");
     rs_valid <= 1'b1;
     @(posedge clk);
-    rs_valid <= 1'b0;
-    @(posedge clk);
+
+    // Miss on the first lookup, which fetch presents after every restart
+    rs_valid       <= 1'b0;
+    fetch_uc_first <= 1'b1;
+    lookup(39'h6000, 15, 20, 1'b0, '0, 0);
+    fetch_uc_first <= 1'b0;
+    check(hit == 2'b00, "first lookup after the restart misses");
     bpu_ovr_valid <= 1'b1;
     bpu_ovr_idx   <= 6'd20;
     @(posedge clk);
@@ -434,8 +439,13 @@ module tb;
     $display("== fill of a first entry after a restart whose successor P2 overrode");
     rs_valid <= 1'b1;
     @(posedge clk);
-    rs_valid <= 1'b0;
-    @(posedge clk);
+
+    // Miss on the first lookup, which fetch presents after every restart
+    rs_valid       <= 1'b0;
+    fetch_uc_first <= 1'b1;
+    lookup(39'h6000, 15, 30, 1'b0, '0, 0);
+    fetch_uc_first <= 1'b0;
+    check(hit == 2'b00, "first lookup after the restart misses");
     bpu_ovr_valid <= 1'b1;
     bpu_ovr_idx   <= 6'd31;
     @(posedge clk);
@@ -464,6 +474,45 @@ module tb;
     check(fills == fills_mark + 1, "fill of the same entry unmarked written");
     lookup(39'h7000, 3, 44, 1'b0, '0, 0);
     check(hit == 2'b01, "unmarked entry hits after its fill");
+
+    $display("== complete fills are kept over overrides and a restart");
+    fills_mark = fills;
+    group(50, 39'h8000, 3, 0, 2, 1'b1, 900);
+    bpu_ovr_valid <= 1'b1;
+    bpu_ovr_idx   <= 6'd52;
+    @(posedge clk);
+    bpu_ovr_valid <= 1'b0;
+    @(posedge clk);
+    bpu_ovr_valid <= 1'b1;
+    @(posedge clk);
+    bpu_ovr_valid <= 1'b0;
+    group(53, 39'h8040, 2, 1, 2, 1'b1, 910);
+    rs_valid <= 1'b1;
+    @(posedge clk);
+    rs_valid       <= 1'b0;
+    fetch_uc_first <= 1'b1;
+    lookup(39'h9000, 15, 54, 1'b0, '0, 0);
+    fetch_uc_first <= 1'b0;
+    drain_fills();
+    check(fills == fills_mark + 2, "both fills written after the overrides and the restart");
+    lookup(39'h8000, 2, 55, 1'b0, '0, 0);
+    check(hit == 2'b01, "entry filled over the overrides hits");
+    lookup(39'h8042, 2, 56, 1'b0, '0, 0);
+    check(hit == 2'b01, "entry filled over the restart hits");
+
+    $display("== a clear drops a fill that completes in its cycle");
+    fills_mark = fills;
+    group(57, 39'h8080, 3, 0, 2, 1'b1, 920);
+    rs_valid      <= 1'b1;
+    rs_flush      <= 1'b1;
+    rs_flush_kind <= `AF_FLUSH_FENCEI;
+    @(posedge clk);
+    rs_valid <= 1'b0;
+    rs_flush <= 1'b0;
+    drain_fills();
+    check(fills == fills_mark, "no fill written after the clear");
+    lookup(39'h8080, 2, 58, 1'b0, '0, 0);
+    check(hit == 2'b00, "entry of the cleared fill misses");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("af_uop_cache smoke test failed");
