@@ -275,6 +275,7 @@ std::string UcArrays::dump_set(unsigned bank, unsigned index) const {
 
 const char *const UcFillBuilder::kLostGroup = "a group was not collected";
 const char *const UcFillBuilder::kOverriddenFirst = "first entry overridden after its restart";
+const char *const UcFillBuilder::kDroppedCollecting = "dropped by a restart or override while collected";
 
 UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting, UcFill &fill, std::string &reason) {
   if (!active_ || group.ftq_idx != idx_) {
@@ -286,6 +287,7 @@ UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting
     uops_.clear();
     poisoned_ = false;
     silenced_ = false;
+    quiet_ = false;
     first_ = group.first;
   }
   if (!collecting) poisoned_ = true;
@@ -293,12 +295,12 @@ UcFillBuilder::Outcome UcFillBuilder::accept(const Group &group, bool collecting
   uops_.insert(uops_.end(), group.uops.begin(), group.uops.end());
   if (!group.entry_done) return NONE;
   active_ = false;
-  if (poisoned_) {
-    reason = kLostGroup;
-    return REJECTED;
-  }
   if (silenced_) {
     reason = kOverriddenFirst;
+    return REJECTED;
+  }
+  if (poisoned_) {
+    reason = quiet_ ? kDroppedCollecting : kLostGroup;
     return REJECTED;
   }
   return finish(block_, way_, uops_, group.end_off, fill, reason);
@@ -397,6 +399,7 @@ void UcFollower::reset() {
   prev_valid_ = false;
   prev_offer_ = false;
   staged_valid_ = false;
+  hold_ = HOLD_NONE;
   message_.clear();
 }
 
@@ -622,8 +625,13 @@ bool UcFollower::step(const UcCycle &c) {
   }
 
   // Fill written at the end of this cycle
+  const bool clear = c.rs_valid && c.rs_flush && (c.rs_flush_kind == 1 || c.rs_flush_kind == 2);
   if (c.fill_valid) {
-    if (c.rs_valid) return fail("fill written in a cycle with rs_valid");
+    if (clear) return fail("fill written in the cycle of a clear");
+    if (hold_ != HOLD_NONE)
+      return fail(std::string("fill written ") +
+                  (hold_ == HOLD_LAST ? "in the cycle after the first lookup after a restart"
+                                      : "after a restart before the cycle after its next lookup"));
     auto match = buffer_.end();
     for (auto it = buffer_.begin(); it != buffer_.end(); ++it)
       if (it->fill.pc == c.fill_pc) {
@@ -644,8 +652,9 @@ bool UcFollower::step(const UcCycle &c) {
     if (fill.end_off != c.fill_end || fill.count() != c.fill_count || fill.ic_way != c.fill_ic_way)
       return fail(what + " ic_way " + std::to_string(c.fill_ic_way) + ": model end " + std::to_string(fill.end_off) +
                   " count " + std::to_string(fill.count()) + " ic_way " + std::to_string(fill.ic_way));
-    if (c.fill_priv != c.cur_priv)
-      return fail(what + ": privilege " + std::to_string(c.fill_priv) + ", cur_priv " + std::to_string(c.cur_priv));
+    if (c.fill_priv != match->priv)
+      return fail(what + ": privilege " + std::to_string(c.fill_priv) + ", model " + std::to_string(match->priv) +
+                  " (cur_priv when it became complete)");
     for (unsigned port = 0; port < 2; port++)
       if ((c.fetch_valid >> port & 1) && c.fetch_ready && UcKey::bank(c.fetch_pc[port]) == UcKey::bank(fill.pc))
         return fail(what + " in a cycle in which lookup " + std::to_string(port) + " of its bank is taken");
@@ -653,7 +662,7 @@ bool UcFollower::step(const UcCycle &c) {
     const unsigned bank = UcKey::bank(fill.pc), index = UcKey::set(fill.pc);
     const std::string before = arrays.dump_set(bank, index);
     const unsigned escape_now = arrays.controller.escape();
-    const UcWriteResult written = arrays.write(fill, c.cur_priv, coarse_on);
+    const UcWriteResult written = arrays.write(fill, match->priv, coarse_on);
     const bool two = fill.count() > UcArrays::kWayUops;
     if (c.fill_way[0] != written.way[0] || (two && c.fill_way[1] != written.way[1]))
       return fail(what + ": ways " + std::to_string(c.fill_way[0]) + (two ? "," + std::to_string(c.fill_way[1]) : "") +
@@ -661,6 +670,7 @@ bool UcFollower::step(const UcCycle &c) {
                   " (escape point " + std::to_string(escape_now) + (coarse_on ? "" : ", plain LRU") + ")\n      " +
                   before);
     counts.fills++;
+    if (match->kept) counts.kept_written++;
     counts.escape_seen[escape_now]++;
     if (two) counts.two_way_fills++;
     if (fill.spill) counts.spill_fills++;
@@ -677,7 +687,6 @@ bool UcFollower::step(const UcCycle &c) {
 
   // A fill completes in the cycle after its last group and finds room when a
   // slot is free after the fills that leave the buffer in this cycle
-  bool staged_now = false;
   if (staged_valid_) {
     staged_valid_ = false;
     if (c.inv_valid && on_line(staged_, c.inv_set, c.inv_way)) {
@@ -687,16 +696,30 @@ bool UcFollower::step(const UcCycle &c) {
       drop_expected = true;
       counts.dropped_full++;
     } else {
-      buffer_.push_back(Pending{staged_, cycle});
+      buffer_.push_back(Pending{staged_, cycle, c.cur_priv, 0, false});
     }
   }
 
-  // Keep the first override after a restart before this cycle's group, which
-  // is lost already when it is of the first entry that the override names
+  // A restart or override drops only the fill still being collected, which
+  // the groups of earlier cycles started. The first override after a restart
+  // is kept before this cycle's group, which is lost already when it is of
+  // the first entry that the override names.
   if (c.ovr_valid && !c.rs_valid) builder_.note_override(c.ovr_idx);
+  if (c.rs_valid) {
+    if (builder_.active()) counts.dropped_collecting++;
+    builder_.restart();
+  } else if (c.ovr_valid && builder_.active()) {
+    if (builder_.collecting_overridden()) {
+      builder_.silence();
+    } else {
+      builder_.drop_collecting();
+      counts.dropped_collecting++;
+    }
+  }
 
-  // Decode-path group into the fill buffer
-  if (c.dec_valid && c.dec_take) {
+  // Decode-path group into the fill buffer. A group taken with rs_valid is
+  // ignored, and one taken in an override's cycle is lost, as for CTRL bit 0.
+  if (c.dec_valid && c.dec_take && !c.rs_valid) {
     UcFillBuilder::Group group;
     group.ftq_idx = c.dec_idx;
     group.pc = c.dec_pc;
@@ -718,11 +741,13 @@ bool UcFollower::step(const UcCycle &c) {
       counts.evicted_groups++;
     }
     if (notice_hits) drop_allowed = true;
-    const UcFillBuilder::Outcome outcome = builder_.accept(group, !c.ctrl_uc_dis && !notice_hits, fill, reason);
+    const bool collecting = !c.ctrl_uc_dis && !notice_hits && !c.ovr_valid;
+    const UcFillBuilder::Outcome outcome = builder_.accept(group, collecting, fill, reason);
     if (outcome == UcFillBuilder::REJECTED) {
       counts.rejected++;
-      // An entry that lost a group to CTRL bit 0 or to a notice is dropped.
-      // A first entry overridden after its restart raises no drop.
+      // An entry that lost a group to CTRL bit 0, a notice or an override's
+      // cycle is dropped. An entry dropped while collected and a first entry
+      // overridden after its restart raise no drop.
       if (reason == UcFillBuilder::kLostGroup) drop_allowed = true;
       if (reason == UcFillBuilder::kOverriddenFirst) counts.lost_first_override++;
     }
@@ -730,45 +755,36 @@ bool UcFollower::step(const UcCycle &c) {
       if (c.inv_valid && on_line(fill, c.inv_set, c.inv_way)) {
         drop_allowed = true;
         counts.dropped_inval++;
-      } else if (c.rs_valid || c.ovr_valid) {
-        // A restart or override in the cycle of the last group discards the
-        // fill before it is complete
-        drop_allowed = true;
       } else {
         staged_ = fill;
         staged_valid_ = true;
-        staged_now = true;
       }
     }
   }
 
-  // Restart and override drop every fill not yet written
-  if ((c.rs_valid || c.ovr_valid) && staged_now) {
-    staged_valid_ = false;
-    drop_allowed = true;
-  }
+  // Complete fills stay over a restart or override, and a clear drops them
   if (c.rs_valid) {
     counts.restarts++;
-    if (!buffer_.empty()) drop_expected = true;
-    counts.dropped_restart += buffer_.size();
-    buffer_.clear();
-    builder_.restart();
-    offers_.clear();
-    if (c.rs_flush && (c.rs_flush_kind == 1 || c.rs_flush_kind == 2)) {
+    if (clear) {
+      if (!buffer_.empty()) drop_expected = true;
+      counts.dropped_clear += buffer_.size();
+      buffer_.clear();
       arrays.clear();
       counts.clears++;
+    } else {
+      counts.kept_restart += buffer_.size();
     }
+    for (Pending &pending : buffer_) {
+      pending.kept = true;
+      pending.allowance += kRestartAllowance;
+    }
+    offers_.clear();
   }
   if (c.ovr_valid) {
     counts.overrides++;
-    if (!buffer_.empty()) drop_expected = true;
-    counts.dropped_override += buffer_.size();
-    buffer_.clear();
-    if (builder_.collecting_overridden()) {
-      builder_.silence();
-    } else if (builder_.active()) {
-      builder_.poison();
-      drop_allowed = true;
+    if (!c.rs_valid) {
+      counts.kept_override += buffer_.size();
+      for (Pending &pending : buffer_) pending.kept = true;
     }
     for (Expected &expected : offers_) expected.optional = true;
   }
@@ -776,11 +792,24 @@ bool UcFollower::step(const UcCycle &c) {
   if (c.fill_drop && !drop_expected && !drop_allowed)
     return fail("uc_fill_drop high, but the model dropped no fill");
 
+  // Hold fills from a restart to the cycle after the next lookup, and
+  // excuse those cycles from the bound
+  if (c.rs_valid) {
+    hold_ = HOLD_TO_LOOKUP;
+  } else if (hold_ == HOLD_TO_LOOKUP && (c.fetch_valid & 1)) {
+    hold_ = HOLD_LAST;
+  } else if (hold_ == HOLD_LAST) {
+    hold_ = HOLD_NONE;
+  }
+  if (c.rs_valid || hold_ != HOLD_NONE)
+    for (Pending &pending : buffer_) pending.allowance++;
+
   // Every waiting fill is written within the bound
   for (const Pending &pending : buffer_)
-    if (cycle - pending.done_cycle > fill_wait_limit)
+    if (cycle - pending.done_cycle > fill_wait_limit + pending.allowance)
       return fail("fill of " + uc_hex(pending.fill.pc) + " complete in cycle " + std::to_string(pending.done_cycle) +
-                  " still waits after " + std::to_string(fill_wait_limit) + " cycles");
+                  " still waits after " + std::to_string(fill_wait_limit + pending.allowance) + " cycles (" +
+                  std::to_string(pending.allowance) + " for restarts)");
 
   prev_ = c;
   prev_valid_ = true;
@@ -788,19 +817,21 @@ bool UcFollower::step(const UcCycle &c) {
 }
 
 std::string UcFollower::summary() const {
-  char text[512];
+  char text[640];
   std::snprintf(text, sizeof text,
                 "%llu lookups, %llu hits, misses by key %llu, priv %llu, range %llu, fused pair %llu; "
-                "%llu fills (%llu two-way), %llu rejected (%llu of an overridden first entry), dropped %llu full, %llu restart, %llu override, "
-                "%llu invalidation; %llu entries offered, %llu micro-ops",
+                "%llu fills (%llu two-way, %llu kept over a restart or override), %llu rejected (%llu of an "
+                "overridden first entry), dropped %llu full, %llu clear, %llu invalidation, %llu while collected; "
+                "kept %llu over restarts, %llu over overrides; %llu entries offered, %llu micro-ops",
                 (unsigned long long)counts.lookups, (unsigned long long)counts.hits,
                 (unsigned long long)counts.miss_key, (unsigned long long)counts.miss_priv,
                 (unsigned long long)counts.miss_range, (unsigned long long)counts.miss_fused,
                 (unsigned long long)counts.fills, (unsigned long long)counts.two_way_fills,
-                (unsigned long long)counts.rejected, (unsigned long long)counts.lost_first_override,
-                (unsigned long long)counts.dropped_full,
-                (unsigned long long)counts.dropped_restart, (unsigned long long)counts.dropped_override,
-                (unsigned long long)counts.dropped_inval, (unsigned long long)counts.offers,
+                (unsigned long long)counts.kept_written, (unsigned long long)counts.rejected,
+                (unsigned long long)counts.lost_first_override, (unsigned long long)counts.dropped_full,
+                (unsigned long long)counts.dropped_clear, (unsigned long long)counts.dropped_inval,
+                (unsigned long long)counts.dropped_collecting, (unsigned long long)counts.kept_restart,
+                (unsigned long long)counts.kept_override, (unsigned long long)counts.offers,
                 (unsigned long long)counts.offered_uops);
   return text;
 }

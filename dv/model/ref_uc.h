@@ -141,6 +141,7 @@ class UcFillBuilder {
   enum Outcome { NONE, COMPLETE, REJECTED };
   static const char *const kLostGroup;
   static const char *const kOverriddenFirst;
+  static const char *const kDroppedCollecting;
   struct Group {
     unsigned ftq_idx = 0;
     uint64_t pc = 0;
@@ -158,6 +159,12 @@ class UcFillBuilder {
     return active_ && ((block_ >> 6) & 63) == ic_set && way_ == ic_way;
   }
   void poison() { poisoned_ = true; }
+  // A restart or override drops the entry being collected; it never
+  // completes, its later groups are ignored and it raises no fill drop
+  void drop_collecting() {
+    poisoned_ = true;
+    quiet_ = true;
+  }
   bool starts_new(unsigned ftq_idx) const { return !active_ || ftq_idx != idx_; }
   uint64_t abandoned = 0;
 
@@ -187,7 +194,7 @@ class UcFillBuilder {
                         UcFill &fill, std::string &reason);
 
  private:
-  bool active_ = false, poisoned_ = false, silenced_ = false, first_ = false;
+  bool active_ = false, poisoned_ = false, silenced_ = false, quiet_ = false, first_ = false;
   bool armed_ = false, kept_ = false;
   unsigned idx_ = 0, way_ = 0, kept_idx_ = 0;
   uint64_t block_ = 0;
@@ -270,14 +277,18 @@ class UcFollower {
   // bank is held is written seven cycles after it became complete, a fill of
   // the set and bank of an older one in flight follows it four cycles later
   // (up to three are ahead), and a choice waits up to two cycles while the
-  // escape point changes (Replacement)
+  // escape point changes (Replacement). Each restart adds its hold, from its
+  // cycle to the cycle after the next lookup, and four cycles more, because
+  // that lookup may take the fill's bank and start its four cycles again.
   unsigned fill_wait_limit = 21;
+  static const unsigned kRestartAllowance = 4;
 
   struct Counts {
     uint64_t lookups = 0, hits = 0, miss_key = 0, miss_priv = 0, miss_range = 0, miss_fused = 0;
     uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0, spill_keys = 0;
     uint64_t fills = 0, two_way_fills = 0, replaced_keys = 0, evictions = 0, spill_fills = 0;
-    uint64_t rejected = 0, lost_first_override = 0, dropped_full = 0, dropped_restart = 0, dropped_override = 0, dropped_inval = 0;
+    uint64_t rejected = 0, lost_first_override = 0, dropped_full = 0, dropped_clear = 0, dropped_inval = 0;
+    uint64_t dropped_collecting = 0, kept_restart = 0, kept_override = 0, kept_written = 0;
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
@@ -289,6 +300,9 @@ class UcFollower {
   struct Pending {
     UcFill fill;
     uint64_t done_cycle;
+    unsigned priv;
+    uint64_t allowance;
+    bool kept;
   };
   struct Expected {
     UcOffer offer;
@@ -306,6 +320,10 @@ class UcFollower {
   unsigned prev_status_ = 0;
   UcFill staged_;
   bool staged_valid_ = false;
+
+  // No fill is chosen from a restart up to the next lookup, so none is
+  // written from the cycle after the restart up to the cycle after that lookup
+  enum Hold { HOLD_NONE, HOLD_TO_LOOKUP, HOLD_LAST } hold_ = HOLD_NONE;
   std::string message_;
 
   bool fail(const std::string &text);

@@ -383,6 +383,31 @@ static UcCycle fill_write(const UcCycle &idle) {
   return write;
 }
 
+// First lookup after a restart, of a block in bank 1 that holds no entry,
+// and its compare in the next cycle. Fills may be written again from the
+// cycle after the cycle after that lookup.
+static const uint64_t kOtherBlock = 0x4020;
+
+static UcCycle with_lookup(const UcCycle &base, bool first = true) {
+  UcCycle ask = base;
+  ask.fetch_valid = 1;
+  ask.fetch_ready = true;
+  ask.fetch_first = first;
+  ask.fetch_pc[0] = kOtherBlock;
+  ask.fetch_end[0] = 7;
+  ask.fetch_idx[0] = 20;
+  return ask;
+}
+
+static UcCycle with_compare(const UcCycle &base) {
+  UcCycle result = base;
+  result.lk_valid = 1;
+  result.lk_pc[0] = kOtherBlock;
+  result.lk_end[0] = 7;
+  result.lk_priv = base.cur_priv;
+  return result;
+}
+
 static void check_first_override() {
   std::printf("== override of the first entry after a restart\n");
   UcCycle idle;
@@ -447,8 +472,8 @@ static void check_first_override() {
     UcFollower follower(config_of(true, 256, 8));
     follower.step(reset);
     follower.step(restart);
-    follower.step(override);
-    follower.step(group_of(idle, 5, true, false));
+    follower.step(with_lookup(override));
+    follower.step(with_compare(group_of(idle, 5, true, false)));
     follower.step(group_of(idle, 5, true, true));
     follower.step(idle);
     expect(!follower.step(fill_write(idle)), "write of the overridden first entry fails the run");
@@ -461,16 +486,17 @@ static void check_first_override() {
     UcFollower follower(config_of(true, 256, 8));
     UcCycle later = override;
     later.ovr_idx = 6;
-    bool ok = follower.step(reset) && follower.step(restart) && follower.step(later) && follower.step(override) &&
-              follower.step(group_of(idle, 5, true, false)) && follower.step(group_of(idle, 5, true, true)) &&
-              follower.step(idle) && follower.step(fill_write(idle));
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(with_lookup(later)) &&
+              follower.step(with_compare(override)) && follower.step(group_of(idle, 5, true, false)) &&
+              follower.step(group_of(idle, 5, true, true)) && follower.step(idle) && follower.step(fill_write(idle));
     expect(ok && follower.counts.fills == 1 && follower.counts.lost_first_override == 0,
            "first entry is filled after an override of a later entry " + follower.message());
 
     // Without its write the fill is caught waiting
     UcFollower waiting(config_of(true, 256, 8));
-    ok = waiting.step(reset) && waiting.step(restart) && waiting.step(later) && waiting.step(override) &&
-         waiting.step(group_of(idle, 5, true, false)) && waiting.step(group_of(idle, 5, true, true));
+    ok = waiting.step(reset) && waiting.step(restart) && waiting.step(with_lookup(later)) &&
+         waiting.step(with_compare(override)) && waiting.step(group_of(idle, 5, true, false)) &&
+         waiting.step(group_of(idle, 5, true, true));
     for (unsigned k = 0; k < 30 && ok; k++) ok = waiting.step(idle);
     expect(!ok, "first entry's fill that is never written fails the run");
     std::printf("   caught: %s\n", waiting.message().c_str());
@@ -482,23 +508,188 @@ static void check_first_override() {
     UcCycle both = restart;
     both.ovr_valid = true;
     both.ovr_idx = 5;
-    bool ok = follower.step(reset) && follower.step(both) && follower.step(group_of(idle, 5, true, true, true)) &&
-              follower.step(idle) && follower.step(fill_write(idle));
+    bool ok = follower.step(reset) && follower.step(both) &&
+              follower.step(with_lookup(group_of(idle, 5, true, true, true))) && follower.step(with_compare(idle)) &&
+              follower.step(fill_write(idle));
     expect(ok && follower.counts.fills == 1, "override in the restart's cycle is not kept " + follower.message());
 
     UcFollower again(config_of(true, 256, 8));
     ok = again.step(reset) && again.step(restart) && again.step(override) && again.step(restart) &&
-         again.step(group_of(idle, 5, true, true, true)) && again.step(idle) && again.step(fill_write(idle));
+         again.step(with_lookup(group_of(idle, 5, true, true, true))) && again.step(with_compare(idle)) &&
+         again.step(fill_write(idle));
     expect(ok && again.counts.fills == 1, "next restart forgets the kept index " + again.message());
   }
 
   // Groups of the same index without dec_uq_first are collected
   {
     UcFollower follower(config_of(true, 256, 8));
-    bool ok = follower.step(reset) && follower.step(restart) && follower.step(override) &&
-              follower.step(group_of(idle, 5, false, true, true)) && follower.step(idle) &&
+    bool ok = follower.step(reset) && follower.step(restart) && follower.step(with_lookup(override)) &&
+              follower.step(with_compare(group_of(idle, 5, false, true, true))) && follower.step(idle) &&
               follower.step(fill_write(idle));
     expect(ok && follower.counts.fills == 1, "group without dec_uq_first is collected " + follower.message());
+  }
+}
+
+// Lookup of the key that fill_write writes, taken, then its hit
+static UcCycle key_lookup(const UcCycle &idle) {
+  UcCycle ask = idle;
+  ask.fetch_valid = 1;
+  ask.fetch_ready = true;
+  ask.fetch_pc[0] = 0x2000 | 4;
+  ask.fetch_end[0] = 5;
+  ask.fetch_idx[0] = 12;
+  return ask;
+}
+
+static UcCycle key_hit(const UcCycle &idle) {
+  UcCycle result = idle;
+  result.lk_valid = 1;
+  result.lk_pc[0] = 0x2000 | 4;
+  result.lk_end[0] = 5;
+  result.lk_priv = 3;
+  result.lk_hit = 1;
+  result.fetch_hit = 1;
+  return result;
+}
+
+static void check_kept_fills() {
+  std::printf("== complete fills over restarts and overrides\n");
+  UcCycle idle;
+  idle.rst_n = true;
+  idle.st_train = true;
+  UcCycle reset = idle;
+  reset.rst_n = false;
+  UcCycle override = idle;
+  override.ovr_valid = true;
+  override.ovr_idx = 9;
+  UcCycle restart = idle;
+  restart.rs_valid = true;
+  UcCycle clear = restart;
+  clear.rs_flush = true;
+  clear.rs_flush_kind = 1;
+  const UcCycle whole = group_of(idle, 5, false, true, true);
+
+  // Override of a younger entry while the fill waits: written, then hit
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(whole) && follower.step(idle) && follower.step(override) &&
+              follower.step(fill_write(idle)) && follower.step(key_lookup(idle)) && follower.step(key_hit(idle));
+    expect(ok && follower.counts.kept_override == 1 && follower.counts.kept_written == 1 && follower.counts.hits == 1,
+           "fill waiting at an override is written and its key hits " + follower.message());
+
+    UcFollower dropped(config_of(true, 256, 8));
+    UcCycle with_drop = override;
+    with_drop.fill_drop = true;
+    dropped.step(reset);
+    dropped.step(whole);
+    dropped.step(idle);
+    expect(!dropped.step(with_drop), "uc_fill_drop at an override with only a complete fill waiting fails the run");
+    std::printf("   caught: %s\n", dropped.message().c_str());
+
+    UcFollower lost(config_of(true, 256, 8));
+    ok = lost.step(reset) && lost.step(whole) && lost.step(idle) && lost.step(override);
+    for (unsigned k = 0; k < 30 && ok; k++) ok = lost.step(idle);
+    expect(!ok, "fill kept at an override and never written fails the run");
+    std::printf("   caught: %s\n", lost.message().c_str());
+  }
+
+  // Redirect while the fill waits: held up to the cycle after the next
+  // lookup, then written, then hit
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(whole) && follower.step(idle) && follower.step(restart) &&
+              follower.step(with_lookup(idle)) && follower.step(with_compare(idle)) &&
+              follower.step(fill_write(idle)) && follower.step(key_lookup(idle)) && follower.step(key_hit(idle));
+    expect(ok && follower.counts.kept_restart == 1 && follower.counts.kept_written == 1 && follower.counts.hits == 1,
+           "fill waiting at a redirect is written after the hold and its key hits " + follower.message());
+
+    UcFollower early(config_of(true, 256, 8));
+    early.step(reset);
+    early.step(whole);
+    early.step(idle);
+    early.step(restart);
+    expect(!early.step(fill_write(with_lookup(idle))), "write in the first lookup's cycle fails the run");
+    std::printf("   caught: %s\n", early.message().c_str());
+
+    UcFollower late(config_of(true, 256, 8));
+    late.step(reset);
+    late.step(whole);
+    late.step(idle);
+    late.step(restart);
+    late.step(with_lookup(idle));
+    expect(!late.step(fill_write(with_compare(idle))), "write in the cycle after the first lookup fails the run");
+    std::printf("   caught: %s\n", late.message().c_str());
+
+    // A write in the redirect's own cycle is allowed
+    UcFollower same(config_of(true, 256, 8));
+    UcCycle both = fill_write(idle);
+    both.rs_valid = true;
+    ok = same.step(reset) && same.step(whole) && same.step(idle) && same.step(idle) && same.step(both);
+    expect(ok && same.counts.fills == 1, "fill written in the redirect's own cycle " + same.message());
+
+    // No lookup after the redirect, as while CTRL bit 0 is set: the fill waits
+    UcFollower waits(config_of(true, 256, 8));
+    ok = waits.step(reset) && waits.step(whole) && waits.step(idle) && waits.step(restart);
+    for (unsigned k = 0; k < 40 && ok; k++) ok = waits.step(idle);
+    ok = ok && waits.step(with_lookup(idle)) && waits.step(with_compare(idle)) && waits.step(fill_write(idle));
+    expect(ok && waits.counts.fills == 1, "fill waits for the first lookup after a redirect " + waits.message());
+  }
+
+  // A trap flush changes cur_priv from the next cycle; the fill keeps the
+  // privilege of the cycle in which it became complete
+  {
+    UcCycle trap = restart;
+    trap.rs_flush = true;
+    trap.rs_flush_kind = 0;
+    UcCycle user = idle;
+    user.cur_priv = 1;
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(whole) && follower.step(idle) && follower.step(trap) &&
+              follower.step(with_lookup(user)) && follower.step(with_compare(user));
+    UcCycle write = fill_write(user);
+    UcFollower wrong = follower;
+    ok = ok && follower.step(write);
+    expect(ok && follower.counts.fills == 1, "fill kept over a trap flush keeps privilege 3 " + follower.message());
+    write.fill_priv = 1;
+    expect(!wrong.step(write), "fill written with the privilege after the flush fails the run");
+    std::printf("   caught: %s\n", wrong.message().c_str());
+  }
+
+  // A clear drops the waiting fill and raises uc_fill_drop
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    UcCycle with_drop = clear;
+    with_drop.fill_drop = true;
+    bool ok = follower.step(reset) && follower.step(whole) && follower.step(idle) && follower.step(with_drop);
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.counts.dropped_clear == 1 && follower.waiting() == 0,
+           "clear drops the waiting fill " + follower.message());
+
+    UcFollower silent(config_of(true, 256, 8));
+    silent.step(reset);
+    silent.step(whole);
+    silent.step(idle);
+    expect(!silent.step(clear), "clear without uc_fill_drop fails the run");
+    std::printf("   caught: %s\n", silent.message().c_str());
+  }
+
+  // The fill still being collected at an override is dropped without
+  // uc_fill_drop, and its last group completes nothing
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(group_of(idle, 5, false, false)) && follower.step(override) &&
+              follower.step(group_of(idle, 5, false, true));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.counts.dropped_collecting == 1 && follower.counts.fills == 0 && follower.waiting() == 0,
+           "fill being collected at an override is dropped " + follower.message());
+
+    UcFollower dropped(config_of(true, 256, 8));
+    UcCycle with_drop = override;
+    with_drop.fill_drop = true;
+    dropped.step(reset);
+    dropped.step(group_of(idle, 5, false, false));
+    expect(!dropped.step(with_drop), "uc_fill_drop for a fill being collected fails the run");
+    std::printf("   caught: %s\n", dropped.message().c_str());
   }
 }
 
@@ -567,6 +758,7 @@ int main() {
   check_controller();
   check_follower();
   check_first_override();
+  check_kept_fills();
   check_decode_compare();
   std::printf("%u passed, %u failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
