@@ -830,6 +830,65 @@ static void case_first_override(Bench &bench) {
   }
 }
 
+// A complete fill waits in a bank that lookups keep busy, and an override of
+// a younger entry or a restart comes before it is written. The fill must be
+// written and its key must hit afterwards.
+static void kept_over(Bench &bench, bool by_restart) {
+  bench.knobs.exc = 0;
+  bench.knobs.fused = 0;
+  bench.knobs.crack = 0;
+  bench.knobs.dual = 1.0;
+  bench.knobs.group_gap = 0;
+  bench.knobs.take_uc = 1.0;
+  bench.knobs.take_dec = 1.0;
+  for (unsigned round = 0; round < 20 && bench.error.empty(); round++) {
+    const uint64_t loop = bench.random_block(32, 4) & ~uint64_t(32);
+    bench.fetch(loop, 0, 5).allow_straddle = false;
+    bench.drain(10);
+
+    // Fill a new block of the loop's set while the loop looks it up
+    const uint64_t block = (uint64_t(round + 1) << 20) | (loop & 0x7ff);
+    FetchEntry &fresh = bench.fetch(block, 0, 9);
+    fresh.allow_straddle = false;
+    const FetchEntry entry = fresh;
+    for (unsigned k = 0; k < 60; k++) bench.fetch(loop, 0, 5, false);
+
+    // Wait until the fill is complete, then override or restart
+    const uint64_t start = bench.cycle;
+    while (bench.error.empty() && bench.follower.waiting() == 0) {
+      bench.step();
+      if (bench.cycle - start > 200) {
+        bench.error = "fill of " + uc_hex(Bench::key_of(entry)) + " did not become complete within 200 cycles";
+        return;
+      }
+    }
+    if (by_restart) {
+      bench.restart(false, 0, bench.priv);
+      for (unsigned k = 0; k < 20; k++) bench.fetch(loop, 0, 5, false);
+    } else {
+      // Name the next entry to be looked up, so that every held entry is
+      // older, and discard the younger ones as the FTQ does
+      const unsigned named = bench.fetches.empty() ? (bench.next_idx - 1) & 63 : bench.fetches.front().ftq_idx;
+      while (bench.fetches.size() > 1) bench.fetches.pop_back();
+      bench.next_idx = (named + 1) & 63;
+      bench.event.override = true;
+      bench.event.ovr_idx = named;
+      bench.step();
+      for (unsigned k = 0; k < 20; k++) bench.fetch(loop, 0, 5, false);
+    }
+    bench.drain();
+
+    // Look the key up again
+    bench.refetch(entry, entry.end_off);
+    bench.drain();
+    if (bench.error.empty() && !bench.follower.arrays.lookup(Bench::key_of(entry), entry.end_off, bench.priv).hit)
+      bench.error = "entry " + uc_hex(Bench::key_of(entry)) + " of the kept fill is not present";
+  }
+}
+
+static void case_kept_override(Bench &bench) { kept_over(bench, false); }
+static void case_kept_restart(Bench &bench) { kept_over(bench, true); }
+
 static void case_random(Bench &bench) {
   for (unsigned round = 0; round < 400 && bench.error.empty(); round++) {
     bench.knobs.take_uc = bench.rng.chance(0.3) ? 0.3 : 0.9;
@@ -909,7 +968,7 @@ int main(int argc, char **argv) {
        }},
       {"clear", "clear racing a fill", case_clear_race,
        [](const UcFollower::Counts &n) {
-         return need(n.clears, "no clear") + need(n.dropped_restart, "no fill dropped by a clear");
+         return need(n.clears, "no clear") + need(n.dropped_clear, "no fill dropped by a clear");
        }},
       {"full", "full fill buffer", case_full_buffer,
        [](const UcFollower::Counts &n) { return need(n.dropped_full, "no fill dropped on a full buffer"); }},
@@ -936,6 +995,16 @@ int main(int argc, char **argv) {
       {"random", "random traffic", case_random,
        [](const UcFollower::Counts &n) {
          return need(n.restarts, "no restart") + need(n.overrides, "no override") + need(n.hits, "no hit");
+       }},
+      {"kept_ovr", "complete fill kept over an override", case_kept_override,
+       [](const UcFollower::Counts &n) {
+         return need(n.kept_override, "no complete fill waiting at an override") +
+                need(n.kept_written, "no kept fill written") + need(n.hits, "no hit");
+       }},
+      {"kept_rs", "complete fill kept over a restart", case_kept_restart,
+       [](const UcFollower::Counts &n) {
+         return need(n.kept_restart, "no complete fill waiting at a restart") +
+                need(n.kept_written, "no kept fill written") + need(n.hits, "no hit");
        }},
   };
 
