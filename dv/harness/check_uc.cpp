@@ -5,6 +5,8 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <string>
+#include <vector>
 
 #include "ref_uc.h"
 #include "tb.h"
@@ -51,6 +53,29 @@ class UopCacheCheck : public TbCheck {
   void reset() override {
     if (memory_) fenced_ = *memory_;
     satp_ = 0;
+    forget_restarts();
+  }
+
+  // Blocks at af_uc_restart_at_NAME symbols, whose restarts must hit
+  void program(const Program &program) override {
+    targets_.clear();
+    for (const auto &symbol : program.symbols)
+      if (symbol.first.compare(0, 17, "af_uc_restart_at_") == 0) {
+        RestartTarget target;
+        target.name = symbol.first.substr(17);
+        target.pc = symbol.second & PC_MASK;
+        targets_.push_back(target);
+      }
+  }
+
+  void fault_checks(std::map<std::string, FaultCheck> &checks) override {
+    if (!TB_UOP_CACHE_EN) return;
+    for (const RestartTarget &target : targets_) {
+      FaultCheck result = target.result;
+      result.note = "restarts to " + afref::uc_hex(target.pc) + ": " + std::to_string(target.seen) + " seen, " +
+                    std::to_string(target.hits) + " hit";
+      checks["uc-restart:" + target.name] = result;
+    }
   }
 
   bool failed(std::string &message) override {
@@ -101,6 +126,17 @@ class UopCacheCheck : public TbCheck {
   std::map<unsigned, Eviction> evicted_;
   uint64_t evictions_checked_ = 0, evictions_racing_ = 0;
 
+  // Restart targets. A restart is judged once its block has been restarted
+  // to before with no event in between that may lose its entry.
+  struct RestartTarget {
+    std::string name;
+    uint64_t pc = 0;
+    unsigned since_loss = 0, seen = 0, hits = 0;
+    FaultCheck result;
+  };
+  std::vector<RestartTarget> targets_;
+  int looked_up_ = -1;
+
   void start() {
     UcMonitorLink &link = afref::uc_monitor_link();
     link.configured = false;
@@ -116,6 +152,16 @@ class UopCacheCheck : public TbCheck {
     line_of_.clear();
     evicted_.clear();
     evictions_checked_ = evictions_racing_ = 0;
+    looked_up_ = -1;
+    for (RestartTarget &target : targets_) {
+      target.since_loss = target.seen = target.hits = 0;
+      target.result = FaultCheck();
+    }
+  }
+
+  void forget_restarts() {
+    looked_up_ = -1;
+    for (RestartTarget &target : targets_) target.since_loss = 0;
   }
 
   static void sink(const UcCycle &cycle, void *context) { static_cast<UopCacheCheck *>(context)->step(cycle); }
@@ -139,6 +185,46 @@ class UopCacheCheck : public TbCheck {
     if (itlb_) satp_ = itlb_->satp;
     if (cycle.rst_n && cycle.rs_valid && cycle.rs_flush && cycle.rs_flush_kind == FLUSH_FENCEI) fenced_ = *memory_;
     check_evictions(cycle);
+    check_restarts(cycle);
+  }
+
+  // Judge the first lookup after each restart to a named block by its result
+  void check_restarts(const UcCycle &cycle) {
+    if (targets_.empty()) return;
+
+    // Take the result of the lookup of the previous cycle
+    if (looked_up_ >= 0 && cycle.rst_n && (cycle.lk_valid & 1)) {
+      RestartTarget &target = targets_[unsigned(looked_up_)];
+      const bool hit = cycle.lk_hit & 1;
+      target.seen++;
+      target.hits += hit;
+      if (++target.since_loss >= 2) {
+        target.result.checked++;
+        if (!hit) {
+          target.result.faults++;
+          if (target.result.first.empty())
+            target.result.first = "cycle " + std::to_string(follower_->cycle) + ": restart " +
+                                  std::to_string(target.since_loss) + " to " + afref::uc_hex(target.pc) +
+                                  " missed in the micro-op cache";
+        }
+      }
+    }
+    looked_up_ = -1;
+
+    // Forget the restarts seen before a reset, a clear or CTRL bit 0, and
+    // those of a block whose line gets an eviction notice
+    if (!cycle.rst_n || cycle.ctrl_uc_dis ||
+        (cycle.rs_valid && cycle.rs_flush && (cycle.rs_flush_kind == FLUSH_FENCEI || cycle.rs_flush_kind == FLUSH_XLATE))) {
+      forget_restarts();
+      return;
+    }
+    for (RestartTarget &target : targets_)
+      if (cycle.inv_valid && cycle.inv_set == (unsigned(target.pc >> 6) & 63)) target.since_loss = 0;
+
+    // A first lookup taken this cycle is compared in the next
+    if ((cycle.fetch_valid & 1) && cycle.fetch_first && cycle.fetch_ready && !cycle.rs_valid && !cycle.ovr_valid)
+      for (unsigned index = 0; index < targets_.size(); index++)
+        if (cycle.fetch_pc[0] == targets_[index].pc) looked_up_ = int(index);
   }
 
   // Look for entries that outlive their instruction cache line

@@ -288,6 +288,11 @@ class BackEnd {
   };
   static const unsigned RETURN_WARMUP = 4;
   std::map<uint64_t, ReturnCheck> return_checks;
+
+  // Jumps at af_redirect_at_NAME symbols, redirected at every execution even
+  // when predicted right, after 4, 16 and 32 cycles in turn, with the number
+  // of executions redirected so far
+  std::map<uint64_t, unsigned> redirect_marks;
   uint64_t last_uc_offer = 0;
   bool done() const { return pos >= stream_.size(); }
   void perf_cycle(const PerfSample &sample, uint64_t cycle);

@@ -357,7 +357,14 @@ void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
   }
   if (done()) return;
 
-  const unsigned delay = config_.fast ? 1 : rng_.range(1, 12);
+  unsigned delay = config_.fast ? 1 : rng_.range(1, 12);
+
+  // Redirect a marked jump also when it was predicted right
+  static const unsigned kMarkedDelays[3] = {4, 16, 32};
+  const auto mark = redirect_marks.find(final.pc & PC_MASK);
+  const bool marked_redirect = mark != redirect_marks.end() && final.flush == FLUSH_NONE && !got.exc;
+  if (marked_redirect) delay = kMarkedDelays[mark->second++ % 3];
+
   if (final.flush != FLUSH_NONE || got.exc) {
     pending_ = Restart();
     pending_.valid = true;
@@ -371,7 +378,7 @@ void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
     pending_.satp = final.satp;
     mode_ = WAIT_FLUSH;
     entry.closed = true;
-  } else if (predicted != actual) {
+  } else if (predicted != actual || marked_redirect) {
     pending_ = Restart();
     pending_.valid = true;
     pending_.ready = cycle + delay;

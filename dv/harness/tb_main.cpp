@@ -247,6 +247,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       backend.first_override_targets[symbol.second & PC_MASK] = 0;
     if (symbol.first.compare(0, 10, "af_ret_at_") == 0)
       backend.return_checks[symbol.second & PC_MASK].name = symbol.first.substr(10);
+    if (symbol.first.compare(0, 15, "af_redirect_at_") == 0) backend.redirect_marks[symbol.second & PC_MASK] = 0;
     if (symbol.first.compare(0, 13, "af_perf_uops_") == 0) {
       Kernel kernel;
       kernel.name = symbol.first.substr(13);

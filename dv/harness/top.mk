@@ -11,11 +11,11 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4 \
                 ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk entry_bound \
-                ret_straddle l0_hidden_exit
+                ret_straddle l0_hidden_exit uc_dispatch
 TOP_L0_PROGS := l0_loops l0_chain l0_stale l0_hidden_exit
 TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk ret_straddle
 TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr ret_straddle
-TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict
+TOP_UC_PROGS := uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict uc_dispatch
 TOP_FAST     ?= loops calls rvc fusion dual_taken ras_full fencei_live random_1 ovr_first boot_walk
 TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
