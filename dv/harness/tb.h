@@ -96,6 +96,7 @@ struct RunConfig {
   bool measure = false;
   bool ctrl_toggle = false;
   bool walk = false;
+  unsigned hit_latency_add = 0;
   std::string mode_name() const;
 };
 
@@ -181,10 +182,22 @@ class ItlbModel {
   std::unordered_map<uint64_t, uint64_t> miss_until_;
 };
 
+// Restart latency limits of the instruction cache and micro-op cache hit classes
+static const unsigned HIT_LATENCY_LIMIT = 8;
+static const unsigned UC_LATENCY_LIMIT = 5;
+
+// Instruction cache hit restarts by target: any halfword but 15, and halfword 15
+enum HitTarget { TARGET_OTHER = 0, TARGET_HW15 = 1 };
+
 struct LatencyStats {
   unsigned hit_worst = 0, hit_count = 0, all_worst = 0, all_count = 0;
   unsigned over_limit = 0, refetched = 0, ftq_full = 0, itlb_nonhit = 0, itlb_unasked = 0;
   std::string hit_where, all_where, first_over;
+
+  // A known issue may raise the bound of one target class above the limit
+  unsigned bound[2] = {HIT_LATENCY_LIMIT, HIT_LATENCY_LIMIT};
+  unsigned target_worst[2] = {0, 0}, target_count[2] = {0, 0}, over_bound = 0;
+  std::string target_where[2], first_over_bound;
   unsigned uc_worst = 0, uc_count = 0, uc_over = 0, uc_misses = 0;
   std::string uc_where, uc_first_over;
   bool uc_monitored = false;

@@ -499,7 +499,7 @@ void BackEnd::start_latency(uint64_t cycle) {
 
 // Classify and record the restart at its first valid lane
 void BackEnd::end_latency(uint64_t cycle) {
-  const unsigned latency = unsigned(cycle - lat_start_);
+  unsigned latency = unsigned(cycle - lat_start_);
   lat_active_ = false;
   if (lat_boot_ || done()) return;
   const OracleInst &inst = stream_[pos];
@@ -521,7 +521,7 @@ void BackEnd::end_latency(uint64_t cycle) {
       latency_.uc_worst = latency;
       latency_.uc_where = where;
     }
-    if (latency > 5) {
+    if (latency > UC_LATENCY_LIMIT) {
       if (latency_.uc_over < 5) printf("  slow micro-op cache restart: %s, %u cycles\n", where.c_str(), latency);
       if (latency_.uc_over == 0) latency_.uc_first_over = where;
       latency_.uc_over++;
@@ -577,16 +577,29 @@ void BackEnd::end_latency(uint64_t cycle) {
     latency_.all_where = where;
   }
   if (!hit) return;
+
+  // Add the cycles that the negative run asks for
+  latency += config_.hit_latency_add;
   latency_.hit_count++;
   if (latency > latency_.hit_worst) {
     latency_.hit_worst = latency;
     latency_.hit_where = where;
   }
-  if (latency > 8) {
+  const unsigned target = lat_parts_ > 1 ? TARGET_HW15 : TARGET_OTHER;
+  latency_.target_count[target]++;
+  if (latency > latency_.target_worst[target]) {
+    latency_.target_worst[target] = latency;
+    latency_.target_where[target] = where;
+  }
+  if (latency > HIT_LATENCY_LIMIT) {
     if (latency_.over_limit < 5)
       printf("  slow hit restart: %s, %u cycles\n", where.c_str(), latency);
     if (latency_.over_limit == 0) latency_.first_over = where;
     latency_.over_limit++;
+  }
+  if (latency > latency_.bound[target]) {
+    if (latency_.over_bound == 0) latency_.first_over_bound = where + ", " + std::to_string(latency) + " cycles";
+    latency_.over_bound++;
   }
 }
 

@@ -35,6 +35,7 @@ static char **g_argv;
 static std::string g_trace_dir;
 static uint64_t g_trace_from = 0, g_trace_to = ~0ull;
 static bool g_restart_log = false;
+static unsigned g_hit_latency_add = 0;
 
 std::vector<TbCheck *> &tb_checks() {
   static std::vector<TbCheck *> checks;
@@ -484,6 +485,8 @@ int main(int argc, char **argv) {
       only = argv[++i];
     } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
       only_seed = std::stoull(argv[++i]);
+    } else if (!strcmp(argv[i], "--hit-latency-add") && i + 1 < argc) {
+      g_hit_latency_add = unsigned(std::stoul(argv[++i]));
     } else if (!strcmp(argv[i], "--restart-log")) {
       g_restart_log = true;
     } else if (!strcmp(argv[i], "--trace") && i + 1 < argc) {
@@ -495,12 +498,30 @@ int main(int argc, char **argv) {
       programs.push_back(argv[i]);
     }
   }
+
+  // Known latency figures, by target class
+  LatencyStats latency;
+  bool bad_known = false;
+  for (const std::string &item : known) {
+    if (item != "latency" && item.compare(0, 8, "latency:") != 0) continue;
+    const size_t colon = item.find(':', 8);
+    const std::string target = colon == std::string::npos ? "" : item.substr(8, colon - 8);
+    const unsigned cycles = colon == std::string::npos ? 0 : unsigned(strtoul(item.c_str() + colon + 1, nullptr, 10));
+    if ((target != "hw15" && target != "other") || cycles <= HIT_LATENCY_LIMIT) {
+      fprintf(stderr, "--known %s: give a known latency as latency:hw15:CYCLES or latency:other:CYCLES, above %u\n",
+              item.c_str(), HIT_LATENCY_LIMIT);
+      bad_known = true;
+      continue;
+    }
+    latency.bound[target == "hw15" ? TARGET_HW15 : TARGET_OTHER] = cycles;
+  }
+  if (bad_known) return 2;
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
-            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency|uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|"
-            "cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
-            "[--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
+            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|uc-latency|"
+            "taken-rate|taken-overrides|uop-rate[:KERNEL]|cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
+            "[--hit-latency-add CYCLES] [--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
   }
@@ -567,11 +588,16 @@ int main(int argc, char **argv) {
     printf("FAIL no run matches the selection\n0 passed, 1 failed\n");
     return 1;
   }
-  for (RunConfig &config : runs) config.restart_log = g_restart_log;
+  for (RunConfig &config : runs) {
+    config.restart_log = g_restart_log;
+    config.hit_latency_add = g_hit_latency_add;
+  }
   printf("%zu runs\n", runs.size());
+  if (g_hit_latency_add)
+    printf("every instruction-cache hit restart latency is counted %u cycles longer than measured\n",
+           g_hit_latency_add);
   fflush(stdout);
 
-  LatencyStats latency;
   std::vector<Figure> figures;
   std::map<std::string, unsigned> covers;
   std::map<std::string, FaultCheck> faults;
@@ -615,33 +641,43 @@ int main(int argc, char **argv) {
     }
   }
 
-  // Restart latency against the instruction-cache hit limit
-  const unsigned limit = 8;
+  // Restart latency against the instruction-cache hit limit, and against the
+  // bound of a known issue for each target class
+  const unsigned limit = HIT_LATENCY_LIMIT;
   printf("restart latency, instruction-cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n",
          latency.hit_worst, latency.hit_count, limit, latency.hit_count ? ", at " : "", latency.hit_where.c_str());
+  static const char *const target_names[2] = {"targets at other halfwords", "targets at halfword 15"};
+  for (unsigned target = 0; target < 2; target++)
+    printf("restart latency, instruction-cache hit, %s: worst %u cycles over %u restarts (bound %u)%s%s\n",
+           target_names[target], latency.target_worst[target], latency.target_count[target], latency.bound[target],
+           latency.target_count[target] ? ", at " : "", latency.target_where[target].c_str());
   printf("restart latency, all restarts: worst %u cycles over %u restarts%s%s\n", latency.all_worst,
          latency.all_count, latency.all_count ? ", at " : "", latency.all_where.c_str());
-  printf("restart latency, hit restarts over the limit: %u%s%s\n", latency.over_limit,
-         latency.over_limit ? ", first at " : "", latency.first_over.c_str());
+  printf("restart latency, hit restarts over the limit: %u%s%s; over their bound: %u%s%s\n", latency.over_limit,
+         latency.over_limit ? ", first at " : "", latency.first_over.c_str(), latency.over_bound,
+         latency.over_bound ? ", first at " : "", latency.first_over_bound.c_str());
   printf("restarts not counted as hits with the target lines present: %u ITLB miss or fault, %u without an ITLB "
          "lookup, %u line fetched again, %u FTQ without two free entries\n",
          latency.itlb_nonhit, latency.itlb_unasked, latency.refetched, latency.ftq_full);
   if (latency.hit_count == 0) {
     printf("FAIL latency: no instruction-cache hit restart was measured\n");
     failed++;
-  } else if (latency.hit_worst > limit && known.count("latency")) {
-    printf("KNOWN ISSUE latency: instruction-cache hit restart took %u cycles (listed, not counted as a failure)\n",
-           latency.hit_worst);
-    known_seen++;
-  } else if (latency.hit_worst > limit) {
-    printf("FAIL latency: instruction-cache hit restart took %u cycles\n", latency.hit_worst);
+  } else if (latency.over_bound) {
+    printf("FAIL latency: %u instruction-cache hit restarts over their bound, first at %s\n", latency.over_bound,
+           latency.first_over_bound.c_str());
     failed++;
+  } else if (latency.over_limit) {
+    printf("KNOWN ISSUE latency: instruction-cache hit restart took %u cycles, within the known bounds of %u (%s) "
+           "and %u (%s) (listed, not counted as a failure)\n",
+           latency.hit_worst, latency.bound[TARGET_OTHER], target_names[TARGET_OTHER], latency.bound[TARGET_HW15],
+           target_names[TARGET_HW15]);
+    known_seen++;
   } else {
     passed++;
   }
 
   // Restart latency against the micro-op cache hit limit
-  const unsigned uc_limit = 5;
+  const unsigned uc_limit = UC_LATENCY_LIMIT;
   const bool uc_built = TB_UOP_CACHE_EN;
   if (uc_built) {
     printf("restart latency, micro-op cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n", latency.uc_worst,

@@ -75,8 +75,10 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   one cycle later, also when the tail shares its entry's translation
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
-TOP_KNOWN_itlb2 := latency
-TOP_KNOWN_itlb3 := latency
+# A known latency raises the bound of one target class (hw15 or other) to the
+# figure given. A hit restart above its bound still fails the suite.
+TOP_KNOWN_itlb2 := latency:hw15:9
+TOP_KNOWN_itlb3 := latency:other:9 latency:hw15:10
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
 #   default uop-rate:threeblock: fetch never looks an entry up together with
@@ -111,7 +113,7 @@ TOP_TRACE_TO    ?= 100000
 $(foreach build,$(TOP_BUILDS),$(eval TOP_PARAMS_trace_$(build) := --trace $(TOP_PARAMS_$(build))))
 $(foreach build,$(TOP_BUILDS),$(eval TOP_DEFS_trace_$(build) := $(TOP_DEFS_$(build))))
 
-.PHONY: top-progs top-model top-test top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS)) \
+.PHONY: top-progs top-model top-test top-neg-latency top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS)) \
         $(addprefix top-run-,$(TOP_BUILDS))
 
 # Keep the programs, which the testbench loads at run time
@@ -165,9 +167,28 @@ $(addprefix top-run-,$(TOP_BUILDS)): top-run-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_E
 	grep -E "^(FAIL|KNOWN ISSUE)" $(TOP_DIR)/$*/suite.log | sed 's/^/$*: /'; \
 	echo "== suite $* ended after $$(( $$(date +%s) - start )) s"
 
+# Negative run of the latency bound: one itlb3 program with one cycle added to
+# every instruction-cache hit restart must fail the latency check and nothing
+# else
+TOP_NEG_LATENCY_PROG ?= loops
+
+top-neg-latency: $(TOP_DIR)/itlb3/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
+	@echo "== latency bound, itlb3 $(TOP_NEG_LATENCY_PROG) with one cycle added to every hit restart"
+	@log=$(TOP_DIR)/itlb3/neg_latency.log; \
+	$(TOP_DIR)/itlb3/obj/Vaf_ifu $(call top_args,itlb3) --only $(TOP_NEG_LATENCY_PROG) --hit-latency-add 1 > $$log 2>&1; \
+	code=$$?; result=pass; \
+	grep -E "^(FAIL|KNOWN ISSUE)|^[0-9]+ passed" $$log | sed 's/^/  /'; \
+	if [ $$code = 0 ]; then echo "negative run passed but must fail"; result=fail; \
+	elif ! grep -q "^FAIL latency: [0-9]* instruction-cache hit restarts over their bound" $$log; then \
+	  echo "negative run failed without the latency bound message"; result=fail; \
+	elif ! grep -qE "^[0-9]+ passed, 1 failed" $$log; then \
+	  echo "negative run failed other checks as well"; result=fail; fi; \
+	echo $$result > $(TOP_DIR)/itlb3/neg_latency.status
+
 # Sum the summary lines of every build. A build that stops without its
-# summary line, or exits non-zero, counts as one failure.
-top-test: $(addprefix top-run-,$(TOP_BUILDS))
+# summary line, or exits non-zero, counts as one failure, and so does a
+# negative run that did not fail as it must.
+top-test: $(addprefix top-run-,$(TOP_BUILDS)) top-neg-latency
 	@status=0; passed=0; failed=0; \
 	for build in $(TOP_BUILDS); do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(TOP_DIR)/$$build/suite.log 2>/dev/null | tail -1); \
@@ -180,6 +201,9 @@ top-test: $(addprefix top-run-,$(TOP_BUILDS))
 	    [ "$$(echo "$$line" | cut -d' ' -f3)" != 0 ] || failed=$$((failed + 1)); \
 	  fi; \
 	done; \
+	if [ "$$(cat $(TOP_DIR)/itlb3/neg_latency.status 2>/dev/null)" = pass ]; then \
+	  echo "negative latency run: failed as it must"; passed=$$((passed + 1)); \
+	else echo "negative latency run: did not fail as it must"; failed=$$((failed + 1)); status=1; fi; \
 	echo "all builds: $$passed passed, $$failed failed"; \
 	test $$status = 0 -a $$failed = 0
 
