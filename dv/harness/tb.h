@@ -309,6 +309,11 @@ class BackEnd {
   void drive(Vaf_ifu *top, uint64_t cycle);
   void observe(Vaf_ifu *top, uint64_t cycle);
 
+  // Redirect, flush and commit inputs with random fields while rst_n is low,
+  // which the block must ignore
+  unsigned reset_noise_cycles = 0;
+  void drive_reset_noise(Vaf_ifu *top, Rng &noise);
+
  private:
   enum Mode { ON_PATH, WAIT_REDIRECT, WAIT_FLUSH };
   struct Entry {

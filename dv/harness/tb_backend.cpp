@@ -257,6 +257,32 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
   }
 }
 
+void BackEnd::drive_reset_noise(Vaf_ifu *top, Rng &noise) {
+  // Pick one to three of the inputs to assert this cycle
+  const unsigned which = noise.range(1, 7);
+  top->redir_valid = which & 1;
+  top->redir_ftq_idx = noise.below(32);
+  top->redir_pc_off = noise.below(16);
+  top->redir_hw_len = noise.below(8);
+  top->redir_kind = noise.below(8);
+  top->redir_taken = noise.below(2);
+  top->redir_target = noise.engine() & PC_MASK;
+  top->flush_valid = (which >> 1) & 1;
+  top->flush_kind = noise.below(4);
+  top->flush_ftq_idx = noise.below(32);
+  top->flush_target = noise.engine() & PC_MASK;
+  top->flush_priv = noise.below(4);
+  top->cmt_valid = (which & 4) ? noise.range(1, 3) : 0;
+  top->cmt_ftq_idx = noise.below(1024);
+  top->cmt_pc_off = noise.below(256);
+  top->cmt_hw_len = noise.below(64);
+  top->cmt_kind = noise.below(64);
+  top->cmt_taken = noise.below(4);
+  for (unsigned w = 0; w < 3; w++) top->cmt_target[w] = uint32_t(noise.engine());
+  top->cmt_target[2] &= (1u << (2 * PC_W - 64)) - 1;
+  reset_noise_cycles++;
+}
+
 void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
   uint32_t words[4] = {0, 0, 0, 0};
   for (unsigned b = 0; b < UOP_W; b++)

@@ -301,6 +301,8 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   uint64_t cycle = 0;
   uint64_t reset_until = rng.range(3, 8);
   bool mid_reset_done = !config.mid_reset;
+  bool in_mid_reset = false;
+  Rng noise(config.seed ^ 0x9e3779b97f4a7c15ull);
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
   tb_covers().clear();
@@ -323,6 +325,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
         for (TbCheck *check : tb_checks()) check->reset();
       }
       set_reset_inputs(top.get());
+      if (in_mid_reset) backend.drive_reset_noise(top.get(), noise);
       top->eval();
     } else {
       l2.drive(top.get(), cycle);
@@ -345,6 +348,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     if (!in_reset) backend.perf_cycle(sample, cycle);
     context->timeInc(1);
     cycle++;
+    if (cycle >= reset_until) in_mid_reset = false;
 
     // Stop on the first failed check
     if (context->gotError()) {
@@ -383,9 +387,10 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       next_report += 50000;
     }
 
-    // Reset in mid-traffic once
+    // Reset in mid-traffic once, with the back end driving its inputs throughout
     if (!mid_reset_done && backend.pos >= mid_reset_pos) {
       mid_reset_done = true;
+      in_mid_reset = true;
       reset_until = cycle + rng.range(1, 6);
     }
   }
@@ -398,6 +403,9 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
            backend.commits, backend.reg_checks, backend.on_last_beat);
   result.on_last_beat = backend.on_last_beat;
   result.message = text;
+  if (config.mid_reset)
+    result.message += "; " + std::to_string(backend.reset_noise_cycles) +
+                      " reset cycles with redirect, flush or commit inputs driven";
   if (sample.uc_seen)
     result.message += "; micro-op cache " + std::to_string(backend.uc_hits) + " hits of " +
                       std::to_string(backend.uc_lookups) + " lookups, " + std::to_string(backend.uc_entries) +
@@ -413,6 +421,12 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                       " entry boundary restarts (" + std::to_string(sample.bnd_decode) + " decode path, " +
                       std::to_string(sample.bnd_uc) + " micro-op cache path, " +
                       std::to_string(sample.bnd_unmatched) + " with no offer of the entry)";
+
+  // A run with a reset in mid-traffic fails when that reset never came
+  if (config.mid_reset && backend.reset_noise_cycles == 0) {
+    result.message += "; the reset in mid-traffic never came";
+    return result;
+  }
 
   // A program that is meant to cause overrides fails a run without one
   if (program.symbols.count("af_expect_override") && (!sample.ovr_seen || backend.overrides == 0)) {
@@ -519,8 +533,8 @@ int main(int argc, char **argv) {
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
-            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|uc-latency|"
-            "taken-rate|taken-overrides|uop-rate[:KERNEL]|cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
+            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|"
+            "uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
             "[--hit-latency-add CYCLES] [--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;

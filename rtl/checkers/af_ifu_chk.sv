@@ -13,6 +13,7 @@ module af_ifu_chk #(
     input logic [`AF_KIND_W-1:0]                       redir_kind,
     input logic [1:0]                                  cmt_valid,
     input logic [2*`AF_FTQ_IDX_W-1:0]                  cmt_ftq_idx,
+    input logic [1:0]                                  cmt_valid_in,
     input logic                                        flush_valid,
     input logic [`AF_FLUSH_W-1:0]                      flush_kind,
     input logic                                        itlb_req_valid,
@@ -120,8 +121,9 @@ module af_ifu_chk #(
   // Nothing moves during reset
   a_reset_quiet: assert property (@(posedge clk)
       !rst_n |-> !m_axi_arvalid && m_uop_valid == '0 && !s_reg_ready && !itlb_req_valid);
+  // Redirect, flush and commit inputs may toggle in reset, and the block ignores them
   a_reset_no_restart: assert property (@(posedge clk)
-      !rst_n |-> !redir_valid && !flush_valid && cmt_valid == '0);
+      !rst_n |-> !rs_valid && cmt_valid_in == '0);
 
   // AXI read address channel
   a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,6 +207,7 @@ bind af_ifu af_ifu_chk #(
     .redir_kind(redir_kind),
     .cmt_valid(cmt_valid),
     .cmt_ftq_idx(cmt_ftq_idx),
+    .cmt_valid_in(cmt_valid_in),
     .flush_valid(flush_valid),
     .flush_kind(flush_kind),
     .itlb_req_valid(itlb_req_valid),
