@@ -96,6 +96,7 @@ struct RunConfig {
   bool measure = false;
   bool ctrl_toggle = false;
   bool walk = false;
+  bool stall = false;
   unsigned hit_latency_add = 0;
   std::string mode_name() const;
 };
@@ -362,6 +363,7 @@ class BackEnd {
   uint64_t boot_target_ = 0;
   uint64_t reset_cycle_ = 0;
   bool ready_ = false;
+  uint64_t stall_until_ = 0;
 
   bool lat_active_ = false;
   bool lat_boot_ = false;

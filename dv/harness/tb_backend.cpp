@@ -95,6 +95,9 @@ void BackEnd::reset(uint64_t cycle) {
   last_progress = cycle;
   for (auto &marked : return_checks) marked.second.since_reset = 0;
 
+  // Hold rename once fetch starts after the clear walk
+  if (config_.stall) stall_until_ = cycle + WALK_CYCLES + rng_.range(150, 650);
+
   // Access the register port in the first cycle after reset
   reg_queue_.push_back({false, 0xc, 0});
   reg_queue_.push_back({false, 0x8, 0});
@@ -128,7 +131,11 @@ void BackEnd::reset(uint64_t cycle) {
 }
 
 void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
-  top->m_uop_ready = config_.fast ? 1 : rng_.chance(0.75);
+  // Rename readiness, held low after reset and FENCE.I in a stall run
+  if (config_.stall)
+    top->m_uop_ready = cycle >= stall_until_ && rng_.chance(0.35);
+  else
+    top->m_uop_ready = config_.fast ? 1 : rng_.chance(0.75);
   top->redir_valid = 0;
   top->flush_valid = 0;
   top->cmt_valid = 0;
@@ -479,6 +486,9 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
     pending_.valid = false;
     mode_ = ON_PATH;
     if (pending_.flush && pending_.kind == FLUSH_FENCEI) l2_.fence(cycle);
+
+    // Hold rename again while fetch runs into the code after a FENCE.I
+    if (config_.stall && pending_.flush && pending_.kind == FLUSH_FENCEI) stall_until_ = cycle + rng_.range(150, 650);
 
     // Cover point: micro-op cache entries offered in the cycle before a FENCE.I flush
     if (pending_.flush && pending_.kind == FLUSH_FENCEI && last_uc_offer + 1 >= cycle && last_uc_offer)

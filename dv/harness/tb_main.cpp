@@ -475,6 +475,7 @@ int main(int argc, char **argv) {
   std::vector<std::string> measure_programs;
   std::set<std::string> toggle_programs;
   std::set<std::string> walk_programs;
+  std::set<std::string> stall_programs;
   std::set<std::string> known;
   std::string only;
   uint64_t only_seed = 0;
@@ -493,6 +494,8 @@ int main(int argc, char **argv) {
       toggle_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--walk") && i + 1 < argc) {
       walk_programs.insert(argv[++i]);
+    } else if (!strcmp(argv[i], "--stall") && i + 1 < argc) {
+      stall_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
       known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
@@ -533,7 +536,7 @@ int main(int argc, char **argv) {
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
-            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|"
+            "[--walk PROGRAM]... [--stall PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|"
             "uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
             "[--hit-latency-add CYCLES] [--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
@@ -550,13 +553,14 @@ int main(int argc, char **argv) {
   // with restarts held for a last beat, and fast runs
   std::vector<RunConfig> runs;
   uint64_t seed = 1000;
-  for (const std::string &name : programs) {
+  auto add_random_runs = [&](const std::string &name) {
     RunConfig plain;
     plain.program = name;
     plain.seed = seed++;
     plain.refill_align = align_programs.count(name) != 0;
     plain.ctrl_toggle = toggle_programs.count(name) != 0;
     plain.walk = walk_programs.count(name) != 0;
+    plain.stall = stall_programs.count(name) != 0;
     RunConfig harsh = plain;
     plain.boot_flush = plain.walk;
     harsh.seed = seed;
@@ -565,10 +569,12 @@ int main(int argc, char **argv) {
     harsh.boot_flush = true;
     harsh.refill_align = TB_REFILL_ALIGN;
     seed++;
-    if (!only.empty() && name != only) continue;
+    if (!only.empty() && name != only) return;
     runs.push_back(plain);
     runs.push_back(harsh);
-  }
+  };
+  for (const std::string &name : programs)
+    if (!stall_programs.count(name)) add_random_runs(name);
   for (const std::string &name : fast_programs) {
     RunConfig fast;
     fast.program = name;
@@ -577,6 +583,7 @@ int main(int argc, char **argv) {
     fast.fast = true;
     fast.ctrl_toggle = toggle_programs.count(name) != 0;
     fast.walk = walk_programs.count(name) != 0;
+    fast.stall = stall_programs.count(name) != 0;
     runs.push_back(fast);
   }
 
@@ -590,6 +597,10 @@ int main(int argc, char **argv) {
     measure.measure = true;
     runs.push_back(measure);
   }
+
+  // Stall programs take the last seeds, so that adding one moves no other run's seed
+  for (const std::string &name : programs)
+    if (stall_programs.count(name)) add_random_runs(name);
 
   // Keep only the run asked for
   if (only_seed) {

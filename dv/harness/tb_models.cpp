@@ -11,6 +11,7 @@ std::string RunConfig::mode_name() const {
   if (boot_flush) name += "+boot-flush";
   if (refill_align) name += "+refill-align";
   if (walk) name += "+walk";
+  if (stall) name += "+stall";
   return name;
 }
 
@@ -129,7 +130,7 @@ void L2Model::observe(Vaf_ifu *top, uint64_t cycle) {
     burst.beat = 0;
     burst.ar_cycle = cycle;
     burst.failed = false;
-    burst.ready = cycle + (config_.fast ? 4 : rng_.range(2, 40));
+    burst.ready = cycle + (config_.fast ? 4 : config_.stall ? rng_.range(3, 40) : rng_.range(2, 40));
     if (top->m_axi_arlen != 3 || top->m_axi_arsize != 4 || top->m_axi_arburst != 1 || (burst.addr & 63))
       error = "AXI request with a bad burst shape at 0x" + std::to_string(burst.addr);
     for (const Burst &other : bursts_)

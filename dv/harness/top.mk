@@ -11,7 +11,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4 \
                 ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk entry_bound \
-                ret_straddle l0_hidden_exit
+                ret_straddle l0_hidden_exit cold_stall
 TOP_L0_PROGS := l0_loops l0_chain l0_stale l0_hidden_exit
 TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk ret_straddle
 TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr ret_straddle
@@ -21,6 +21,7 @@ TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
 TOP_ALIGN    ?= redirect_refill uc_redirect_fill
 TOP_WALK     ?= boot_walk
+TOP_STALL    ?= cold_stall
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
 TOP_VFLAGS   ?=
@@ -37,7 +38,8 @@ SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(risc
 # programs that its option changes. The main-predictor programs
 # (TOP_BPU_PROGS) run in the default, no_uc and no_dual builds. The ITLB
 # builds run only ovr_first and boot_walk, whose first-entry overrides and
-# restarts the ITLB latency moves, and no_coarse runs none of them.
+# restarts the ITLB latency moves, and no_coarse runs none of them. The stall
+# program (TOP_STALL) runs in the default and itlb3 builds.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -52,11 +54,11 @@ TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
 TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
 TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
-TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
+TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW) $(TOP_STALL),$(TOP_PROGS))
 TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
-TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS),$(TOP_PROGS))
-TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS),$(TOP_PROGS))
-TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS),$(TOP_PROGS))
+TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS) $(TOP_STALL),$(TOP_PROGS))
+TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS) $(TOP_STALL),$(TOP_PROGS))
+TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS) $(TOP_STALL),$(TOP_PROGS))
 TOP_RUNFAST_default   := $(TOP_FAST)
 TOP_RUNFAST_itlb2     := $(TOP_FAST)
 TOP_RUNFAST_itlb3     := $(TOP_FAST)
@@ -149,8 +151,8 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 # Options of one build's suite: build
 top_args = --dir $(TOP_PROG_DIR) $(addprefix --fast ,$(TOP_RUNFAST_$(1))) \
   $(addprefix --measure ,$(TOP_RUNMEASURE_$(1))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
-  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --known ,$(TOP_KNOWN_$(1))) \
-  $(TOP_RUN_$(1))
+  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --stall ,$(TOP_STALL)) \
+  $(addprefix --known ,$(TOP_KNOWN_$(1))) $(TOP_RUN_$(1))
 
 # Run one build's programs, keeping its log beside the model
 $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
@@ -214,6 +216,7 @@ top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOG
 	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_PROG_DIR) --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
 	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
 	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) \
+	  $(addprefix --stall ,$(TOP_STALL)) \
 	  $(addprefix --measure ,$(TOP_RUNMEASURE_$(TOP_TRACE_BUILD))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
 	  $(TOP_RUN_$(TOP_TRACE_BUILD))
 
