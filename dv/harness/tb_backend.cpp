@@ -95,6 +95,9 @@ void BackEnd::reset(uint64_t cycle) {
   last_progress = cycle;
   for (auto &marked : return_checks) marked.second.since_reset = 0;
 
+  // Hold rename once fetch starts after the clear walk
+  if (config_.stall) stall_until_ = cycle + WALK_CYCLES + rng_.range(150, 650);
+
   // Access the register port in the first cycle after reset
   reg_queue_.push_back({false, 0xc, 0});
   reg_queue_.push_back({false, 0x8, 0});
@@ -128,7 +131,11 @@ void BackEnd::reset(uint64_t cycle) {
 }
 
 void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
-  top->m_uop_ready = config_.fast ? 1 : rng_.chance(0.75);
+  // Rename readiness, held low after reset and FENCE.I in a stall run
+  if (config_.stall)
+    top->m_uop_ready = cycle >= stall_until_ && rng_.chance(0.35);
+  else
+    top->m_uop_ready = config_.fast ? 1 : rng_.chance(0.75);
   top->redir_valid = 0;
   top->flush_valid = 0;
   top->cmt_valid = 0;
@@ -255,6 +262,32 @@ void BackEnd::drive(Vaf_ifu *top, uint64_t cycle) {
     top->s_reg_addr = reg_queue_.front().addr;
     top->s_reg_wdata = reg_queue_.front().wdata;
   }
+}
+
+void BackEnd::drive_reset_noise(Vaf_ifu *top, Rng &noise) {
+  // Pick one to three of the inputs to assert this cycle
+  const unsigned which = noise.range(1, 7);
+  top->redir_valid = which & 1;
+  top->redir_ftq_idx = noise.below(32);
+  top->redir_pc_off = noise.below(16);
+  top->redir_hw_len = noise.below(8);
+  top->redir_kind = noise.below(8);
+  top->redir_taken = noise.below(2);
+  top->redir_target = noise.engine() & PC_MASK;
+  top->flush_valid = (which >> 1) & 1;
+  top->flush_kind = noise.below(4);
+  top->flush_ftq_idx = noise.below(32);
+  top->flush_target = noise.engine() & PC_MASK;
+  top->flush_priv = noise.below(4);
+  top->cmt_valid = (which & 4) ? noise.range(1, 3) : 0;
+  top->cmt_ftq_idx = noise.below(1024);
+  top->cmt_pc_off = noise.below(256);
+  top->cmt_hw_len = noise.below(64);
+  top->cmt_kind = noise.below(64);
+  top->cmt_taken = noise.below(4);
+  for (unsigned w = 0; w < 3; w++) top->cmt_target[w] = uint32_t(noise.engine());
+  top->cmt_target[2] &= (1u << (2 * PC_W - 64)) - 1;
+  reset_noise_cycles++;
 }
 
 void BackEnd::check_uop(Vaf_ifu *top, unsigned lane, uint64_t cycle) {
@@ -461,6 +494,9 @@ void BackEnd::observe(Vaf_ifu *top, uint64_t cycle) {
     mode_ = ON_PATH;
     if (pending_.flush && pending_.kind == FLUSH_FENCEI) l2_.fence(cycle);
 
+    // Hold rename again while fetch runs into the code after a FENCE.I
+    if (config_.stall && pending_.flush && pending_.kind == FLUSH_FENCEI) stall_until_ = cycle + rng_.range(150, 650);
+
     // Cover point: micro-op cache entries offered in the cycle before a FENCE.I flush
     if (pending_.flush && pending_.kind == FLUSH_FENCEI && last_uc_offer + 1 >= cycle && last_uc_offer)
       cover_fencei_hits++;
@@ -506,7 +542,7 @@ void BackEnd::start_latency(uint64_t cycle) {
 
 // Classify and record the restart at its first valid lane
 void BackEnd::end_latency(uint64_t cycle) {
-  const unsigned latency = unsigned(cycle - lat_start_);
+  unsigned latency = unsigned(cycle - lat_start_);
   lat_active_ = false;
   if (lat_boot_ || done()) return;
   const OracleInst &inst = stream_[pos];
@@ -528,7 +564,7 @@ void BackEnd::end_latency(uint64_t cycle) {
       latency_.uc_worst = latency;
       latency_.uc_where = where;
     }
-    if (latency > 5) {
+    if (latency > UC_LATENCY_LIMIT) {
       if (latency_.uc_over < 5) printf("  slow micro-op cache restart: %s, %u cycles\n", where.c_str(), latency);
       if (latency_.uc_over == 0) latency_.uc_first_over = where;
       latency_.uc_over++;
@@ -584,16 +620,29 @@ void BackEnd::end_latency(uint64_t cycle) {
     latency_.all_where = where;
   }
   if (!hit) return;
+
+  // Add the cycles that the negative run asks for
+  latency += config_.hit_latency_add;
   latency_.hit_count++;
   if (latency > latency_.hit_worst) {
     latency_.hit_worst = latency;
     latency_.hit_where = where;
   }
-  if (latency > 8) {
+  const unsigned target = lat_parts_ > 1 ? TARGET_HW15 : TARGET_OTHER;
+  latency_.target_count[target]++;
+  if (latency > latency_.target_worst[target]) {
+    latency_.target_worst[target] = latency;
+    latency_.target_where[target] = where;
+  }
+  if (latency > HIT_LATENCY_LIMIT) {
     if (latency_.over_limit < 5)
       printf("  slow hit restart: %s, %u cycles\n", where.c_str(), latency);
     if (latency_.over_limit == 0) latency_.first_over = where;
     latency_.over_limit++;
+  }
+  if (latency > latency_.bound[target]) {
+    if (latency_.over_bound == 0) latency_.first_over_bound = where + ", " + std::to_string(latency) + " cycles";
+    latency_.over_bound++;
   }
 }
 

@@ -35,6 +35,7 @@ static char **g_argv;
 static std::string g_trace_dir;
 static uint64_t g_trace_from = 0, g_trace_to = ~0ull;
 static bool g_restart_log = false;
+static unsigned g_hit_latency_add = 0;
 
 std::vector<TbCheck *> &tb_checks() {
   static std::vector<TbCheck *> checks;
@@ -301,6 +302,8 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
   uint64_t cycle = 0;
   uint64_t reset_until = rng.range(3, 8);
   bool mid_reset_done = !config.mid_reset;
+  bool in_mid_reset = false;
+  Rng noise(config.seed ^ 0x9e3779b97f4a7c15ull);
   const size_t mid_reset_pos = stream.size() / 2;
   uint64_t next_report = 50000;
   tb_covers().clear();
@@ -323,6 +326,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
         for (TbCheck *check : tb_checks()) check->reset();
       }
       set_reset_inputs(top.get());
+      if (in_mid_reset) backend.drive_reset_noise(top.get(), noise);
       top->eval();
     } else {
       l2.drive(top.get(), cycle);
@@ -345,6 +349,7 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
     if (!in_reset) backend.perf_cycle(sample, cycle);
     context->timeInc(1);
     cycle++;
+    if (cycle >= reset_until) in_mid_reset = false;
 
     // Stop on the first failed check
     if (context->gotError()) {
@@ -383,9 +388,10 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
       next_report += 50000;
     }
 
-    // Reset in mid-traffic once
+    // Reset in mid-traffic once, with the back end driving its inputs throughout
     if (!mid_reset_done && backend.pos >= mid_reset_pos) {
       mid_reset_done = true;
+      in_mid_reset = true;
       reset_until = cycle + rng.range(1, 6);
     }
   }
@@ -398,6 +404,9 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
            backend.commits, backend.reg_checks, backend.on_last_beat);
   result.on_last_beat = backend.on_last_beat;
   result.message = text;
+  if (config.mid_reset)
+    result.message += "; " + std::to_string(backend.reset_noise_cycles) +
+                      " reset cycles with redirect, flush or commit inputs driven";
   if (sample.uc_seen)
     result.message += "; micro-op cache " + std::to_string(backend.uc_hits) + " hits of " +
                       std::to_string(backend.uc_lookups) + " lookups, " + std::to_string(backend.uc_entries) +
@@ -413,6 +422,12 @@ static RunResult run_one(const RunConfig &config, const std::string &dir, Latenc
                       " entry boundary restarts (" + std::to_string(sample.bnd_decode) + " decode path, " +
                       std::to_string(sample.bnd_uc) + " micro-op cache path, " +
                       std::to_string(sample.bnd_unmatched) + " with no offer of the entry)";
+
+  // A run with a reset in mid-traffic fails when that reset never came
+  if (config.mid_reset && backend.reset_noise_cycles == 0) {
+    result.message += "; the reset in mid-traffic never came";
+    return result;
+  }
 
   // A program that is meant to cause overrides fails a run without one
   if (program.symbols.count("af_expect_override") && (!sample.ovr_seen || backend.overrides == 0)) {
@@ -461,6 +476,7 @@ int main(int argc, char **argv) {
   std::vector<std::string> measure_programs;
   std::set<std::string> toggle_programs;
   std::set<std::string> walk_programs;
+  std::set<std::string> stall_programs;
   std::set<std::string> known;
   std::string only;
   uint64_t only_seed = 0;
@@ -479,12 +495,16 @@ int main(int argc, char **argv) {
       toggle_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--walk") && i + 1 < argc) {
       walk_programs.insert(argv[++i]);
+    } else if (!strcmp(argv[i], "--stall") && i + 1 < argc) {
+      stall_programs.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--known") && i + 1 < argc) {
       known.insert(argv[++i]);
     } else if (!strcmp(argv[i], "--only") && i + 1 < argc) {
       only = argv[++i];
     } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
       only_seed = std::stoull(argv[++i]);
+    } else if (!strcmp(argv[i], "--hit-latency-add") && i + 1 < argc) {
+      g_hit_latency_add = unsigned(std::stoul(argv[++i]));
     } else if (!strcmp(argv[i], "--restart-log")) {
       g_restart_log = true;
     } else if (!strcmp(argv[i], "--trace") && i + 1 < argc) {
@@ -496,12 +516,30 @@ int main(int argc, char **argv) {
       programs.push_back(argv[i]);
     }
   }
+
+  // Known latency figures, by target class
+  LatencyStats latency;
+  bool bad_known = false;
+  for (const std::string &item : known) {
+    if (item != "latency" && item.compare(0, 8, "latency:") != 0) continue;
+    const size_t colon = item.find(':', 8);
+    const std::string target = colon == std::string::npos ? "" : item.substr(8, colon - 8);
+    const unsigned cycles = colon == std::string::npos ? 0 : unsigned(strtoul(item.c_str() + colon + 1, nullptr, 10));
+    if ((target != "hw15" && target != "other") || cycles <= HIT_LATENCY_LIMIT) {
+      fprintf(stderr, "--known %s: give a known latency as latency:hw15:CYCLES or latency:other:CYCLES, above %u\n",
+              item.c_str(), HIT_LATENCY_LIMIT);
+      bad_known = true;
+      continue;
+    }
+    latency.bound[target == "hw15" ? TARGET_HW15 : TARGET_OTHER] = cycles;
+  }
+  if (bad_known) return 2;
   if (dir.empty() || programs.empty()) {
     fprintf(stderr,
             "usage: %s --dir DIR [--fast PROGRAM]... [--align PROGRAM]... [--measure PROGRAM]... [--toggle PROGRAM]... "
-            "[--walk PROGRAM]... [--known PROGRAM:SEED|latency|uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|"
-            "cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
-            "[--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
+            "[--walk PROGRAM]... [--stall PROGRAM]... [--known PROGRAM:SEED|latency:hw15:CYCLES|latency:other:CYCLES|"
+            "uc-latency|taken-rate|taken-overrides|uop-rate[:KERNEL]|cover:NAME|check:NAME]... [--only PROGRAM] [--seed N] "
+            "[--hit-latency-add CYCLES] [--restart-log] [--trace DIR [--trace-window FROM TO]] PROGRAM...\n",
             argv[0]);
     return 2;
   }
@@ -516,13 +554,14 @@ int main(int argc, char **argv) {
   // with restarts held for a last beat, and fast runs
   std::vector<RunConfig> runs;
   uint64_t seed = 1000;
-  for (const std::string &name : programs) {
+  auto add_random_runs = [&](const std::string &name) {
     RunConfig plain;
     plain.program = name;
     plain.seed = seed++;
     plain.refill_align = align_programs.count(name) != 0;
     plain.ctrl_toggle = toggle_programs.count(name) != 0;
     plain.walk = walk_programs.count(name) != 0;
+    plain.stall = stall_programs.count(name) != 0;
     RunConfig harsh = plain;
     plain.boot_flush = plain.walk;
     harsh.seed = seed;
@@ -531,10 +570,12 @@ int main(int argc, char **argv) {
     harsh.boot_flush = true;
     harsh.refill_align = TB_REFILL_ALIGN;
     seed++;
-    if (!only.empty() && name != only) continue;
+    if (!only.empty() && name != only) return;
     runs.push_back(plain);
     runs.push_back(harsh);
-  }
+  };
+  for (const std::string &name : programs)
+    if (!stall_programs.count(name)) add_random_runs(name);
   for (const std::string &name : fast_programs) {
     RunConfig fast;
     fast.program = name;
@@ -543,6 +584,7 @@ int main(int argc, char **argv) {
     fast.fast = true;
     fast.ctrl_toggle = toggle_programs.count(name) != 0;
     fast.walk = walk_programs.count(name) != 0;
+    fast.stall = stall_programs.count(name) != 0;
     runs.push_back(fast);
   }
 
@@ -557,6 +599,10 @@ int main(int argc, char **argv) {
     runs.push_back(measure);
   }
 
+  // Stall programs take the last seeds, so that adding one moves no other run's seed
+  for (const std::string &name : programs)
+    if (stall_programs.count(name)) add_random_runs(name);
+
   // Keep only the run asked for
   if (only_seed) {
     std::vector<RunConfig> kept;
@@ -568,11 +614,16 @@ int main(int argc, char **argv) {
     printf("FAIL no run matches the selection\n0 passed, 1 failed\n");
     return 1;
   }
-  for (RunConfig &config : runs) config.restart_log = g_restart_log;
+  for (RunConfig &config : runs) {
+    config.restart_log = g_restart_log;
+    config.hit_latency_add = g_hit_latency_add;
+  }
   printf("%zu runs\n", runs.size());
+  if (g_hit_latency_add)
+    printf("every instruction-cache hit restart latency is counted %u cycles longer than measured\n",
+           g_hit_latency_add);
   fflush(stdout);
 
-  LatencyStats latency;
   std::vector<Figure> figures;
   std::map<std::string, unsigned> covers;
   std::map<std::string, FaultCheck> faults;
@@ -616,33 +667,43 @@ int main(int argc, char **argv) {
     }
   }
 
-  // Restart latency against the instruction-cache hit limit
-  const unsigned limit = 8;
+  // Restart latency against the instruction-cache hit limit, and against the
+  // bound of a known issue for each target class
+  const unsigned limit = HIT_LATENCY_LIMIT;
   printf("restart latency, instruction-cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n",
          latency.hit_worst, latency.hit_count, limit, latency.hit_count ? ", at " : "", latency.hit_where.c_str());
+  static const char *const target_names[2] = {"targets at other halfwords", "targets at halfword 15"};
+  for (unsigned target = 0; target < 2; target++)
+    printf("restart latency, instruction-cache hit, %s: worst %u cycles over %u restarts (bound %u)%s%s\n",
+           target_names[target], latency.target_worst[target], latency.target_count[target], latency.bound[target],
+           latency.target_count[target] ? ", at " : "", latency.target_where[target].c_str());
   printf("restart latency, all restarts: worst %u cycles over %u restarts%s%s\n", latency.all_worst,
          latency.all_count, latency.all_count ? ", at " : "", latency.all_where.c_str());
-  printf("restart latency, hit restarts over the limit: %u%s%s\n", latency.over_limit,
-         latency.over_limit ? ", first at " : "", latency.first_over.c_str());
+  printf("restart latency, hit restarts over the limit: %u%s%s; over their bound: %u%s%s\n", latency.over_limit,
+         latency.over_limit ? ", first at " : "", latency.first_over.c_str(), latency.over_bound,
+         latency.over_bound ? ", first at " : "", latency.first_over_bound.c_str());
   printf("restarts not counted as hits with the target lines present: %u ITLB miss or fault, %u without an ITLB "
          "lookup, %u line fetched again, %u FTQ without two free entries\n",
          latency.itlb_nonhit, latency.itlb_unasked, latency.refetched, latency.ftq_full);
   if (latency.hit_count == 0) {
     printf("FAIL latency: no instruction-cache hit restart was measured\n");
     failed++;
-  } else if (latency.hit_worst > limit && known.count("latency")) {
-    printf("KNOWN ISSUE latency: instruction-cache hit restart took %u cycles (listed, not counted as a failure)\n",
-           latency.hit_worst);
-    known_seen++;
-  } else if (latency.hit_worst > limit) {
-    printf("FAIL latency: instruction-cache hit restart took %u cycles\n", latency.hit_worst);
+  } else if (latency.over_bound) {
+    printf("FAIL latency: %u instruction-cache hit restarts over their bound, first at %s\n", latency.over_bound,
+           latency.first_over_bound.c_str());
     failed++;
+  } else if (latency.over_limit) {
+    printf("KNOWN ISSUE latency: instruction-cache hit restart took %u cycles, within the known bounds of %u (%s) "
+           "and %u (%s) (listed, not counted as a failure)\n",
+           latency.hit_worst, latency.bound[TARGET_OTHER], target_names[TARGET_OTHER], latency.bound[TARGET_HW15],
+           target_names[TARGET_HW15]);
+    known_seen++;
   } else {
     passed++;
   }
 
   // Restart latency against the micro-op cache hit limit
-  const unsigned uc_limit = 5;
+  const unsigned uc_limit = UC_LATENCY_LIMIT;
   const bool uc_built = TB_UOP_CACHE_EN;
   if (uc_built) {
     printf("restart latency, micro-op cache hit: worst %u cycles over %u restarts (limit %u)%s%s\n", latency.uc_worst,

@@ -11,7 +11,7 @@ TOP_PROGS    ?= straight loops calls rvc straddle straddle_fault fencei traps sa
                 uc_fencei uc_redirect_fill uc_bank_busy uc_spill uc_priv uc_switch uc_evict \
                 random_1 random_2 random_3 random_4 \
                 ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk entry_bound \
-                ret_straddle l0_hidden_exit uc_dispatch
+                ret_straddle l0_hidden_exit uc_dispatch cold_stall
 TOP_L0_PROGS := l0_loops l0_chain l0_stale l0_hidden_exit
 TOP_BPU_PROGS := ras_pair vcalls recurse_deep tage_corr ovr_first boot_walk ret_straddle
 TOP_BPU_SLOW := ras_pair vcalls recurse_deep tage_corr ret_straddle
@@ -21,6 +21,7 @@ TOP_MEASURE  ?= perf_taken perf_uops
 TOP_TOGGLE   ?= uc_switch
 TOP_ALIGN    ?= redirect_refill uc_redirect_fill
 TOP_WALK     ?= boot_walk
+TOP_STALL    ?= cold_stall
 TOP_RTL_F    ?= rtl/af_ifu.f
 TOP_CHECKERS ?= rtl/checkers/af_ifu_chk.sv
 TOP_VFLAGS   ?=
@@ -37,7 +38,8 @@ SPIKE        ?= $(shell python3 -c "import riscv, os; print(os.path.dirname(risc
 # programs that its option changes. The main-predictor programs
 # (TOP_BPU_PROGS) run in the default, no_uc and no_dual builds. The ITLB
 # builds run only ovr_first and boot_walk, whose first-entry overrides and
-# restarts the ITLB latency moves, and no_coarse runs none of them.
+# restarts the ITLB latency moves, and no_coarse runs none of them. The stall
+# program (TOP_STALL) runs in the default and itlb3 builds.
 TOP_BUILDS         := default itlb2 itlb3 no_uc no_dual no_coarse
 TOP_PARAMS_default :=
 TOP_PARAMS_itlb2   := -GITLB_LATENCY=2
@@ -52,11 +54,11 @@ TOP_DEFS_no_uc     := -DTB_UOP_CACHE_EN=0
 TOP_DEFS_no_dual   := -DTB_DUAL_TAKEN_EN=0
 TOP_DEFS_no_coarse := -DTB_COARSE_REPLACE_EN=0
 TOP_RUN_default    := $(TOP_PROGS)
-TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
+TOP_RUN_itlb2      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW) $(TOP_STALL),$(TOP_PROGS))
 TOP_RUN_itlb3      := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_SLOW),$(TOP_PROGS))
-TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS),$(TOP_PROGS))
-TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS),$(TOP_PROGS))
-TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS),$(TOP_PROGS))
+TOP_RUN_no_uc      := $(filter-out $(TOP_L0_PROGS) $(TOP_UC_PROGS) $(TOP_STALL),$(TOP_PROGS))
+TOP_RUN_no_dual    := $(filter-out $(TOP_UC_PROGS) $(TOP_STALL),$(TOP_PROGS))
+TOP_RUN_no_coarse  := $(filter-out $(TOP_L0_PROGS) $(TOP_BPU_PROGS) $(TOP_STALL),$(TOP_PROGS))
 TOP_RUNFAST_default   := $(TOP_FAST)
 TOP_RUNFAST_itlb2     := $(TOP_FAST)
 TOP_RUNFAST_itlb3     := $(TOP_FAST)
@@ -75,8 +77,10 @@ TOP_RUNMEASURE_default := $(TOP_MEASURE)
 #   one cycle later, also when the tail shares its entry's translation
 #   itlb3 latency: every hit restart reaches the lanes in cycle 9, a target at
 #   halfword 15 in cycle 10
-TOP_KNOWN_itlb2 := latency
-TOP_KNOWN_itlb3 := latency
+# A known latency raises the bound of one target class (hw15 or other) to the
+# figure given. A hit restart above its bound still fails the suite.
+TOP_KNOWN_itlb2 := latency:hw15:9
+TOP_KNOWN_itlb3 := latency:other:9 latency:hw15:10
 #   default uop-rate:physics: the kernel's block holds a taken branch and a
 #   fall-through exit, and the L0 holds one entry per block
 #   default uop-rate:threeblock: fetch never looks an entry up together with
@@ -107,7 +111,7 @@ TOP_TRACE_TO    ?= 100000
 $(foreach build,$(TOP_BUILDS),$(eval TOP_PARAMS_trace_$(build) := --trace $(TOP_PARAMS_$(build))))
 $(foreach build,$(TOP_BUILDS),$(eval TOP_DEFS_trace_$(build) := $(TOP_DEFS_$(build))))
 
-.PHONY: top-progs top-model top-test top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS)) \
+.PHONY: top-progs top-model top-test top-neg-latency top-gen top-trace $(addprefix top-test-,$(TOP_BUILDS)) \
         $(addprefix top-run-,$(TOP_BUILDS))
 
 # Keep the programs, which the testbench loads at run time
@@ -143,8 +147,8 @@ $(TOP_DIR)/%/obj/Vaf_ifu: $(TOP_SOURCES) dv/harness/tb.h $(wildcard dv/model/*.h
 # Options of one build's suite: build
 top_args = --dir $(TOP_PROG_DIR) $(addprefix --fast ,$(TOP_RUNFAST_$(1))) \
   $(addprefix --measure ,$(TOP_RUNMEASURE_$(1))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
-  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --known ,$(TOP_KNOWN_$(1))) \
-  $(TOP_RUN_$(1))
+  $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) $(addprefix --stall ,$(TOP_STALL)) \
+  $(addprefix --known ,$(TOP_KNOWN_$(1))) $(TOP_RUN_$(1))
 
 # Run one build's programs, keeping its log beside the model
 $(addprefix top-test-,$(TOP_BUILDS)): top-test-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
@@ -161,9 +165,28 @@ $(addprefix top-run-,$(TOP_BUILDS)): top-run-%: $(TOP_DIR)/%/obj/Vaf_ifu $(TOP_E
 	grep -E "^(FAIL|KNOWN ISSUE)" $(TOP_DIR)/$*/suite.log | sed 's/^/$*: /'; \
 	echo "== suite $* ended after $$(( $$(date +%s) - start )) s"
 
+# Negative run of the latency bound: one itlb3 program with one cycle added to
+# every instruction-cache hit restart must fail the latency check and nothing
+# else
+TOP_NEG_LATENCY_PROG ?= loops
+
+top-neg-latency: $(TOP_DIR)/itlb3/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOGS)
+	@echo "== latency bound, itlb3 $(TOP_NEG_LATENCY_PROG) with one cycle added to every hit restart"
+	@log=$(TOP_DIR)/itlb3/neg_latency.log; \
+	$(TOP_DIR)/itlb3/obj/Vaf_ifu $(call top_args,itlb3) --only $(TOP_NEG_LATENCY_PROG) --hit-latency-add 1 > $$log 2>&1; \
+	code=$$?; result=pass; \
+	grep -E "^(FAIL|KNOWN ISSUE)|^[0-9]+ passed" $$log | sed 's/^/  /'; \
+	if [ $$code = 0 ]; then echo "negative run passed but must fail"; result=fail; \
+	elif ! grep -q "^FAIL latency: [0-9]* instruction-cache hit restarts over their bound" $$log; then \
+	  echo "negative run failed without the latency bound message"; result=fail; \
+	elif ! grep -qE "^[0-9]+ passed, 1 failed" $$log; then \
+	  echo "negative run failed other checks as well"; result=fail; fi; \
+	echo $$result > $(TOP_DIR)/itlb3/neg_latency.status
+
 # Sum the summary lines of every build. A build that stops without its
-# summary line, or exits non-zero, counts as one failure.
-top-test: $(addprefix top-run-,$(TOP_BUILDS))
+# summary line, or exits non-zero, counts as one failure, and so does a
+# negative run that did not fail as it must.
+top-test: $(addprefix top-run-,$(TOP_BUILDS)) top-neg-latency
 	@status=0; passed=0; failed=0; \
 	for build in $(TOP_BUILDS); do \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(TOP_DIR)/$$build/suite.log 2>/dev/null | tail -1); \
@@ -176,6 +199,9 @@ top-test: $(addprefix top-run-,$(TOP_BUILDS))
 	    [ "$$(echo "$$line" | cut -d' ' -f3)" != 0 ] || failed=$$((failed + 1)); \
 	  fi; \
 	done; \
+	if [ "$$(cat $(TOP_DIR)/itlb3/neg_latency.status 2>/dev/null)" = pass ]; then \
+	  echo "negative latency run: failed as it must"; passed=$$((passed + 1)); \
+	else echo "negative latency run: did not fail as it must"; failed=$$((failed + 1)); status=1; fi; \
 	echo "all builds: $$passed passed, $$failed failed"; \
 	test $$status = 0 -a $$failed = 0
 
@@ -186,6 +212,7 @@ top-trace: $(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu $(TOP_ELFS) $(TOP_LOG
 	$(TOP_DIR)/trace_$(TOP_TRACE_BUILD)/obj/Vaf_ifu --restart-log --dir $(TOP_PROG_DIR) --only $(TOP_TRACE_PROG) --seed $(TOP_TRACE_SEED) \
 	  --trace $(TOP_DIR)/waves --trace-window $(TOP_TRACE_FROM) $(TOP_TRACE_TO) \
 	  $(addprefix --fast ,$(TOP_RUNFAST_$(TOP_TRACE_BUILD))) $(addprefix --align ,$(TOP_ALIGN)) $(addprefix --walk ,$(TOP_WALK)) \
+	  $(addprefix --stall ,$(TOP_STALL)) \
 	  $(addprefix --measure ,$(TOP_RUNMEASURE_$(TOP_TRACE_BUILD))) $(addprefix --toggle ,$(TOP_TOGGLE)) \
 	  $(TOP_RUN_$(TOP_TRACE_BUILD))
 
