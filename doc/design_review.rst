@@ -687,3 +687,153 @@ suite took 5 cycles on a micro-op cache hit and 8 on an instruction cache hit.
      - Return-stack unit testbench (``make test-ras``), which compares the
        checkpoint and both top addresses in every cycle with a model that
        writes at once, and passed on the RTL with the delayed writes.
+
+Review of kept fills, refill priority and next_off
+--------------------------------------------------
+
+Three rules were changed to mend the faults U1 to U3, and the changed sections
+were reviewed in the same way, from the specification alone and without
+running the design or the suite. They are Fills and Replacement of the
+micro-op cache, the refill write priority of the instruction cache with the
+Latency plan's rule for when a line counts as an instruction cache hit, and
+next_off in L0 entries, Training, P2 decision and Return stack. Rows U4 and
+U5 are changes to a checker and to the constraints made in the same release.
+
+For the fills, the cases worked through were a wrong-path fill whose entry's
+end was later cut by an override or a redirect, fills that complete in the
+cycle of a restart, of a clear and of an eviction notice, a trap flush that
+changes the privilege level between completion and write, two fills of one
+key and a fill of a key already present, FENCE.I with fills in flight, CTRL
+bit 0 set while fills wait, a full buffer under back-to-back restarts, aged
+fills at the first lookup after a restart, and the rule that every hit equals
+the decode of the bytes in memory. No failing case was found. A complete
+fill holds the decode of its bytes from its start to its end offset, a fused
+pair cut by a lookup's end already misses, and no write can be due in the
+cycle of the first lookup after a restart. Only the wording of the key is
+at fault (U8).
+
+For the refill priority, the cases were a write that evicts the held
+access's own line, a held access that is a straddling tail or the first
+access after a restart, an ITLB miss or fault on the reissued access, a
+FENCE.I or a restart in the cycle of the drop, eviction notices and marks,
+and the order of accesses reaching predecode. No failing case was found,
+because the demand-priority window keeps the first entry's accesses out of
+the four-cycle rule and the held access is issued again in order with those
+behind it. The hit rule was recomputed (U6 and U7).
+
+For next_off, the cases were a 4-byte call at halfword 15 and at halfword 14,
+a fused auipc/jalr call ending at 15, a compressed call at 15, calls in entry
+0 and entry 1 of a pair, an override and a redirect of the call's entry, the
+return-stack restores and the change test of L0 writes. In each of them P1's
+push, the restores and the committed stack give the same address, and P2 and
+the update records write the same next_off for one exit, because the BTB
+length equals the record's length. Only the wording of the Training bullet
+is at fault (U9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Test or run
+   * - U1
+     - Overrides and restarts dropped every complete fill, so a block reached
+       only by restarts was never filled.
+     - medium
+     - A complete fill is kept over restarts and overrides, and only a
+       FENCE.I or translation-change clear, an eviction notice of its line
+       or a full buffer drops it. No fill is chosen from a restart until
+       fetch presents its next lookup, so the first lookup after a restart
+       is never delayed.
+     - Program ``uc_dispatch`` and its check ``uc-restart``, unit cases
+       ``kept_ovr`` and ``kept_rs`` (``make test-uc``), and the micro-op
+       cache smoke cases (``make test-uc-smoke``).
+   * - U2
+     - A refill half waited as long as a demand access was held in the tag
+       compare stage by backpressure, so a restart to a line that had
+       arrived long before took 10 to 16 cycles.
+     - high
+     - A half that has waited four cycles also takes its parity from the
+       held access, which is dropped and issued again from the access queue
+       with every access behind it. The Latency plan states when a line
+       counts as an instruction cache hit.
+     - Unit case ``held_refill`` (``make test-icache``), the checker
+       assertion ``a_fill_prio_write``, and program ``cold_stall``, which
+       runs in the stall mode of the top-level suite.
+   * - U3
+     - A 4-byte call at halfword 15 pushed the next block's halfword 0 (the
+       known issue of Q6).
+     - medium
+     - Each L0 entry stores next_off, computed from the full length when it
+       is written, and P1 pushes halfword next_off of the entry's block, or
+       of the next block when end_off is 15.
+     - Program ``ret_straddle`` (checks ``ret:*``) and L0 unit case
+       ``straddle`` (``make test-l0``).
+   * - U4
+     - The bound assertion ``a_reset_no_restart`` forbade redirect, commit
+       and flush inputs during reset, which the interface allows and
+       ignores.
+     - medium
+     - The assertion now checks that the restart bus and the commit records
+       that the block takes stay idle during reset.
+     - The mid-run reset of the top-level harness drives these inputs.
+   * - U5
+     - The minimum output delay of the constraints was +50 ps, which
+       loosened every output hold check by 50 ps instead of tightening it.
+     - medium
+     - The minimum output delay is -50 ps.
+     - ``make pnr``, whose report fails a layout whose output hold path
+       lacks the margin.
+   * - U6
+     - The hit rule places the first access's tag read in cycle
+       ``ITLB_LATENCY``, but the Latency plan reads tags and data in cycle 2
+       with ``ITLB_LATENCY`` 1, which is cycle ``ITLB_LATENCY`` + 1. With
+       ``ITLB_LATENCY`` 1, a last beat in cycle -10 and no other half
+       waiting, the first half is offered in cycle -8 and written by cycle
+       -4, and the second is offered in cycle -3 and written by cycle 1,
+       when no demand read is made. The tag read in cycle 2 hits, but the
+       rule (11 cycles) does not count the restart. No limit is broken.
+     - low
+     - None yet. The figure would be 11 - ``ITLB_LATENCY``.
+     - Not covered (see U7).
+   * - U7
+     - The suite's restart check does not follow the hit rule. Its L2 model
+       counts a line as present 24 cycles after its last beat, whatever
+       halves are ahead of it and whatever restart came while they waited.
+       Eight lines whose bursts end together while rename holds the lanes
+       put up to fourteen halves ahead of the last one, which the rule
+       counts as a hit only after 81 cycles, so a redirect to it 24 cycles
+       after its last beat is judged against the limit of 8 although the
+       line may not be written yet. Restarts to lines whose last beat came
+       11 to 23 cycles earlier are hits by the rule and are not judged.
+     - low
+     - None yet.
+     - The restart latency check of the top-level suite (``make test``),
+       once it classifies restarts by the rule.
+   * - U8
+     - Fills now names a fill's key as (block, start_off, priv), where
+       Entries defines the key as block and start_off, and a fill of a key
+       already present first invalidates the present entry. When machine
+       and user code at one virtual block and start offset are filled one
+       after the other, Entries' key makes the user fill invalidate the
+       machine entry and reuse its ways, so the next machine-level lookup
+       misses. With the key of Fills both entries stay and it hits. The
+       reference model's hit and victim sequences depend on the reading.
+     - low
+     - None yet. One definition of the key, stated once, would settle it.
+     - Program ``uc_priv`` with the micro-op cache reference model, provided
+       that it fills one key at two levels, which was not checked.
+   * - U9
+     - The Training bullet sets hw_len to the clipped length and then writes
+       next_off = (off + hw_len) modulo 16. Read in order, it gives a 4-byte
+       call at halfword 15 next_off 0, which is the fault of U3. Only the
+       example in the same bullet (next_off 1) shows that the record's full
+       length is meant. P2 decision names the full length n and is clear.
+     - low
+     - None yet. A separate name for the record's length would remove the
+       doubt.
+     - L0 unit case ``straddle`` (``make test-l0``) and program
+       ``ret_straddle``.
