@@ -409,10 +409,10 @@ Training
 The BPU takes update records from the update queue in order and turns each
 into an L0 write request:
 
-* A record whose entry exits taken writes block = the start PC's block,
-  end_off = min(15, off + hw_len - 1), hw_len = end_off - off + 1, kind and
-  taken from the record, next_off = (off + hw_len) modulo 16, and target =
-  the record's target. The exit instruction's first halfword is then
+* A record whose entry exits taken, with its exit of n halfwords at offset
+  off, writes block = the start PC's block, end_off = min(15, off + n - 1),
+  hw_len = end_off - off + 1, kind and taken from the record, next_off =
+  (off + n) modulo 16, and target = the record's target. The exit instruction's first halfword is then
   end_off - hw_len + 1 also for a straddling exit, and next_off keeps the
   part of a straddling exit that lies in the next block (a 4-byte call at
   offset 15 has end_off 15, hw_len 1 and next_off 1).
@@ -996,11 +996,12 @@ that finds it full is dropped. A fill is complete in the cycle after the
 queue takes its entry's last group, and it finds room when a slot is free
 after the fills that leave the buffer in that cycle (written or dropped).
 ``uc_fill_drop`` is raised in the cycle in which a complete fill is dropped,
-also for a fill that finds the buffer full. A fill of a key that is already present first
-invalidates the present entry.
+also for a fill that finds the buffer full. A fill whose block and start_off
+are already present first invalidates the present entry, whatever its priv.
 
-A complete fill holds the decode of the bytes of its key (block, start_off,
-priv), whichever path its entry was on, so restarts and overrides keep it. A
+A complete fill holds the decode of the bytes of its block from its
+start_off, taken at its priv, whichever path its entry was on, so restarts
+and overrides keep it. A
 restart (``rs_valid``, for a redirect or any flush) or an override in cycle c
 drops only the fill still being collected, which is that of an entry whose
 first group the queue took before cycle c and whose last group it had not
@@ -1453,8 +1454,9 @@ cycle 0 (11 cycles, or 9 with ``ITLB_LATENCY`` 3), provided that no other
 half is waiting for the fill port. The line's first half is offered two
 cycles after the last beat, each half is written by the fifth cycle of its
 offer, and the second half is offered in the cycle after the first is
-written. The line is therefore valid twelve cycles after its last beat, in
-time for the tag read of the first access in cycle ``ITLB_LATENCY``. Each
+written. The line is therefore valid twelve cycles after its last beat, one
+cycle before the tag read of the first access in cycle 1 + ``ITLB_LATENCY``,
+which this figure keeps as a margin. Each
 half of another line that is offered first, including the one on offer when
 the last beat arrives, adds at most five cycles. With h such halves the line
 counts as a hit at 12 + 5h - ``ITLB_LATENCY`` cycles. The figures also need

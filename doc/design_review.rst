@@ -797,7 +797,9 @@ is at fault (U9).
        when no demand read is made. The tag read in cycle 2 hits, but the
        rule (11 cycles) does not count the restart. No limit is broken.
      - low
-     - None yet. The figure would be 11 - ``ITLB_LATENCY``.
+     - The rule keeps its figure, which is a sufficient condition, and now
+       says that it leaves one cycle of margin before the tag read in cycle
+       1 + ``ITLB_LATENCY``.
      - Not covered (see U7).
    * - U7
      - The suite's restart check does not follow the hit rule. Its L2 model
@@ -823,7 +825,9 @@ is at fault (U9).
        misses. With the key of Fills both entries stay and it hits. The
        reference model's hit and victim sequences depend on the reading.
      - low
-     - None yet. One definition of the key, stated once, would settle it.
+     - Fills now says that a fill invalidates a present entry of the same
+       block and start_off whatever its priv, which is what the reference
+       model does, and that a hit needs the lookup's level (Lookup).
      - Program ``uc_priv`` with the micro-op cache reference model, provided
        that it fills one key at two levels, which was not checked.
    * - U9
@@ -833,7 +837,7 @@ is at fault (U9).
        example in the same bullet (next_off 1) shows that the record's full
        length is meant. P2 decision names the full length n and is clear.
      - low
-     - None yet. A separate name for the record's length would remove the
-       doubt.
+     - The Training bullet names the record's exit length n and forms
+       end_off and next_off from it.
      - L0 unit case ``straddle`` (``make test-l0``) and program
        ``ret_straddle``.
