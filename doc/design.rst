@@ -1002,12 +1002,17 @@ are already present first invalidates the present entry, whatever its priv.
 A complete fill holds the decode of the bytes of its block from its
 start_off, taken at its priv, whichever path its entry was on, so restarts
 and overrides keep it. A
-restart (``rs_valid``, for a redirect or any flush) or an override in cycle c
-drops only the fill still being collected, which is that of an entry whose
-first group the queue took before cycle c and whose last group it had not
-taken by then. A group that the queue takes in a cycle with ``rs_valid``
-neither starts, extends nor completes a fill, and a group taken in an
-override's cycle is lost, as for CTRL bit 0, so its entry is not filled.
+restart (``rs_valid``, for a redirect or any flush) in cycle c drops only the
+fill still being collected, which is that of an entry whose first group the
+queue took before cycle c and whose last group it had not taken by then. An
+override in cycle c drops that fill only when its entry is the overridden
+entry or a younger one, because the override leaves older entries as they
+are. A group that the queue takes in a cycle with ``rs_valid`` neither
+starts, extends nor completes a fill. A group taken in an override's cycle
+is lost, as for CTRL bit 0, when its entry is the overridden entry or a
+younger one, so that entry is not filled. FTQ order is judged on the
+six-bit pointers: entry e is older than the overridden entry j when j - e,
+taken modulo 64, lies from 1 to 31.
 Every fill that is complete in cycle c or earlier stays in the buffer or in
 the fill sequence and is written as usual, also in cycle c itself. Its priv
 is ``cur_priv`` in the cycle in which it became complete, which a flush
