@@ -132,6 +132,12 @@ module af_uc_fill (
 
   wire port_first_ovr = dec_uq_first && first_ovr_reg && (dec_uq_ftq_idx == first_ovr_idx_reg);
 
+  // Lose a group of the overridden entry or a younger one. An entry older
+  // than the override is left as it is, so its groups still fill.
+  wire [PTR_W-1:0] port_ovr_gap = bpu_ovr_idx - dec_uq_ftq_idx;
+  wire port_ovr_older = port_ovr_gap != {PTR_W{1'b0}} && !port_ovr_gap[PTR_W-1];
+  wire port_ovr_lost = bpu_ovr_valid && !port_ovr_older;
+
   // Keep a group that was taken while fills were off or dropped, so that
   // its entry is known and the rest of the entry is ignored
   always @(posedge clk) begin
@@ -140,7 +146,7 @@ module af_uc_fill (
       group_lost_reg  <= 1'b0;
     end else begin
       group_valid_reg <= port_take && !rs_valid;
-      group_lost_reg  <= ctrl_uc_dis || bpu_ovr_valid || port_evicted || port_first_ovr;
+      group_lost_reg  <= ctrl_uc_dis || port_ovr_lost || port_evicted || port_first_ovr;
     end
   end
 
@@ -213,6 +219,8 @@ module af_uc_fill (
   reg fill_ready;
   reg fill_killed;
   reg drop_now;
+  reg [PTR_W-1:0] collect_ovr_gap;
+  reg collect_ovr_lost;
   reg [ENTRY_UOPS*UOP_W-1:0] append;
   reg [COUNT_W:0] total;
 
@@ -284,9 +292,13 @@ module af_uc_fill (
       end
     end
 
-    // An override spoils the entry still being collected, but not a fill
-    // that completes in its cycle, whose last group came before it
-    if (drop_now || bpu_ovr_valid) begin
+    // An override spoils the entry still being collected when that entry is
+    // the overridden one or younger, but not a fill that completes in its
+    // cycle, whose last group came before it
+    collect_ovr_gap = bpu_ovr_idx - collect_idx_next;
+    collect_ovr_lost = bpu_ovr_valid &&
+        !(collect_ovr_gap != {PTR_W{1'b0}} && !collect_ovr_gap[PTR_W-1]);
+    if (drop_now || collect_ovr_lost) begin
       collect_bad_next = 1'b1;
     end
 
