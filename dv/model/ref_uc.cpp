@@ -700,10 +700,11 @@ bool UcFollower::step(const UcCycle &c) {
     }
   }
 
-  // A restart or override drops only the fill still being collected, which
-  // the groups of earlier cycles started. The first override after a restart
-  // is kept before this cycle's group, which is lost already when it is of
-  // the first entry that the override names.
+  // A restart drops only the fill still being collected, which the groups of
+  // earlier cycles started, and an override drops it only when its entry is
+  // the overridden one or younger. The first override after a restart is
+  // kept before this cycle's group, which is lost already when it is of the
+  // first entry that the override names.
   if (c.ovr_valid && !c.rs_valid) builder_.note_override(c.ovr_idx);
   if (c.rs_valid) {
     if (builder_.active()) counts.dropped_collecting++;
@@ -711,14 +712,17 @@ bool UcFollower::step(const UcCycle &c) {
   } else if (c.ovr_valid && builder_.active()) {
     if (builder_.collecting_overridden()) {
       builder_.silence();
-    } else {
+    } else if (!UcFillBuilder::older(builder_.collecting_index(), c.ovr_idx)) {
       builder_.drop_collecting();
       counts.dropped_collecting++;
+    } else {
+      counts.kept_collecting++;
     }
   }
 
   // Decode-path group into the fill buffer. A group taken with rs_valid is
-  // ignored, and one taken in an override's cycle is lost, as for CTRL bit 0.
+  // ignored, and one taken in an override's cycle is lost, as for CTRL bit 0,
+  // unless its entry is older than the overridden one.
   if (c.dec_valid && c.dec_take && !c.rs_valid) {
     UcFillBuilder::Group group;
     group.ftq_idx = c.dec_idx;
@@ -741,7 +745,9 @@ bool UcFollower::step(const UcCycle &c) {
       counts.evicted_groups++;
     }
     if (notice_hits) drop_allowed = true;
-    const bool collecting = !c.ctrl_uc_dis && !notice_hits && !c.ovr_valid;
+    const bool spoiled = c.ovr_valid && !UcFillBuilder::older(c.dec_idx, c.ovr_idx);
+    if (c.ovr_valid && !spoiled) counts.kept_older_groups++;
+    const bool collecting = !c.ctrl_uc_dis && !notice_hits && !spoiled;
     const UcFillBuilder::Outcome outcome = builder_.accept(group, collecting, fill, reason);
     if (outcome == UcFillBuilder::REJECTED) {
       counts.rejected++;
@@ -817,12 +823,13 @@ bool UcFollower::step(const UcCycle &c) {
 }
 
 std::string UcFollower::summary() const {
-  char text[640];
+  char text[800];
   std::snprintf(text, sizeof text,
                 "%llu lookups, %llu hits, misses by key %llu, priv %llu, range %llu, fused pair %llu; "
                 "%llu fills (%llu two-way, %llu kept over a restart or override), %llu rejected (%llu of an "
                 "overridden first entry), dropped %llu full, %llu clear, %llu invalidation, %llu while collected; "
-                "kept %llu over restarts, %llu over overrides; %llu entries offered, %llu micro-ops",
+                "kept %llu over restarts, %llu over overrides, %llu collected at an override of a younger entry, "
+                "%llu groups of an older entry in an override's cycle; %llu entries offered, %llu micro-ops",
                 (unsigned long long)counts.lookups, (unsigned long long)counts.hits,
                 (unsigned long long)counts.miss_key, (unsigned long long)counts.miss_priv,
                 (unsigned long long)counts.miss_range, (unsigned long long)counts.miss_fused,
@@ -831,7 +838,8 @@ std::string UcFollower::summary() const {
                 (unsigned long long)counts.lost_first_override, (unsigned long long)counts.dropped_full,
                 (unsigned long long)counts.dropped_clear, (unsigned long long)counts.dropped_inval,
                 (unsigned long long)counts.dropped_collecting, (unsigned long long)counts.kept_restart,
-                (unsigned long long)counts.kept_override, (unsigned long long)counts.offers,
+                (unsigned long long)counts.kept_override, (unsigned long long)counts.kept_collecting,
+                (unsigned long long)counts.kept_older_groups, (unsigned long long)counts.offers,
                 (unsigned long long)counts.offered_uops);
   return text;
 }

@@ -159,13 +159,21 @@ class UcFillBuilder {
     return active_ && ((block_ >> 6) & 63) == ic_set && way_ == ic_way;
   }
   void poison() { poisoned_ = true; }
-  // A restart or override drops the entry being collected; it never
-  // completes, its later groups are ignored and it raises no fill drop
+  // A restart, or an override of the entry being collected or an older one,
+  // drops that entry. It never completes, its later groups are ignored and
+  // it raises no fill drop.
   void drop_collecting() {
     poisoned_ = true;
     quiet_ = true;
   }
   bool starts_new(unsigned ftq_idx) const { return !active_ || ftq_idx != idx_; }
+  unsigned collecting_index() const { return idx_; }
+
+  // FTQ order on the six-bit pointers
+  static bool older(unsigned entry, unsigned overridden) {
+    const unsigned distance = (overridden - entry) & 63;
+    return distance >= 1 && distance <= 31;
+  }
   uint64_t abandoned = 0;
 
   // The first override after a restart makes every first-entry group of its
@@ -288,7 +296,7 @@ class UcFollower {
     uint64_t dual_lookups = 0, same_block_lookups = 0, first_lookups = 0, spill_keys = 0;
     uint64_t fills = 0, two_way_fills = 0, replaced_keys = 0, evictions = 0, spill_fills = 0;
     uint64_t rejected = 0, lost_first_override = 0, dropped_full = 0, dropped_clear = 0, dropped_inval = 0;
-    uint64_t dropped_collecting = 0, kept_restart = 0, kept_override = 0, kept_written = 0;
+    uint64_t dropped_collecting = 0, kept_collecting = 0, kept_older_groups = 0, kept_restart = 0, kept_override = 0, kept_written = 0;
     uint64_t inval_notices = 0, inval_ways = 0, clears = 0, restarts = 0, overrides = 0;
     uint64_t offers = 0, offered_uops = 0, pair_offers = 0, held_offers = 0;
     uint64_t escape_seen[8] = {0, 0, 0, 0, 0, 0, 0, 0};
