@@ -673,23 +673,125 @@ static void check_kept_fills() {
     std::printf("   caught: %s\n", silent.message().c_str());
   }
 
-  // The fill still being collected at an override is dropped without
-  // uc_fill_drop, and its last group completes nothing
+  // The fill still being collected at an override of its own entry is
+  // dropped without uc_fill_drop, and its last group completes nothing
   {
+    UcCycle own = override;
+    own.ovr_idx = 5;
     UcFollower follower(config_of(true, 256, 8));
-    bool ok = follower.step(reset) && follower.step(group_of(idle, 5, false, false)) && follower.step(override) &&
+    bool ok = follower.step(reset) && follower.step(group_of(idle, 5, false, false)) && follower.step(own) &&
               follower.step(group_of(idle, 5, false, true));
     for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
     expect(ok && follower.counts.dropped_collecting == 1 && follower.counts.fills == 0 && follower.waiting() == 0,
-           "fill being collected at an override is dropped " + follower.message());
+           "fill being collected at an override of its entry is dropped " + follower.message());
 
     UcFollower dropped(config_of(true, 256, 8));
-    UcCycle with_drop = override;
+    UcCycle with_drop = own;
     with_drop.fill_drop = true;
     dropped.step(reset);
     dropped.step(group_of(idle, 5, false, false));
     expect(!dropped.step(with_drop), "uc_fill_drop for a fill being collected fails the run");
     std::printf("   caught: %s\n", dropped.message().c_str());
+  }
+}
+
+// Add an override of the given entry to a cycle
+static UcCycle overriding(const UcCycle &base, unsigned overridden) {
+  UcCycle cycle = base;
+  cycle.ovr_valid = true;
+  cycle.ovr_idx = overridden;
+  return cycle;
+}
+
+static void check_override_order() {
+  std::printf("== overrides keep the fills of older entries\n");
+  UcCycle idle;
+  idle.rst_n = true;
+  idle.st_train = true;
+  UcCycle reset = idle;
+  reset.rst_n = false;
+
+  // Check the order on the six-bit pointers
+  expect(UcFillBuilder::older(5, 9) && UcFillBuilder::older(62, 3) && UcFillBuilder::older(6, 37),
+         "older entries, with wrap and at distance 31");
+  expect(!UcFillBuilder::older(5, 5) && !UcFillBuilder::older(10, 9) && !UcFillBuilder::older(1, 62) &&
+             !UcFillBuilder::older(5, 37),
+         "overridden, younger, wrapped younger and distance 32 are not older");
+
+  // Take the last group of an older entry in the override's cycle
+  struct Kept {
+    unsigned entry, overridden;
+    bool whole;
+    const char *what;
+  };
+  const Kept kept_cases[] = {
+      {5, 9, false, "last group of entry 5 at an override of 9"},
+      {5, 9, true, "only group of entry 5 at an override of 9"},
+      {62, 3, false, "last group of entry 62 at an override of 3 (wrap)"},
+      {62, 3, true, "only group of entry 62 at an override of 3 (wrap)"},
+      {6, 37, true, "only group of entry 6 at an override of 37"},
+  };
+  for (const Kept &test : kept_cases) {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset);
+    if (!test.whole) ok = ok && follower.step(group_of(idle, test.entry, false, false));
+    ok = ok && follower.step(overriding(group_of(idle, test.entry, false, true, test.whole), test.overridden)) &&
+         follower.step(idle) && follower.step(fill_write(idle)) && follower.step(key_lookup(idle)) &&
+         follower.step(key_hit(idle));
+    expect(ok && follower.counts.fills == 1 && follower.counts.hits == 1 && follower.counts.dropped_collecting == 0,
+           std::string(test.what) + " is written and hits " + follower.message());
+
+    // Without its write the run fails
+    UcFollower unwritten(config_of(true, 256, 8));
+    ok = unwritten.step(reset);
+    if (!test.whole) ok = ok && unwritten.step(group_of(idle, test.entry, false, false));
+    ok = ok && unwritten.step(overriding(group_of(idle, test.entry, false, true, test.whole), test.overridden));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = unwritten.step(idle);
+    expect(!ok, std::string(test.what) + " never written fails the run");
+    std::printf("   caught: %s\n", unwritten.message().c_str());
+  }
+
+  // Keep an older entry being collected over an override with no group
+  {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset) && follower.step(group_of(idle, 62, false, false)) &&
+              follower.step(overriding(idle, 3)) && follower.step(group_of(idle, 62, false, true)) &&
+              follower.step(idle) && follower.step(fill_write(idle));
+    expect(ok && follower.counts.fills == 1 && follower.counts.kept_collecting == 1,
+           "older entry collected over an override is written " + follower.message());
+  }
+
+  // Lose the group of the overridden or a younger entry
+  struct Lost {
+    unsigned entry, overridden;
+    bool whole;
+    const char *what;
+  };
+  const Lost lost_cases[] = {
+      {5, 5, false, "last group of the overridden entry 5"},
+      {5, 5, true, "only group of the overridden entry 5"},
+      {10, 9, false, "last group of entry 10 at an override of 9"},
+      {1, 62, false, "last group of entry 1 at an override of 62 (wrap)"},
+      {1, 62, true, "only group of entry 1 at an override of 62 (wrap)"},
+      {5, 37, true, "only group of entry 5 at an override of 37"},
+  };
+  for (const Lost &test : lost_cases) {
+    UcFollower follower(config_of(true, 256, 8));
+    bool ok = follower.step(reset);
+    if (!test.whole) ok = ok && follower.step(group_of(idle, test.entry, false, false));
+    ok = ok && follower.step(overriding(group_of(idle, test.entry, false, true, test.whole), test.overridden));
+    for (unsigned k = 0; k < 30 && ok; k++) ok = follower.step(idle);
+    expect(ok && follower.counts.fills == 0 && follower.waiting() == 0 && follower.counts.rejected == 1,
+           std::string(test.what) + " is lost " + follower.message());
+
+    // A write of the lost fill fails the run
+    UcFollower written(config_of(true, 256, 8));
+    ok = written.step(reset);
+    if (!test.whole) ok = ok && written.step(group_of(idle, test.entry, false, false));
+    ok = ok && written.step(overriding(group_of(idle, test.entry, false, true, test.whole), test.overridden)) &&
+         written.step(idle) && written.step(fill_write(idle));
+    expect(!ok, std::string(test.what) + " written fails the run");
+    std::printf("   caught: %s\n", written.message().c_str());
   }
 }
 
@@ -759,6 +861,7 @@ int main() {
   check_follower();
   check_first_override();
   check_kept_fills();
+  check_override_order();
   check_decode_compare();
   std::printf("%u passed, %u failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
