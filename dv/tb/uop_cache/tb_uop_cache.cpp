@@ -886,6 +886,67 @@ static void kept_over(Bench &bench, bool by_restart) {
   }
 }
 
+// The queue takes the last or only group of a missed entry in the cycle of
+// an override of a younger entry. The entry's fill must complete and be
+// written, and its key must hit afterwards.
+static void case_older_override(Bench &bench) {
+  bench.knobs.exc = 0;
+  bench.knobs.fused = 0;
+  bench.knobs.crack = 0;
+  bench.knobs.group_gap = 0;
+  bench.knobs.take_dec = 1.0;
+  const uint64_t other = bench.random_block(32, 4);
+  unsigned wrapped = 0;
+  for (unsigned round = 0; round < 40 && bench.error.empty(); round++) {
+    // Pad with lookups near the wrap so that one round's entry is 63
+    if (bench.next_idx >= 56 && bench.next_idx < 63) {
+      while (bench.next_idx != 63) bench.fetch(other, 0, 7, false);
+      bench.drain();
+    }
+
+    // Fetch a new block, then one to three younger entries
+    const uint64_t block = (uint64_t(round + 1) << 20) | (uint64_t(bench.rng.below(32)) << 6) |
+                           (uint64_t(bench.rng.below(2)) << 5);
+    FetchEntry &fresh = bench.fetch(block, 0, bench.rng.range(2, 7));
+    fresh.allow_straddle = false;
+    fresh.one_group = bench.rng.chance(0.5);
+    const FetchEntry entry = fresh;
+    for (unsigned n = bench.rng.range(1, 3); n; n--) bench.fetch(other, 0, 7, false);
+    const unsigned younger = (bench.next_idx - 1) & 63;
+    if (younger < entry.ftq_idx) wrapped++;
+
+    // Step until the entry's last group is presented and taken next
+    const uint64_t start = bench.cycle;
+    while (bench.error.empty() && !(bench.expected == entry.ftq_idx && !bench.groups.empty() &&
+                                    bench.groups.front().ftq_idx == entry.ftq_idx &&
+                                    bench.groups.front().entry_done)) {
+      bench.step();
+      if (bench.cycle - start > 200) {
+        bench.error = "last group of " + uc_hex(Bench::key_of(entry)) + " not presented within 200 cycles";
+        return;
+      }
+    }
+
+    // Override the youngest entry in that cycle
+    const uint64_t kept_before = bench.follower.counts.kept_older_groups;
+    bench.event.override = true;
+    bench.event.ovr_idx = younger;
+    bench.step();
+    if (bench.error.empty() && bench.follower.counts.kept_older_groups == kept_before)
+      bench.error = "last group of entry " + std::to_string(entry.ftq_idx) + " not taken in the cycle of the override of " +
+                    std::to_string(younger);
+    bench.drain();
+
+    // Look the key up again
+    const uint64_t hits_before = bench.follower.counts.hits;
+    bench.refetch(entry, entry.end_off);
+    bench.drain();
+    if (bench.error.empty() && bench.follower.counts.hits == hits_before)
+      bench.error = "entry " + uc_hex(Bench::key_of(entry)) + " filled at an override of a younger entry does not hit";
+  }
+  if (bench.error.empty() && !wrapped) bench.error = "case not exercised: no override across the pointer wrap";
+}
+
 static void case_kept_override(Bench &bench) { kept_over(bench, false); }
 static void case_kept_restart(Bench &bench) { kept_over(bench, true); }
 
@@ -1000,6 +1061,11 @@ int main(int argc, char **argv) {
        [](const UcFollower::Counts &n) {
          return need(n.kept_override, "no complete fill waiting at an override") +
                 need(n.kept_written, "no kept fill written") + need(n.hits, "no hit");
+       }},
+      {"older_ovr", "last group of an older entry at an override", case_older_override,
+       [](const UcFollower::Counts &n) {
+         return need(n.kept_older_groups, "no group of an older entry taken in an override's cycle") +
+                need(n.fills, "no fill written") + need(n.hits, "no hit");
        }},
       {"kept_rs", "complete fill kept over a restart", case_kept_restart,
        [](const UcFollower::Counts &n) {
