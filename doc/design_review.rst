@@ -698,6 +698,8 @@ micro-op cache, the refill write priority of the instruction cache with the
 Latency plan's rule for when a line counts as an instruction cache hit, and
 next_off in L0 entries, Training, P2 decision and Return stack. Rows U4 and
 U5 are changes to a checker and to the constraints made in the same release.
+Row U10 was found later by the top-level suite and narrows the override rule
+of Fills. That change has not been reviewed in the same way.
 
 For the fills, the cases worked through were a wrong-path fill whose entry's
 end was later cut by an override or a redirect, fills that complete in the
@@ -841,3 +843,17 @@ is at fault (U9).
        end_off and next_off from it.
      - L0 unit case ``straddle`` (``make test-l0``) and program
        ``ret_straddle``.
+   * - U10
+     - After U1, every group that the queue took in an override's cycle was
+       still lost, and every fill being collected was still spoiled, also
+       for an entry older than the overridden one. In the ``ITLB_LATENCY=2``
+       build the only group of ``uc_dispatch``'s block b1 after its first
+       restart met P2's override of a younger entry, so the fill was lost
+       and the second restart to b1 missed in the micro-op cache.
+     - medium
+     - An override loses groups and spoils collected fills only of the
+       overridden entry and younger ones, judged by FTQ order on the six-bit
+       pointers (Micro-op cache, Fills).
+     - Micro-op cache unit case ``older_ovr`` (``make test-uc``) and check
+       ``uc-restart:b1`` of ``uc_dispatch`` in the itlb2 suite
+       (``make test``).
