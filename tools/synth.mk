@@ -27,3 +27,6 @@ synth:
 	@cat $(SYNTH_OUT)/units.txt
 	@echo "== worst paths"
 	@cat $(SYNTH_OUT)/worst_paths.txt
+	@awk '/^worst slack /{found = 1; slack = $$3} END {if (!found) {print "synth: no worst slack line in results.txt"; exit 1} \
+	  if (slack < 0) {printf "synth failed: worst setup slack %.1f ps at the slow corner\n", slack; exit 1} \
+	  printf "synth passed: worst setup slack %.1f ps at the slow corner\n", slack}' $(SYNTH_OUT)/results.txt
