@@ -22,6 +22,12 @@ $(UNIT_OUT)/%/synth/netlist.v: $(UNIT_RTL) syn/constraints.sdc tools/synth_unit.
 
 synth-units: $(foreach unit,$(PNR_UNITS),$(UNIT_OUT)/$(unit)/synth/netlist.v)
 
+# Bound the clock tree's skew in the micro-op cache
+# Left free, the tree builder spends skew on setup and delays the registers
+# that capture the unit's inputs by up to 650 ps, and hold repair then adds
+# more cells than the channels between the RAM macros can route.
+PNR_CTS_ARGS_af_uop_cache := -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # Lay out one unit from its own netlist, from a clean flow folder
 pnr-%: $(UNIT_OUT)/%/synth/netlist.v
 	@rm -rf $(UNIT_OUT)/$*/flow
@@ -33,6 +39,7 @@ pnr-%: $(UNIT_OUT)/%/synth/netlist.v
 	  WORK_HOME=$(CURDIR)/$(UNIT_OUT)/$*/flow \
 	  OPENROAD_EXE=$(shell command -v $(PNR)) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_OUT)/$*/synth/netlist.v \
+	  $(if $(PNR_CTS_ARGS_$*),CTS_ARGS="$(PNR_CTS_ARGS_$*)") \
 	  NUM_CORES=$(PNR_CORES) > $(UNIT_OUT)/$*/flow.log 2>&1; status=$$?; \
 	echo "pnr $*: $$(( $$(date +%s) - start )) s, flow exit $$status" | tee $(UNIT_OUT)/$*/pnr_time.txt; \
 	if [ $$status -ne 0 ]; then tail -20 $(UNIT_OUT)/$*/flow.log; exit 1; fi
