@@ -42,6 +42,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
+# Place the micro-op cache RAMs by hand
+# The macro placer leaves pin edges of these RAMs facing each other across
+# narrow gaps that the router cannot clear, so they stand in columns with a
+# channel of cells in front of every pin edge.
+ifeq ($(UNIT),af_uop_cache)
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/uc_macro_place.tcl
+endif
+
 # Keep 2 um clear around every macro
 # Without the halo, standard cells are placed against the macro pins and the
 # router cannot reach them.
