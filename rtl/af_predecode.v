@@ -49,10 +49,9 @@ module af_predecode (
   localparam OFF = `AF_OFF_W;
   localparam FAULT_W = `AF_FAULT_W;
   localparam BLOCK_W = PC_W - 5;
-  localparam SUM_W = 6;
-  localparam RANK_W = 5;
+  localparam UOP_LIMIT = LANES;
+  localparam COUNT_W = UOP_LIMIT + 1;
   localparam [OFF-1:0] LAST_OFF = {OFF{1'b1}};
-  localparam [SUM_W-1:0] UOP_LIMIT = LANES;
 
   // Group kinds
   localparam [2:0] GRP_BLOCK = 3'd0;
@@ -70,6 +69,27 @@ module af_predecode (
     begin
       distance = idx - ovr_idx;
       younger  = (distance != {PTR_W{1'b0}}) && (distance <= (1 << (PTR_W - 1)));
+    end
+  endfunction
+
+  // Add two counts held as thermometer codes, saturating at COUNT_W
+  // Bit n-1 of a code is set when the count is n or more.
+  function [COUNT_W-1:0] count_add;
+    input [COUNT_W-1:0] low;
+    input [COUNT_W-1:0] high;
+    reg [COUNT_W:0] low_ge;
+    reg [COUNT_W:0] high_ge;
+    integer total;
+    integer part;
+    begin
+      low_ge  = {low, 1'b1};
+      high_ge = {high, 1'b1};
+      for (total = 1; total <= COUNT_W; total = total + 1) begin
+        count_add[total-1] = 1'b0;
+        for (part = 0; part <= total; part = part + 1) begin
+          count_add[total-1] = count_add[total-1] | (low_ge[part] & high_ge[total-part]);
+        end
+      end
     end
   endfunction
 
@@ -149,82 +169,116 @@ module af_predecode (
   // The sequential successor of a straddler starts past its second half
   wire skip_hit = skip_valid_reg && !ic_pd_tail && (ic_pd_ftq_idx == skip_idx_reg) &&
       (ic_pd_pc[PC_W-1:5] == skip_block_reg);
-  wire [OFF-1:0] entry_off = (skip_hit && ic_pd_start_off == {OFF{1'b0}}) ?
-      {{(OFF - 1) {1'b0}}, 1'b1} : ic_pd_start_off;
-  wire [OFF-1:0] scan_off = resume_valid_reg ? resume_off_reg : entry_off;
+  wire skip_first = skip_hit && !resume_valid_reg && (ic_pd_start_off == {OFF{1'b0}});
+  wire [OFF-1:0] scan_off = resume_valid_reg ? resume_off_reg : ic_pd_start_off;
 
   // The first entry's accesses end where P1 put the entry's end, which fetch
   // learns only after it issued the first access with end 15
   wire [OFF-1:0] scan_end = ic_pd_first ? fetch_first_end_off : ic_pd_end_off;
 
-  // Mark instruction starts with a parallel prefix over the halfword states
-  reg [HW-1:0] after_start;
-  reg [HW-1:0] in_range;
-  reg [HW-1:0] image_start;
-  reg [HW-1:0] image_half;
-  reg [HW-1:0] image_start_prev;
-  reg [HW-1:0] image_half_prev;
-  reg [HW-1:0] second_half;
-  reg [HW-1:0] begins;
-  integer j;
-  integer level;
+  // Scan from scan_off and from halfword 1 side by side, and let skip_first
+  // pick one after the micro-ops are counted. The block compare of skip_hit
+  // then runs beside the scan instead of ahead of it.
+  wire [2*OFF-1:0] variant_off = {{{(OFF - 1) {1'b0}}, 1'b1}, scan_off};
+  wire [2*HW-1:0] variant_starts;
+  wire [2*HW-1:0] variant_fits;
+  wire [2*HW*COUNT_W-1:0] variant_rank;
+  wire [1:0] variant_straddle;
+  wire [1:0] variant_all_fit;
 
-  always @* begin
-    for (j = 0; j < HW; j = j + 1) begin
-      after_start[j] = (j[OFF-1:0] >= scan_off);
-      in_range[j]    = after_start[j] && (j[OFF-1:0] <= scan_end);
-    end
+  genvar variant;
+  generate
+    for (variant = 0; variant < 2; variant = variant + 1) begin : g_scan
+      wire [OFF-1:0] first_off = variant_off[variant*OFF+:OFF];
 
-    // A start at a 32-bit encoding makes the next halfword its second half
-    image_start = after_start & full;
-    image_half  = {HW{1'b0}};
-    for (level = 0; level < 4; level = level + 1) begin
-      image_start_prev = image_start;
-      image_half_prev  = image_half;
-      for (j = 0; j < HW; j = j + 1) begin
-        if (j >= (1 << level)) begin
-          image_start[j] = image_start_prev[j-(1<<level)] ? image_half_prev[j] :
-              image_start_prev[j];
-          image_half[j] = image_half_prev[j-(1<<level)] ? image_half_prev[j] : image_start_prev[j];
+      // Mark instruction starts with a parallel prefix over the halfword states
+      reg [HW-1:0] after_start;
+      reg [HW-1:0] in_range;
+      reg [HW-1:0] image_start;
+      reg [HW-1:0] image_half;
+      reg [HW-1:0] image_start_prev;
+      reg [HW-1:0] image_half_prev;
+      reg [HW-1:0] second_half;
+      reg [HW-1:0] begins;
+      integer half;
+      integer step;
+
+      always @* begin
+        for (half = 0; half < HW; half = half + 1) begin
+          after_start[half] = (half[OFF-1:0] >= first_off);
+          in_range[half]    = after_start[half] && (half[OFF-1:0] <= scan_end);
+        end
+
+        // A start at a 32-bit encoding makes the next halfword its second half
+        image_start = after_start & full;
+        image_half  = {HW{1'b0}};
+        for (step = 0; step < 4; step = step + 1) begin
+          image_start_prev = image_start;
+          image_half_prev  = image_half;
+          for (half = 0; half < HW; half = half + 1) begin
+            if (half >= (1 << step)) begin
+              image_start[half] = image_start_prev[half-(1<<step)] ? image_half_prev[half] :
+                  image_start_prev[half];
+              image_half[half] = image_half_prev[half-(1<<step)] ? image_half_prev[half] :
+                  image_start_prev[half];
+            end
+          end
+        end
+
+        second_half = {image_start[HW-2:0], 1'b0};
+        begins = in_range & ~second_half;
+      end
+
+      wire straddles = begins[HW-1] && full[HW-1];
+      wire [HW-1:0] start_marks = begins & ~({straddles, {(HW - 1) {1'b0}}});
+
+      // Count micro-ops and instructions up to each start
+      // The counts are thermometer codes that saturate past the lane limit,
+      // so every prefix step is a shallow AND-OR instead of a carry chain.
+      reg [HW*COUNT_W-1:0] uops;
+      reg [HW*COUNT_W-1:0] uops_prev;
+      reg [HW*COUNT_W-1:0] ranks;
+      reg [HW*COUNT_W-1:0] ranks_prev;
+      reg [HW-1:0] fit_marks;
+
+      always @* begin
+        for (half = 0; half < HW; half = half + 1) begin
+          uops[half*COUNT_W+:COUNT_W] = {{(COUNT_W - 2) {1'b0}}, start_marks[half] && two_uops[half],
+              start_marks[half]};
+          ranks[half*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, start_marks[half]};
+        end
+        for (step = 0; step < 4; step = step + 1) begin
+          uops_prev  = uops;
+          ranks_prev = ranks;
+          for (half = 0; half < HW; half = half + 1) begin
+            if (half >= (1 << step)) begin
+              uops[half*COUNT_W+:COUNT_W] = count_add(uops_prev[(half-(1<<step))*COUNT_W+:COUNT_W],
+                  uops_prev[half*COUNT_W+:COUNT_W]);
+              ranks[half*COUNT_W+:COUNT_W] = count_add(ranks_prev[(half-(1<<step))*COUNT_W+:COUNT_W],
+                  ranks_prev[half*COUNT_W+:COUNT_W]);
+            end
+          end
+        end
+        for (half = 0; half < HW; half = half + 1) begin
+          fit_marks[half] = start_marks[half] && !uops[half*COUNT_W+UOP_LIMIT];
         end
       end
-    end
 
-    second_half = {image_start[HW-2:0], 1'b0};
-    begins = in_range & ~second_half;
-  end
-
-  wire straddle = begins[HW-1] && full[HW-1];
-  wire [HW-1:0] starts = begins & ~({straddle, {(HW - 1) {1'b0}}});
-
-  // Count micro-ops and instructions ahead of each start
-  reg [HW*SUM_W-1:0] uop_sum;
-  reg [HW*SUM_W-1:0] uop_sum_prev;
-  reg [HW*RANK_W-1:0] rank_sum;
-  reg [HW*RANK_W-1:0] rank_sum_prev;
-  reg [HW-1:0] fits;
-
-  always @* begin
-    for (j = 0; j < HW; j = j + 1) begin
-      uop_sum[j*SUM_W+:SUM_W] = !starts[j] ? 6'd0 : two_uops[j] ? 6'd2 : 6'd1;
-      rank_sum[j*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, starts[j]};
+      assign variant_starts[variant*HW+:HW] = start_marks;
+      assign variant_fits[variant*HW+:HW] = fit_marks;
+      assign variant_rank[variant*HW*COUNT_W+:HW*COUNT_W] = ranks;
+      assign variant_straddle[variant] = straddles;
+      assign variant_all_fit[variant] = !uops[(HW-1)*COUNT_W+UOP_LIMIT];
     end
-    for (level = 0; level < 4; level = level + 1) begin
-      uop_sum_prev  = uop_sum;
-      rank_sum_prev = rank_sum;
-      for (j = 0; j < HW; j = j + 1) begin
-        if (j >= (1 << level)) begin
-          uop_sum[j*SUM_W+:SUM_W] = uop_sum_prev[j*SUM_W+:SUM_W] +
-              uop_sum_prev[(j-(1<<level))*SUM_W+:SUM_W];
-          rank_sum[j*RANK_W+:RANK_W] = rank_sum_prev[j*RANK_W+:RANK_W] +
-              rank_sum_prev[(j-(1<<level))*RANK_W+:RANK_W];
-        end
-      end
-    end
-    for (j = 0; j < HW; j = j + 1) begin
-      fits[j] = starts[j] && (uop_sum[j*SUM_W+:SUM_W] <= UOP_LIMIT);
-    end
-  end
+  endgenerate
+
+  // Pick the scan
+  wire [HW-1:0] starts = skip_first ? variant_starts[HW+:HW] : variant_starts[0+:HW];
+  wire [HW-1:0] fits = skip_first ? variant_fits[HW+:HW] : variant_fits[0+:HW];
+  wire [HW*COUNT_W-1:0] rank_code = skip_first ? variant_rank[HW*COUNT_W+:HW*COUNT_W] :
+      variant_rank[0+:HW*COUNT_W];
+  wire straddle = skip_first ? variant_straddle[1] : variant_straddle[0];
+  wire all_fit = skip_first ? variant_all_fit[1] : variant_all_fit[0];
 
   // Fusion heads whose partner starts right after them
   wire [HW-1:0] fuse_next;
@@ -273,16 +327,21 @@ module af_predecode (
   // Hold a fusion head that would be split from its partner
   wire [HW-1:0] last_fit = fits & ~next_fits;
   reg  [HW-1:0] hold;
+  integer j;
+
   always @* begin
     for (j = 0; j < HW; j = j + 1) begin
       hold[j] = last_fit[j] && next_start[j] && fuse_next[j] &&
-          (rank_sum[j*RANK_W+:RANK_W] != {{(RANK_W - 1) {1'b0}}, 1'b1});
+          !(rank_code[j*COUNT_W] && !rank_code[j*COUNT_W+1]);
     end
   end
 
   wire [HW-1:0] take = fits & ~hold;
   wire [HW-1:0] remaining = starts & ~take;
-  wire last_group = (remaining == {HW{1'b0}});
+
+  // Close the access once all its micro-ops fit. No head is held then,
+  // because a held head needs a start after it that does not fit.
+  wire last_group = all_fit;
 
   // Resume at the first start left over
   reg [OFF-1:0] resume_next;
@@ -294,10 +353,11 @@ module af_predecode (
   end
 
   // Place the taken instructions into lanes
+  // Each lane selects its start by rank alone and is cleared afterwards when
+  // that start is not taken. This keeps take off the wide select.
   reg [LANES-1:0] block_valid;
   reg [LANES*32-1:0] block_inst;
   reg [LANES*OFF-1:0] block_pc_off;
-  reg [RANK_W-1:0] lane_rank;
   integer k;
 
   always @* begin
@@ -305,13 +365,16 @@ module af_predecode (
     block_inst   = {LANES * 32{1'b0}};
     block_pc_off = {LANES * OFF{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      lane_rank = k[RANK_W-1:0] + 1'b1;
       for (j = 0; j < HW; j = j + 1) begin
-        if (take[j] && rank_sum[j*RANK_W+:RANK_W] == lane_rank) begin
-          block_valid[k] = 1'b1;
+        if (starts[j] && rank_code[j*COUNT_W+k] && !rank_code[j*COUNT_W+k+1]) begin
+          block_valid[k] = block_valid[k] | take[j];
           block_inst[k*32+:32] = block_inst[k*32+:32] | window[j*32+:32];
           block_pc_off[k*OFF+:OFF] = block_pc_off[k*OFF+:OFF] | j[OFF-1:0];
         end
+      end
+      if (!block_valid[k]) begin
+        block_inst[k*32+:32]     = 32'd0;
+        block_pc_off[k*OFF+:OFF] = {OFF{1'b0}};
       end
     end
   end
@@ -522,8 +585,12 @@ module af_predecode (
     end
   end
 
+  // Track the access while no entry is open
+  // These registers are read only while open_valid_reg is set, and the
+  // access that opens an entry is the last one loaded. Leaving out the load
+  // enable keeps the scan off this wide fan-out.
   always @(posedge clk) begin
-    if (work && open_set) begin
+    if (!open_valid_reg) begin
       open_half_reg       <= ic_pd_data[(HW-1)*16+:16];
       open_idx_reg        <= ic_pd_ftq_idx;
       open_pc_reg         <= ic_pd_pc;
@@ -534,7 +601,7 @@ module af_predecode (
   end
 
   always @(posedge clk) begin
-    open_evicted_reg <= (work && open_set) ? ic_pd_evicted : open_evicted;
+    open_evicted_reg <= open_valid_reg ? open_evicted : ic_pd_evicted;
   end
 
   // Output register
