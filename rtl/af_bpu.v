@@ -451,9 +451,13 @@ module af_bpu #(
   wire [PC_W-1:0] rs_exit_pc = {ftq_rs_start_pc[PC_W-1:BLOCK_LSB], rs_pc_off, 1'b0};
   wire rs_exit_taken = !rs_flush && rs_taken;
   wire [HIST_W-1:0] rs_hist = rs_exit_taken ? hist_shift(ftq_rs_hist, rs_exit_pc) : ftq_rs_hist;
-  // Add in halfwords, so the push address keeps bit 0 clear by construction
-  wire [PC_W-2:0] rs_push_hw = rs_exit_pc[PC_W-1:1] + {{(PC_W - HW_LEN_W - 1) {1'b0}}, rs_hw_len};
-  wire [PC_W-1:0] rs_push = {rs_push_hw, 1'b0};
+  // Add in halfwords, so the push address keeps bit 0 clear by construction.
+  // The offset sum comes from the restart bus alone and picks the entry's
+  // block or the next one, so the late block read passes one increment.
+  wire [OFF_W:0] rs_push_low = {1'b0, rs_pc_off} + {{(OFF_W + 1 - HW_LEN_W) {1'b0}}, rs_hw_len};
+  wire [BLOCK_W-1:0] rs_block = ftq_rs_start_pc[PC_W-1:BLOCK_LSB];
+  wire [BLOCK_W-1:0] rs_push_block = rs_push_low[OFF_W] ? rs_block + 1'b1 : rs_block;
+  wire [PC_W-1:0] rs_push = {rs_push_block, rs_push_low[OFF_W-1:0], 1'b0};
   wire [1:0] rs_op = !rs_exit_taken ? `AF_RAS_NONE : rs_kind == `AF_KIND_CALL ? `AF_RAS_PUSH :
       rs_kind == `AF_KIND_RET ? `AF_RAS_POP : `AF_RAS_NONE;
 
@@ -560,12 +564,18 @@ module af_bpu #(
   wire p1_advance = p1_fire && !p2_ovr_any;
   wire [HIST_W-1:0] ovr_hist = sel_taken ? hist_shift(sel_hist, sel_exit_pc) : sel_hist;
   wire [PC_W-1:0] pc_held = rs_valid ? rs_target : p2_ovr_any ? sel_target : pc_reg;
-  wire [HIST_W-1:0] hist_held = rs_valid ? (ckpt_live_reg ? rs_hist : hist_reg) :
-      p2_ovr_any ? ovr_hist : hist_reg;
+  wire [HIST_W-1:0] hist_held = !rs_valid && p2_ovr_any ? ovr_hist : hist_reg;
+
+  // Give a restart's checkpoint and P1's history one gate each at the end,
+  // because both come late. P1 never advances in a restart cycle, so the
+  // selects are exclusive.
+  wire rs_hist_load = rs_valid && ckpt_live_reg;
+  wire hist_hold = !p1_advance && !rs_hist_load;
 
   always @* begin
     pc_next   = p1_advance ? (pair ? target1 : target0) : pc_held;
-    hist_next = p1_advance ? (pair ? hist2 : hist1) : hist_held;
+    hist_next = ({HIST_W{p1_advance}} & (pair ? hist2 : hist1)) | ({HIST_W{rs_hist_load}} & rs_hist) |
+        ({HIST_W{hist_hold}} & hist_held);
   end
 
   // Compute the rest of the next state

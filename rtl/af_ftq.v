@@ -130,6 +130,7 @@ module af_ftq (
   wire [UPDQ_CNT_W-1:0] updq_count;
 
   // Measure every pointer from the head
+  wire [     IDX_W-1:0] head_slot = head_reg[IDX_W-1:0];
   wire [     PTR_W-1:0] tail_off = tail_reg - head_reg;
   wire [     PTR_W-1:0] verified_off = verified_reg - head_reg;
   wire [     PTR_W-1:0] fetch_off = fetch_reg - head_reg;
@@ -137,7 +138,7 @@ module af_ftq (
 
   // Map the restart index onto the live range
   wire                  rs_below_head;
-  wire                  rs_above_tail;
+  wire [     IDX_W-1:0] rs_rel;
   wire [     PTR_W-1:0] rs_ptr;
   wire [     PTR_W-1:0] rs_ptr_plus1;
   wire [     PTR_W-1:0] rs_ptr_plus2;
@@ -145,18 +146,16 @@ module af_ftq (
   wire [     PTR_W-1:0] rs_tail;
   wire [     PTR_W-1:0] rs_fetch;
 
-  // Place the pointer without an adder behind the late index. It keeps the
-  // index bits and takes the head's wrap bit, flipped when the index lies
-  // below the head slot.
-  assign rs_below_head = (rs_ftq_idx < head_reg[IDX_W-1:0]);
-  assign rs_above_tail = (rs_ftq_idx > tail_reg[IDX_W-1:0]);
+  // Measure the index from the head slot. The pointer keeps the index bits
+  // and takes the head's wrap bit, flipped when the index lies below the
+  // head slot.
+  assign {rs_below_head, rs_rel} = {1'b0, rs_ftq_idx} - {1'b0, head_slot};
   assign rs_ptr = {head_reg[PTR_W-1] ^ rs_below_head, rs_ftq_idx};
   assign rs_ptr_plus1 = rs_ptr + 1'b1;
   assign rs_ptr_plus2 = rs_ptr_plus1 + 1'b1;
 
   // Test the index against the slots from head to tail
-  assign rs_beyond = !tail_off[PTR_W-1] && ((tail_reg[IDX_W-1:0] < head_reg[IDX_W-1:0]) ?
-      rs_below_head && rs_above_tail : rs_below_head || rs_above_tail);
+  assign rs_beyond = {1'b0, rs_rel} > tail_off;
 
   // A flush beyond the tail is taken as a flush at the tail, because a flush
   // during the table clear after reset may carry any index.
@@ -294,62 +293,39 @@ module af_ftq (
 
   wire [BUDGET_W-1:0] count_wide = {2'b00, updq_count};
 
-  // Test rs_rel against a bound by comparing the index with the slot the
-  // bound reaches from the head. The slot comes from registered state, so no
-  // subtractor sits behind the late index.
-  function rel_at_most;
-    input [BUDGET_W-1:0] bound;
-    input [IDX_W-1:0] idx;
-    input [IDX_W-1:0] head_slot;
-    input below_head;
-    reg [IDX_W-1:0] last_slot;
-    begin
-      last_slot = head_slot + bound[IDX_W-1:0];
-      if (bound[BUDGET_W-1]) begin
-        rel_at_most = 1'b0;
-      end else if (bound >= DEPTH - 1) begin
-        rel_at_most = 1'b1;
-      end else if (last_slot < head_slot) begin
-        rel_at_most = !below_head || (idx <= last_slot);
-      end else begin
-        rel_at_most = !below_head && (idx <= last_slot);
-      end
-    end
-  endfunction
-
-  // Bound rs_rel by the commits and the live limits, for every commit count
-  wire [IDX_W-1:0] head_slot = head_reg[IDX_W-1:0];
+  // Bound rs_rel from below and from above for the restart flags. A
+  // redirect keeps one entry more than a flush at the same index, so its
+  // bounds are one lower. Both bounds come from registered state, the
+  // commit count and the restart kind ahead of the late index, so that only
+  // one compare of each sits behind it.
   localparam [BUDGET_W-1:0] ALLOC_BOUND = {{(BUDGET_W - PTR_W) {1'b0}}, ALLOC_MAX_LIVE};
   localparam [BUDGET_W-1:0] RESTART_BOUND = {{(BUDGET_W - PTR_W) {1'b0}}, RESTART_MAX_LIVE};
 
-  reg [2:0] flush_alloc_by_commits;
-  reg [2:0] flush_restart_by_commits;
-  reg [2:0] redir_alloc_by_commits;
-  reg [2:0] redir_restart_by_commits;
-  reg [BUDGET_W-1:0] commits_wide;
-  reg flush_low_ok;
-  reg redir_low_ok;
-  integer limit_commits;
-
-  always @* begin
-    for (limit_commits = 0; limit_commits < 3; limit_commits = limit_commits + 1) begin
-      commits_wide = limit_commits[BUDGET_W-1:0];
-      flush_low_ok = (limit_commits == 0) ||
-          !rel_at_most(commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
-      redir_low_ok = (limit_commits < 2) ||
-          !rel_at_most(
-              commits_wide - {{(BUDGET_W - 2) {1'b0}}, 2'd2}, rs_ftq_idx, head_slot, rs_below_head
-          );
-      flush_alloc_by_commits[limit_commits] = flush_low_ok &&
-          rel_at_most(ALLOC_BOUND + commits_wide, rs_ftq_idx, head_slot, rs_below_head);
-      flush_restart_by_commits[limit_commits] = flush_low_ok &&
-          rel_at_most(RESTART_BOUND + commits_wide, rs_ftq_idx, head_slot, rs_below_head);
-      redir_alloc_by_commits[limit_commits] = redir_low_ok &&
-          rel_at_most(ALLOC_BOUND + commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
-      redir_restart_by_commits[limit_commits] = redir_low_ok &&
-          rel_at_most(RESTART_BOUND + commits_wide - 1'b1, rs_ftq_idx, head_slot, rs_below_head);
+  function [BUDGET_W-1:0] lesser;
+    input [BUDGET_W-1:0] a;
+    input [BUDGET_W-1:0] b;
+    begin
+      lesser = ($signed(a) < $signed(b)) ? a : b;
     end
-  end
+  endfunction
+
+  function rel_within;
+    input [IDX_W-1:0] rel;
+    input [BUDGET_W-1:0] low;
+    input [BUDGET_W-1:0] high;
+    reg [BUDGET_W-1:0] rel_wide;
+    begin
+      rel_wide   = {{(BUDGET_W - IDX_W) {1'b0}}, rel};
+      rel_within = $signed(rel_wide) >= $signed(low) && $signed(rel_wide) <= $signed(high);
+    end
+  endfunction
+
+  wire [BUDGET_W-1:0] commits_wide = {{(BUDGET_W - 2) {1'b0}}, cmt_count};
+  wire [BUDGET_W-1:0] redir_low = (cmt_count == 2'd2) ? {{(BUDGET_W - 1) {1'b0}}, 1'b1} :
+      {BUDGET_W{1'b0}};
+  wire [BUDGET_W-1:0] rs_low = rs_flush ? commits_wide : redir_low;
+  wire [BUDGET_W-1:0] alloc_cap = ALLOC_BOUND + commits_wide;
+  wire [BUDGET_W-1:0] restart_cap = RESTART_BOUND + commits_wide;
 
   wire [PTR_W-1:0] ovr_span = ovr_tail - head_reg;
   wire [UPDQ_CNT_W+1:0] queued_base = {2'b00, updq_count} +
@@ -453,30 +429,19 @@ module af_ftq (
       end
 
 
-      // Bound rs_rel for a flush (extra 0) and a redirect (extra 1)
-      wire [BUDGET_W-1:0] flush_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
-      wire [BUDGET_W-1:0] redir_budget = flush_budget - 1'b1;
-      (* keep *) wire flush_room = rel_at_most(flush_budget, rs_ftq_idx, head_slot, rs_below_head);
-      (* keep *) wire redir_room = rel_at_most(redir_budget, rs_ftq_idx, head_slot, rs_below_head);
-      wire [BUDGET_W-1:0] flush_alloc_budget = flush_budget - PAIR_BUDGET;
-      wire [BUDGET_W-1:0] redir_alloc_budget = flush_alloc_budget - 1'b1;
-      (* keep *) wire flush_alloc_room = rel_at_most(
-          flush_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
-      );
-      (* keep *) wire redir_alloc_room = rel_at_most(
-          redir_alloc_budget, rs_ftq_idx, head_slot, rs_below_head
-      );
-      wire flush_alloc_ok = flush_alloc_room && pick_commits(flush_alloc_by_commits, cmt_count);
-      wire flush_restart_ok = flush_room && pick_commits(flush_restart_by_commits, cmt_count);
-      wire redir_alloc_ok = redir_alloc_room && pick_commits(redir_alloc_by_commits, cmt_count);
-      wire redir_restart_ok = redir_room && pick_commits(redir_restart_by_commits, cmt_count);
+      // Bound rs_rel by the update queue's room for this take count
+      wire [BUDGET_W-1:0] room_budget = UPDQ_BUDGET + {{(BUDGET_W - 2) {1'b0}}, TAKE} - count_wide;
+      wire [BUDGET_W-1:0] flush_alloc_high = lesser(room_budget - PAIR_BUDGET, alloc_cap);
+      wire [BUDGET_W-1:0] flush_restart_high = lesser(room_budget, restart_cap);
+      wire [BUDGET_W-1:0] alloc_high = rs_flush ? flush_alloc_high : flush_alloc_high - 1'b1;
+      wire [BUDGET_W-1:0] restart_high = rs_flush ? flush_restart_high : flush_restart_high - 1'b1;
+      (* keep *) wire rel_alloc_ok = rel_within(rs_rel, rs_low, alloc_high);
+      (* keep *) wire rel_restart_ok = rel_within(rs_rel, rs_low, restart_high);
 
       // Pick the case for every P1 write count. A restart writes nothing, so
       // its flags stand in every column.
-      wire restart_alloc_ok = !rs_flush ? redir_alloc_ok : rs_beyond ? flush_tail_alloc_ok :
-          flush_alloc_ok;
-      wire restart_restart_ok = !rs_flush ? redir_restart_ok : rs_beyond ? flush_tail_restart_ok :
-          flush_restart_ok;
+      wire restart_alloc_ok = rs_flush && rs_beyond ? flush_tail_alloc_ok : rel_alloc_ok;
+      wire restart_restart_ok = rs_flush && rs_beyond ? flush_tail_restart_ok : rel_restart_ok;
       genvar count;
       for (count = 0; count < 3; count = count + 1) begin : g_count
         assign alloc_by_take[take_count*3+count] = restart ? restart_alloc_ok :
@@ -746,10 +711,62 @@ module af_ftq (
   assign ftq_alloc_ok    = alloc_ok_reg && !bpu_walk;
   assign ftq_restart_ok  = restart_ok_reg && !bpu_walk;
 
-  // Read the restart checkpoint
-  assign ftq_rs_start_pc = start_pc_reg[rs_slot];
-  assign ftq_rs_hist     = hist_reg[rs_slot];
-  assign ftq_rs_ras      = ras_reg[rs_slot];
+  // Decode the restart slot in two groups of index bits
+  localparam SLOT_LOW_W = IDX_W / 2;
+  localparam SLOT_HIGH_W = IDX_W - SLOT_LOW_W;
+  (* keep *) wire [(1<<SLOT_LOW_W)-1:0] rs_slot_low = 1 << rs_slot[SLOT_LOW_W-1:0];
+  (* keep *) wire [(1<<SLOT_HIGH_W)-1:0] rs_slot_high = 1 << rs_slot[IDX_W-1:SLOT_LOW_W];
+
+  // Give each group of checkpoint bits its own copy of the slot selects.
+  // One copy would load every selected bit, and the restart index comes too
+  // late to buffer that. The top pointer of the return stack gets the
+  // smallest group, because the stack reads a link by it in the same cycle.
+  (* dont_touch *) reg [DEPTH-1:0] rs_pick_top;
+  (* dont_touch *) reg [DEPTH-1:0] rs_pick_ras;
+  (* dont_touch *) reg [DEPTH-1:0] rs_pick_pc;
+  (* dont_touch *) reg [DEPTH-1:0] rs_pick_hist_low;
+  (* dont_touch *) reg [DEPTH-1:0] rs_pick_hist_high;
+  integer p;
+
+  always @* begin
+    for (p = 0; p < DEPTH; p = p + 1) begin
+      rs_pick_top[p] = rs_slot_high[p>>SLOT_LOW_W] && rs_slot_low[p%(1<<SLOT_LOW_W)];
+      rs_pick_ras[p] = rs_slot_high[p>>SLOT_LOW_W] && rs_slot_low[p%(1<<SLOT_LOW_W)];
+      rs_pick_pc[p] = rs_slot_high[p>>SLOT_LOW_W] && rs_slot_low[p%(1<<SLOT_LOW_W)];
+      rs_pick_hist_low[p] = rs_slot_high[p>>SLOT_LOW_W] && rs_slot_low[p%(1<<SLOT_LOW_W)];
+      rs_pick_hist_high[p] = rs_slot_high[p>>SLOT_LOW_W] && rs_slot_low[p%(1<<SLOT_LOW_W)];
+    end
+  end
+
+  // Read the restart checkpoint. The top pointer is the low field of a
+  // return-stack checkpoint.
+  localparam HALF_HIST_W = HIST_W / 2;
+  localparam TOP_W = `AF_RAS_PTR_W;
+  reg [PC_W-1:0] rs_start_pc_read;
+  reg [HIST_W-1:0] rs_hist_read;
+  reg [RAS_W-1:0] rs_ras_read;
+  integer r;
+
+  always @* begin
+    rs_start_pc_read = {PC_W{1'b0}};
+    rs_hist_read = {HIST_W{1'b0}};
+    rs_ras_read = {RAS_W{1'b0}};
+    for (r = 0; r < DEPTH; r = r + 1) begin
+      rs_start_pc_read = rs_start_pc_read | ({PC_W{rs_pick_pc[r]}} & start_pc_reg[r]);
+      rs_hist_read[HALF_HIST_W-1:0] = rs_hist_read[HALF_HIST_W-1:0] |
+          ({HALF_HIST_W{rs_pick_hist_low[r]}} & hist_reg[r][HALF_HIST_W-1:0]);
+      rs_hist_read[HIST_W-1:HALF_HIST_W] = rs_hist_read[HIST_W-1:HALF_HIST_W] |
+          ({(HIST_W - HALF_HIST_W) {rs_pick_hist_high[r]}} & hist_reg[r][HIST_W-1:HALF_HIST_W]);
+      rs_ras_read[RAS_W-1:TOP_W] = rs_ras_read[RAS_W-1:TOP_W] |
+          ({(RAS_W - TOP_W) {rs_pick_ras[r]}} & ras_reg[r][RAS_W-1:TOP_W]);
+      rs_ras_read[TOP_W-1:0] = rs_ras_read[TOP_W-1:0] |
+          ({TOP_W{rs_pick_top[r]}} & ras_reg[r][TOP_W-1:0]);
+    end
+  end
+
+  assign ftq_rs_start_pc = rs_start_pc_read;
+  assign ftq_rs_hist     = rs_hist_read;
+  assign ftq_rs_ras      = rs_ras_read;
 
   // Offer the fetch pair, verified entries only
   wire [IDX_W-1:0] fetch_slot1 = fetch_reg[IDX_W-1:0] + 1'b1;

@@ -127,8 +127,27 @@ module af_ras (
   wire [SLOT_W-1:0] new_fix_slot = ras_fix_ckpt[SLOT_W-1:0];
   wire [SLOT_W-1:0] held_wptr_slot = fix_ckpt_reg[PTR_W+SLOT_W-1:PTR_W];
   wire [PTR_W-1:0] held_top = fix_ckpt_reg[`AF_RAS_TOP];
-  wire fix_link_bypass = fix_valid_reg && fix_op_reg == OP_PUSH && held_wptr_slot == new_fix_slot;
-  wire [PTR_W-1:0] new_fix_link = fix_link_bypass ? held_top : link_now[new_fix_slot];
+  wire held_push = fix_valid_reg && fix_op_reg == OP_PUSH;
+
+  // Forward the held push into every slot's link ahead of the read, and
+  // decode the late slot in two halves, so that the checkpoint passes only
+  // the select of one link
+  localparam FIX_LOW_W = SLOT_W / 2;
+  localparam FIX_HIGH_W = SLOT_W - FIX_LOW_W;
+  (* keep *) wire [(1<<FIX_LOW_W)-1:0] fix_slot_low = 1 << new_fix_slot[FIX_LOW_W-1:0];
+  (* keep *) wire [(1<<FIX_HIGH_W)-1:0] fix_slot_high = 1 << new_fix_slot[SLOT_W-1:FIX_LOW_W];
+  reg [PTR_W-1:0] new_fix_link;
+  reg [PTR_W-1:0] fix_link_fwd;
+  integer l;
+
+  always @* begin
+    new_fix_link = {PTR_W{1'b0}};
+    for (l = 0; l < SLOTS; l = l + 1) begin
+      fix_link_fwd = held_push && held_wptr_slot == l[SLOT_W-1:0] ? held_top : link_now[l];
+      new_fix_link = new_fix_link | ({PTR_W{fix_slot_high[l>>FIX_LOW_W] &&
+          fix_slot_low[l%(1<<FIX_LOW_W)]}} & fix_link_fwd);
+    end
+  end
 
   always @(posedge clk) begin
     fix_ckpt_reg <= ras_fix_ckpt;
