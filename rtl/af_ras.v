@@ -40,6 +40,9 @@ module af_ras (
   localparam SP_W = `AF_RAS_SP_W;
   localparam [1:0] OP_PUSH = `AF_RAS_PUSH;
   localparam [1:0] OP_POP = `AF_RAS_POP;
+  localparam [PTR_W-1:0] PTR_TWO = 2;
+  localparam [SP_W-1:0] SP_TWO = 2;
+  localparam STATE_W = 3 * PTR_W + SP_W + 2;
 
   // Speculative state
   reg [PTR_W-1:0] top_reg;
@@ -60,9 +63,11 @@ module af_ras (
   // Hold the slot writes of a cycle and make them in the next one, so that
   // P1's late operations reach only these registers. Every read goes through
   // the pool as the held writes leave it, so the stack behaves as if they
-  // had been made at once.
+  // had been made at once. The held slots are also kept decoded, one bit a
+  // slot for each port, to keep the decode off the per-slot view.
   reg [1:0] pend_en_reg;
   reg [2*SLOT_W-1:0] pend_slot_reg;
+  reg [2*SLOTS-1:0] pend_dec_reg;
   reg [2*ADDR_W-1:0] pend_addr_reg;
   reg [2*PTR_W-1:0] pend_link_reg;
   reg [1:0] pend_keep_reg;
@@ -73,11 +78,11 @@ module af_ras (
   integer v;
   always @* begin
     for (v = 0; v < SLOTS; v = v + 1) begin
-      if (pend_en_reg[1] && pend_slot_reg[SLOT_W+:SLOT_W] == v[SLOT_W-1:0]) begin
+      if (pend_en_reg[1] && pend_dec_reg[SLOTS+v]) begin
         addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
         link_now[v] = pend_link_reg[PTR_W+:PTR_W];
         link_valid_now[v] = pend_keep_reg[1];
-      end else if (pend_en_reg[0] && pend_slot_reg[0+:SLOT_W] == v[SLOT_W-1:0]) begin
+      end else if (pend_en_reg[0] && pend_dec_reg[v]) begin
         addr_now[v] = pend_addr_reg[0+:ADDR_W];
         link_now[v] = pend_link_reg[0+:PTR_W];
         link_valid_now[v] = pend_keep_reg[0];
@@ -88,6 +93,31 @@ module af_ras (
       end
     end
   end
+
+  // Find which held write, if any, lands in a slot
+  // P1's reads take the stored slot and the held writes side by side and
+  // pick at the end, which keeps the per-slot view off the chained link reads.
+  function [1:0] held_hit;
+    input [SLOT_W-1:0] slot;
+    input [1:0] enable;
+    input [2*SLOT_W-1:0] slots;
+    begin
+      held_hit[1] = enable[1] && slots[SLOT_W+:SLOT_W] == slot;
+      held_hit[0] = enable[0] && slots[0+:SLOT_W] == slot;
+    end
+  endfunction
+
+  // Find whether a pointer names a slot freed in this cycle
+  function freed;
+    input [PTR_W-1:0] ptr;
+    input first;
+    input second;
+    input [PTR_W-1:0] bos;
+    input [PTR_W-1:0] bos_after;
+    begin
+      freed = (first && ptr == bos) || (second && ptr == bos_after);
+    end
+  endfunction
 
   // Committed stack
   reg [ADDR_W-1:0] stack_addr_reg[0:DEPTH-1];
@@ -182,8 +212,11 @@ module af_ras (
   // top that a pop leaves (below_reg) are kept in registers, so that ras_top
   // and ras_second each take one slot read.
   wire [SLOT_W-1:0] below_slot = below_reg[SLOT_W-1:0];
-  wire [PTR_W-1:0] reg_link2 = link_now[below_slot];
-  wire reg_link2_live = below_live_reg && link_valid_now[below_slot];
+  wire [1:0] below_hit = held_hit(below_slot, pend_en_reg, pend_slot_reg);
+  wire [PTR_W-1:0] reg_link2 = below_hit[1] ? pend_link_reg[PTR_W+:PTR_W] :
+      below_hit[0] ? pend_link_reg[0+:PTR_W] : slot_link_reg[below_slot];
+  wire reg_link2_live = below_live_reg && (below_hit[1] ? pend_keep_reg[1] :
+      below_hit[0] ? pend_keep_reg[0] : slot_link_valid_reg[below_slot]);
 
   always @* begin
     if (!fix_valid_reg) begin
@@ -228,9 +261,14 @@ module af_ras (
   // Read the top and the address below it from the registers alone. A pair
   // never follows a restore, so these serve it and keep the restore's link
   // reads off the pair decision.
-  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? addr_now[top_reg[SLOT_W-1:0]] :
-      stack_addr_reg[sp_reg];
-  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? addr_now[below_slot] :
+  wire [SLOT_W-1:0] top_slot = top_reg[SLOT_W-1:0];
+  wire [1:0] top_hit = held_hit(top_slot, pend_en_reg, pend_slot_reg);
+  wire [ADDR_W-1:0] top_slot_addr = top_hit[1] ? pend_addr_reg[ADDR_W+:ADDR_W] :
+      top_hit[0] ? pend_addr_reg[0+:ADDR_W] : slot_addr_reg[top_slot];
+  wire [ADDR_W-1:0] below_slot_addr = below_hit[1] ? pend_addr_reg[ADDR_W+:ADDR_W] :
+      below_hit[0] ? pend_addr_reg[0+:ADDR_W] : slot_addr_reg[below_slot];
+  wire [ADDR_W-1:0] pair_top_addr = top_live_reg ? top_slot_addr : stack_addr_reg[sp_reg];
+  wire [ADDR_W-1:0] pair_second_addr = below_live_reg ? below_slot_addr :
       stack_addr_reg[sp_reg-1'b1];
 
   // Read a held restore's top. Both candidates are read before the live test,
@@ -248,8 +286,10 @@ module af_ras (
   wire [SLOT_W-1:0] link_slot = base_below[SLOT_W-1:0];
   wire [SP_W-1:0] sp_below = base_sp - 1'b1;
   wire [ADDR_W-1:0] top_addr = fix_valid_reg ? fix_top_addr : pair_top_addr;
-  wire [ADDR_W-1:0] second_addr = base_below_live ? addr_now[link_slot] :
-      stack_addr_reg[sp_below];
+  wire [1:0] link_hit = held_hit(link_slot, pend_en_reg, pend_slot_reg);
+  wire [ADDR_W-1:0] link_slot_addr = link_hit[1] ? pend_addr_reg[ADDR_W+:ADDR_W] :
+      link_hit[0] ? pend_addr_reg[0+:ADDR_W] : slot_addr_reg[link_slot];
+  wire [ADDR_W-1:0] second_addr = base_below_live ? link_slot_addr : stack_addr_reg[sp_below];
 
   assign ras_top = {top_addr, 1'b0};
   assign ras_second = {second_addr, 1'b0};
@@ -258,15 +298,11 @@ module af_ras (
   assign ras_pair_second = {pair_second_addr, 1'b0};
   assign ras_ckpt = {base_sp, base_wptr, base_top};
 
-  // Follow one more link for a pop after a pop
+  // Name the state that one operation starts from
   wire top_live = base_top_live;
   wire pop_live = base_below_live;
   wire [PTR_W-1:0] pop_top = base_below;
   wire pop2_live = base_link2_live;
-  wire [PTR_W-1:0] pop2_top = pop2_live ? base_link2 : base_wptr;
-  wire [SLOT_W-1:0] pop2_slot = pop2_top[SLOT_W-1:0];
-  wire [PTR_W-1:0] link3 = link_now[pop2_slot];
-  wire pop3_live = pop2_live && link_valid_now[pop2_slot];
 
   // Apply entry 0's operation
   wire [1:0] op0 = ras_p1_op[1:0];
@@ -282,26 +318,11 @@ module af_ras (
   assign ras_ckpt1 = push0 ? push_ckpt : pop0 ? pop_ckpt : ras_ckpt;
 
   wire [PTR_W-1:0] top1 = ras_ckpt1[`AF_RAS_TOP];
-  wire [PTR_W-1:0] wptr1 = ras_ckpt1[`AF_RAS_WPTR];
-  wire [SP_W-1:0] sp1 = ras_ckpt1[`AF_RAS_SP];
+  wire [SLOT_W-1:0] wptr1_slot = ras_ckpt1[PTR_W+SLOT_W-1:PTR_W];
   wire top1_live = push0 || (pop0 ? pop_live : top_live);
 
-  // Apply entry 1's operation. A pop after a push follows the link that the
-  // push writes in this cycle, which is the old top.
-  wire [PTR_W-1:0] pop1_top = push0 ? (top_live ? base_top : wptr_inc) : pop0 ? pop2_top : pop_top;
-  wire pop1_live = push0 ? top_live : pop0 ? pop2_live : pop_live;
-  wire p1_top_live = push1 || (pop1 ? pop1_live : top1_live);
-  wire [PTR_W-1:0] p1_top = push1 ? wptr1 : pop1 ? pop1_top : top1;
-  wire [PTR_W-1:0] p1_wptr = push1 ? wptr1 + 1'b1 : wptr1;
-  wire [SP_W-1:0] p1_sp = push1 ? sp1 + 1'b1 : pop1 ? sp1 - 1'b1 : sp1;
-
-  // Select the new state before the frees. A restore presented in this cycle
-  // drops P1's operations.
+  // A restore presented in this cycle drops P1's operations
   wire p1_go = ras_p1_valid && !ras_fix_valid;
-  wire [PTR_W-1:0] spec_top = p1_go ? p1_top : base_top;
-  wire [PTR_W-1:0] spec_wptr = p1_go ? p1_wptr : base_wptr;
-  wire [SP_W-1:0] spec_sp = p1_go ? p1_sp : base_sp;
-  wire spec_top_live = p1_go ? p1_top_live : top_live;
 
   // Pick the slot writes: port 0 for the held restore or else entry 0, port
   // 1 for entry 1 or, after a restore, entry 0
@@ -313,7 +334,7 @@ module af_ras (
   wire wr0_link_valid = fix_valid_reg ? fix_top_live : top_live;
 
   wire wr1_en = fix_valid_reg ? p1_push0 : p1_go && push1;
-  wire [SLOT_W-1:0] wr1_slot = fix_valid_reg ? base_wptr[SLOT_W-1:0] : wptr1[SLOT_W-1:0];
+  wire [SLOT_W-1:0] wr1_slot = fix_valid_reg ? base_wptr[SLOT_W-1:0] : wptr1_slot;
   wire [ADDR_W-1:0] wr1_addr = fix_valid_reg ? ras_p1_addr[PC_W-1:1] : ras_p1_addr[2*PC_W-1:PC_W+1];
   wire [PTR_W-1:0] wr1_link = fix_valid_reg ? base_top : top1;
   wire wr1_link_valid = fix_valid_reg ? top_live : top1_live;
@@ -321,67 +342,158 @@ module af_ras (
   // Free one slot for each committed call
   wire [PTR_W-1:0] bos_inc = bos_inc_reg;
 
-  // Find whether the new top names a freed slot
   // Test every candidate pointer against the frees before P1's operations
   // pick one, so that the compares stay off the end of the P1 loop
-  function freed;
-    input [PTR_W-1:0] ptr;
-    input first;
-    input second;
-    input [PTR_W-1:0] bos;
-    input [PTR_W-1:0] bos_after;
+  wire freed_top = freed(base_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg, bos_inc_reg);
+  wire freed_top1 = push0 ? freed_wptr : pop0 ? freed_pop : freed_top;
+
+  // Compare the stored and the held links with the two slots that commit
+  // can free. Reads pick these flags like the links, and the free flags of
+  // the commit records, which fan out widely, are applied after the pick.
+  reg [SLOTS-1:0] link_at_bos;
+  reg [SLOTS-1:0] link_at_bos_inc;
+  wire [1:0] pend_at_bos;
+  wire [1:0] pend_at_bos_inc;
+
+  integer f;
+  always @* begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      link_at_bos[f] = slot_link_reg[f] == bos_reg;
+      link_at_bos_inc[f] = slot_link_reg[f] == bos_inc_reg;
+    end
+  end
+
+  assign pend_at_bos[1] = pend_link_reg[PTR_W+:PTR_W] == bos_reg;
+  assign pend_at_bos[0] = pend_link_reg[0+:PTR_W] == bos_reg;
+  assign pend_at_bos_inc[1] = pend_link_reg[PTR_W+:PTR_W] == bos_inc_reg;
+  assign pend_at_bos_inc[0] = pend_link_reg[0+:PTR_W] == bos_inc_reg;
+
+  wire link2_at_bos = below_hit[1] ? pend_at_bos[1] : below_hit[0] ? pend_at_bos[0] :
+      link_at_bos[below_slot];
+  wire link2_at_bos_inc = below_hit[1] ? pend_at_bos_inc[1] :
+      below_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[below_slot];
+  wire reg_link2_freed = free_first && link2_at_bos || free_second && link2_at_bos_inc;
+
+  // Form the two-operation outcomes from the registers. A held restore
+  // meets one operation at most, so these never see the restored state, and
+  // the third link of a pop after a pop is read by reg_link2 directly.
+  wire [PTR_W-1:0] reg_wptr_inc = wptr_reg + 1'b1;
+  wire [PTR_W-1:0] reg_wptr_inc2 = wptr_reg + PTR_TWO;
+  wire [PTR_W-1:0] reg_pop2_top = reg_link2_live ? reg_link2 : wptr_reg;
+  wire reg_freed_top = freed(top_reg, free_first, free_second, bos_reg, bos_inc_reg);
+  wire reg_freed_wptr = freed(wptr_reg, free_first, free_second, bos_reg, bos_inc_reg);
+  wire reg_freed_wptr_inc = freed(reg_wptr_inc, free_first, free_second, bos_reg, bos_inc_reg);
+  wire reg_freed_below = freed(below_reg, free_first, free_second, bos_reg, bos_inc_reg);
+  wire reg_freed_pop2 = reg_link2_live ? reg_link2_freed : reg_freed_wptr;
+
+  wire [SLOT_W-1:0] link2_slot = reg_link2[SLOT_W-1:0];
+  wire [1:0] link2_hit = held_hit(link2_slot, pend_en_reg, pend_slot_reg);
+  wire [PTR_W-1:0] link3 = link2_hit[1] ? pend_link_reg[PTR_W+:PTR_W] :
+      link2_hit[0] ? pend_link_reg[0+:PTR_W] : slot_link_reg[link2_slot];
+  wire link3_live = reg_link2_live && (link2_hit[1] ? pend_keep_reg[1] :
+      link2_hit[0] ? pend_keep_reg[0] : slot_link_valid_reg[link2_slot]);
+  wire link3_at_bos = link2_hit[1] ? pend_at_bos[1] : link2_hit[0] ? pend_at_bos[0] :
+      link_at_bos[link2_slot];
+  wire link3_at_bos_inc = link2_hit[1] ? pend_at_bos_inc[1] :
+      link2_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[link2_slot];
+  wire link3_freed = free_first && link3_at_bos || free_second && link3_at_bos_inc;
+
+  // Settle each outcome against the frees. A top that names a freed slot
+  // moves to wptr and takes the link below it along.
+  function [STATE_W-1:0] settle;
+    input [PTR_W-1:0] new_top;
+    input new_top_live;
+    input [PTR_W-1:0] new_wptr;
+    input [SP_W-1:0] new_sp;
+    input [PTR_W-1:0] new_below;
+    input new_below_live;
+    input top_freed;
+    input below_freed;
+    reg below_kept;
     begin
-      freed = (first && ptr == bos) || (second && ptr == bos_after);
+      below_kept = new_below_live && !below_freed && !top_freed;
+      settle = {top_freed ? new_wptr : new_top, new_top_live && !top_freed, new_wptr, new_sp,
+                below_kept ? new_below : new_wptr, below_kept};
     end
   endfunction
 
-  wire freed_top = freed(base_top, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_wptr = freed(base_wptr, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_wptr_inc = freed(wptr_inc, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_pop = freed(pop_top, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_pop2 = freed(pop2_top, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_link2 = freed(base_link2, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_link3 = freed(link3, free_first, free_second, bos_reg, bos_inc_reg);
-  wire freed_top1 = push0 ? freed_wptr : pop0 ? freed_pop : freed_top;
-  wire freed_pop1 = push0 ? (top_live ? freed_top : freed_wptr_inc) : pop0 ? freed_pop2 : freed_pop;
-  wire freed_p1_top = push1 ? (push0 ? freed_wptr_inc : freed_wptr) : pop1 ? freed_pop1 :
-      freed_top1;
-  wire top_freed = p1_go ? freed_p1_top : freed_top;
-  wire [PTR_W-1:0] top_next = top_freed ? spec_wptr : spec_top;
-  wire top_live_next = spec_top_live && !top_freed;
+  wire [STATE_W-1:0] stay_state = settle(
+      base_top, top_live, base_wptr, base_sp, pop_top, pop_live, freed_top, freed_pop
+  );
+  wire [STATE_W-1:0] push_state = settle(
+      base_wptr, 1'b1, wptr_inc, base_sp + 1'b1, base_top, top_live, freed_wptr, freed_top
+  );
+  wire [STATE_W-1:0] pop_state = settle(
+      pop_top, pop_live, base_wptr, sp_below, base_link2, pop2_live, freed_pop, freed_link2
+  );
+  wire [STATE_W-1:0] push_push_state = settle(
+      reg_wptr_inc,
+      1'b1,
+      reg_wptr_inc2,
+      sp_reg + SP_TWO,
+      wptr_reg,
+      1'b1,
+      reg_freed_wptr_inc,
+      reg_freed_wptr
+  );
+  // A pop after a push follows the link that the push writes, the old top
+  wire [STATE_W-1:0] push_pop_state = settle(
+      top_live_reg ? top_reg : reg_wptr_inc,
+      top_live_reg,
+      reg_wptr_inc,
+      sp_reg,
+      below_reg,
+      below_live_reg,
+      top_live_reg ? reg_freed_top : reg_freed_wptr_inc,
+      reg_freed_below
+  );
+  wire [STATE_W-1:0] pop_push_state = settle(
+      wptr_reg, 1'b1, reg_wptr_inc, sp_reg, below_reg, below_live_reg, reg_freed_wptr, reg_freed_below
+  );
+  wire [STATE_W-1:0] pop_pop_state = settle(
+      reg_pop2_top,
+      reg_link2_live,
+      wptr_reg,
+      sp_reg - SP_TWO,
+      link3,
+      link3_live,
+      reg_freed_pop2,
+      link3_freed
+  );
 
-  // Find the link of the new top, as the slot writes and frees leave it
-  reg [PTR_W-1:0] p1_below;
-  reg p1_below_live;
+  // Pick the outcome of P1's operations. Every outcome is settled before
+  // the late operation codes arrive, so they only steer one AND-OR level of
+  // one-hot selects.
+  wire one_push = push0 && !push1 && !pop1 || !push0 && !pop0 && push1;
+  wire one_pop = pop0 && !push1 && !pop1 || !push0 && !pop0 && pop1;
+  wire pick_push = p1_go && one_push;
+  wire pick_pop = p1_go && one_pop;
+  wire pick_push_push = p1_go && push0 && push1;
+  wire pick_push_pop = p1_go && push0 && pop1;
+  wire pick_pop_push = p1_go && pop0 && push1;
+  wire pick_pop_pop = p1_go && pop0 && pop1;
+  wire pick_stay = !p1_go || !(push0 || pop0 || push1 || pop1);
 
-  always @* begin
-    if (push1) begin
-      p1_below = top1;
-      p1_below_live = top1_live;
-    end else if (pop1) begin
-      p1_below = pop0 ? link3 : push0 ? pop_top : base_link2;
-      p1_below_live = pop0 ? pop3_live : push0 ? pop_live : pop2_live;
-    end else begin
-      p1_below = pop0 ? base_link2 : push0 ? base_top : pop_top;
-      p1_below_live = pop0 ? pop2_live : push0 ? top_live : pop_live;
-    end
-  end
+  wire [STATE_W-1:0] next_state = {STATE_W{pick_stay}} & stay_state |
+      {STATE_W{pick_push}} & push_state |
+      {STATE_W{pick_pop}} & pop_state |
+      {STATE_W{pick_push_push}} & push_push_state |
+      {STATE_W{pick_push_pop}} & push_pop_state |
+      {STATE_W{pick_pop_push}} & pop_push_state |
+      {STATE_W{pick_pop_pop}} & pop_pop_state;
 
-  wire [PTR_W-1:0] spec_below = p1_go ? p1_below : pop_top;
-  wire spec_below_live_raw = p1_go ? p1_below_live : pop_live;
-  reg freed_p1_below;
+  wire [PTR_W-1:0] top_next;
+  wire top_live_next;
+  wire [PTR_W-1:0] wptr_next;
+  wire [SP_W-1:0] sp_next;
+  wire [PTR_W-1:0] below_next;
+  wire below_live_next;
 
-  always @* begin
-    if (push1) freed_p1_below = freed_top1;
-    else if (pop1) freed_p1_below = pop0 ? freed_link3 : push0 ? freed_pop : freed_link2;
-    else freed_p1_below = pop0 ? freed_link2 : push0 ? freed_top : freed_pop;
-  end
+  assign {top_next, top_live_next, wptr_next, sp_next, below_next, below_live_next} = next_state;
 
-  wire below_freed = p1_go ? freed_p1_below : freed_pop;
-  wire spec_below_live = spec_below_live_raw && !below_freed;
-
-  wire below_live_next = spec_below_live && !top_freed;
-  wire [PTR_W-1:0] below_next = below_live_next ? spec_below : spec_wptr;
   wire [PTR_W-1:0] bos_inc2 = bos_inc_reg + 1'b1;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc2 : free_first ? bos_inc : bos_reg;
   wire [PTR_W-1:0] bos_inc_next = free_second ? bos_inc2 + 1'b1 : free_first ? bos_inc2 : bos_inc_reg;
@@ -396,10 +508,16 @@ module af_ras (
   reg [SLOTS-1:0] link_valid_next;
   reg [SLOTS-1:0] slot_freed;
 
-  integer f;
+  integer e;
   always @* begin
-    for (f = 0; f < SLOTS; f = f + 1) begin
-      slot_freed[f] = freed(link_now[f], free_first, free_second, bos_reg, bos_inc_reg);
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      if (pend_en_reg[1] && pend_dec_reg[SLOTS+e]) begin
+        slot_freed[e] = free_first && pend_at_bos[1] || free_second && pend_at_bos_inc[1];
+      end else if (pend_en_reg[0] && pend_dec_reg[e]) begin
+        slot_freed[e] = free_first && pend_at_bos[0] || free_second && pend_at_bos_inc[0];
+      end else begin
+        slot_freed[e] = free_first && link_at_bos[e] || free_second && link_at_bos_inc[e];
+      end
     end
   end
 
@@ -429,8 +547,20 @@ module af_ras (
     end
   end
 
+  // Decode the slots of the held writes
+  reg [2*SLOTS-1:0] pend_dec_next;
+
+  integer k;
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      pend_dec_next[k] = wr0_slot == k[SLOT_W-1:0];
+      pend_dec_next[SLOTS+k] = wr1_slot == k[SLOT_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     pend_slot_reg <= {wr1_slot, wr0_slot};
+    pend_dec_reg <= pend_dec_next;
     pend_addr_reg <= {wr1_addr, wr0_addr};
     pend_link_reg <= {wr1_link, wr0_link};
     pend_keep_reg <= {wr1_keep, wr0_keep};
@@ -472,8 +602,8 @@ module af_ras (
       csp_reg <= {SP_W{1'b0}};
     end else begin
       top_reg <= top_next;
-      wptr_reg <= spec_wptr;
-      sp_reg <= spec_sp;
+      wptr_reg <= wptr_next;
+      sp_reg <= sp_next;
       bos_reg <= bos_next;
       bos_inc_reg <= bos_inc_next;
       bos_neg_reg <= bos_neg_next;
