@@ -63,11 +63,12 @@ module af_ras (
   // Hold the slot writes of a cycle and make them in the next one, so that
   // P1's late operations reach only these registers. Every read goes through
   // the pool as the held writes leave it, so the stack behaves as if they
-  // had been made at once. The held slots are also kept decoded, one bit a
-  // slot for each port, to keep the decode off the per-slot view.
+  // had been made at once. The held writes are also kept decoded, one bit a
+  // slot for each port with the enable applied, to keep the decode and the
+  // enable's fan-out off the per-slot view.
   reg [1:0] pend_en_reg;
   reg [2*SLOT_W-1:0] pend_slot_reg;
-  reg [2*SLOTS-1:0] pend_dec_reg;
+  reg [2*SLOTS-1:0] pend_hit_reg;
   reg [2*ADDR_W-1:0] pend_addr_reg;
   reg [2*PTR_W-1:0] pend_link_reg;
   reg [1:0] pend_keep_reg;
@@ -78,11 +79,11 @@ module af_ras (
   integer v;
   always @* begin
     for (v = 0; v < SLOTS; v = v + 1) begin
-      if (pend_en_reg[1] && pend_dec_reg[SLOTS+v]) begin
+      if (pend_hit_reg[SLOTS+v]) begin
         addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
         link_now[v] = pend_link_reg[PTR_W+:PTR_W];
         link_valid_now[v] = pend_keep_reg[1];
-      end else if (pend_en_reg[0] && pend_dec_reg[v]) begin
+      end else if (pend_hit_reg[v]) begin
         addr_now[v] = pend_addr_reg[0+:ADDR_W];
         link_now[v] = pend_link_reg[0+:PTR_W];
         link_valid_now[v] = pend_keep_reg[0];
@@ -465,25 +466,24 @@ module af_ras (
   );
 
   // Pick the outcome of P1's operations. Every outcome is settled before
-  // the late operation codes arrive, so they only steer one AND-OR level of
-  // one-hot selects.
-  wire one_push = push0 && !push1 && !pop1 || !push0 && !pop0 && push1;
-  wire one_pop = pop0 && !push1 && !pop1 || !push0 && !pop0 && pop1;
-  wire pick_push = p1_go && one_push;
-  wire pick_pop = p1_go && one_pop;
-  wire pick_push_push = p1_go && push0 && push1;
-  wire pick_push_pop = p1_go && push0 && pop1;
-  wire pick_pop_push = p1_go && pop0 && push1;
-  wire pick_pop_pop = p1_go && pop0 && pop1;
-  wire pick_stay = !p1_go || !(push0 || pop0 || push1 || pop1);
+  // the operation codes arrive, so they only steer one AND-OR of one-hot
+  // selects. The restore's valid comes later still and picks last.
+  wire pick_push = push0 && !push1 && !pop1 || !push0 && !pop0 && push1;
+  wire pick_pop = pop0 && !push1 && !pop1 || !push0 && !pop0 && pop1;
+  wire pick_push_push = push0 && push1;
+  wire pick_push_pop = push0 && pop1;
+  wire pick_pop_push = pop0 && push1;
+  wire pick_pop_pop = pop0 && pop1;
+  wire pick_none = !(push0 || pop0 || push1 || pop1);
 
-  wire [STATE_W-1:0] next_state = {STATE_W{pick_stay}} & stay_state |
+  wire [STATE_W-1:0] op_state = {STATE_W{pick_none}} & stay_state |
       {STATE_W{pick_push}} & push_state |
       {STATE_W{pick_pop}} & pop_state |
       {STATE_W{pick_push_push}} & push_push_state |
       {STATE_W{pick_push_pop}} & push_pop_state |
       {STATE_W{pick_pop_push}} & pop_push_state |
       {STATE_W{pick_pop_pop}} & pop_pop_state;
+  wire [STATE_W-1:0] next_state = p1_go ? op_state : stay_state;
 
   wire [PTR_W-1:0] top_next;
   wire top_live_next;
@@ -511,9 +511,9 @@ module af_ras (
   integer e;
   always @* begin
     for (e = 0; e < SLOTS; e = e + 1) begin
-      if (pend_en_reg[1] && pend_dec_reg[SLOTS+e]) begin
+      if (pend_hit_reg[SLOTS+e]) begin
         slot_freed[e] = free_first && pend_at_bos[1] || free_second && pend_at_bos_inc[1];
-      end else if (pend_en_reg[0] && pend_dec_reg[e]) begin
+      end else if (pend_hit_reg[e]) begin
         slot_freed[e] = free_first && pend_at_bos[0] || free_second && pend_at_bos_inc[0];
       end else begin
         slot_freed[e] = free_first && link_at_bos[e] || free_second && link_at_bos_inc[e];
@@ -528,6 +528,25 @@ module af_ras (
     end
   end
 
+  // Decode the slots of the held writes and apply their enables. Port 1
+  // writes wptr, or the slot above it after a push of entry 0, so its decode
+  // is wptr's rotated by one slot, which keeps entry 0's late operation code
+  // off the compares.
+  reg [SLOTS-1:0] wr0_dec;
+  reg [SLOTS-1:0] wptr_dec;
+
+  integer k;
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      wr0_dec[k] = wr0_slot == k[SLOT_W-1:0];
+      wptr_dec[k] = base_wptr[SLOT_W-1:0] == k[SLOT_W-1:0];
+    end
+  end
+
+  wire wr1_above = !fix_valid_reg && push0;
+  wire [SLOTS-1:0] wr1_dec = wr1_above ? {wptr_dec[SLOTS-2:0], wptr_dec[SLOTS-1]} : wptr_dec;
+  wire [2*SLOTS-1:0] pend_hit_next = {wr1_dec & {SLOTS{wr1_en}}, wr0_dec & {SLOTS{wr0_en}}};
+
   integer w;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -537,6 +556,7 @@ module af_ras (
       end
       slot_link_valid_reg <= {SLOTS{1'b0}};
       pend_en_reg <= 2'b00;
+      pend_hit_reg <= {2 * SLOTS{1'b0}};
     end else begin
       for (w = 0; w < SLOTS; w = w + 1) begin
         slot_addr_reg[w] <= addr_now[w];
@@ -544,23 +564,12 @@ module af_ras (
       end
       slot_link_valid_reg <= link_valid_next;
       pend_en_reg <= {wr1_en, wr0_en};
-    end
-  end
-
-  // Decode the slots of the held writes
-  reg [2*SLOTS-1:0] pend_dec_next;
-
-  integer k;
-  always @* begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      pend_dec_next[k] = wr0_slot == k[SLOT_W-1:0];
-      pend_dec_next[SLOTS+k] = wr1_slot == k[SLOT_W-1:0];
+      pend_hit_reg <= pend_hit_next;
     end
   end
 
   always @(posedge clk) begin
     pend_slot_reg <= {wr1_slot, wr0_slot};
-    pend_dec_reg <= pend_dec_next;
     pend_addr_reg <= {wr1_addr, wr0_addr};
     pend_link_reg <= {wr1_link, wr0_link};
     pend_keep_reg <= {wr1_keep, wr0_keep};
