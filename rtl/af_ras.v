@@ -354,18 +354,12 @@ module af_ras (
   // Compare the stored and the held links with the two slots that commit
   // can free. Reads pick these flags like the links, and the free flags of
   // the commit records, which fan out widely, are applied after the pick.
-  reg [SLOTS-1:0] link_at_bos;
-  reg [SLOTS-1:0] link_at_bos_inc;
+  // The stored links are compared a cycle early, as they and bos are
+  // written, to keep 128 compares off bos and the restore's live test.
+  reg [SLOTS-1:0] link_at_bos_reg;
+  reg [SLOTS-1:0] link_at_bos_inc_reg;
   wire [1:0] pend_at_bos;
   wire [1:0] pend_at_bos_inc;
-
-  integer f;
-  always @* begin
-    for (f = 0; f < SLOTS; f = f + 1) begin
-      link_at_bos[f] = slot_link_reg[f] == bos_reg;
-      link_at_bos_inc[f] = slot_link_reg[f] == bos_inc_reg;
-    end
-  end
 
   assign pend_at_bos[1] = pend_link_reg[PTR_W+:PTR_W] == bos_reg;
   assign pend_at_bos[0] = pend_link_reg[0+:PTR_W] == bos_reg;
@@ -373,9 +367,9 @@ module af_ras (
   assign pend_at_bos_inc[0] = pend_link_reg[0+:PTR_W] == bos_inc_reg;
 
   wire link2_at_bos = below_hit[1] ? pend_at_bos[1] : below_hit[0] ? pend_at_bos[0] :
-      link_at_bos[below_slot];
+      link_at_bos_reg[below_slot];
   wire link2_at_bos_inc = below_hit[1] ? pend_at_bos_inc[1] :
-      below_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[below_slot];
+      below_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc_reg[below_slot];
   wire reg_link2_freed = free_first && link2_at_bos || free_second && link2_at_bos_inc;
 
   // Form the two-operation outcomes from the registers. A held restore
@@ -397,9 +391,9 @@ module af_ras (
   wire link3_live = reg_link2_live && (link2_hit[1] ? pend_keep_reg[1] :
       link2_hit[0] ? pend_keep_reg[0] : slot_link_valid_reg[link2_slot]);
   wire link3_at_bos = link2_hit[1] ? pend_at_bos[1] : link2_hit[0] ? pend_at_bos[0] :
-      link_at_bos[link2_slot];
+      link_at_bos_reg[link2_slot];
   wire link3_at_bos_inc = link2_hit[1] ? pend_at_bos_inc[1] :
-      link2_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[link2_slot];
+      link2_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc_reg[link2_slot];
   wire link3_freed = free_first && link3_at_bos || free_second && link3_at_bos_inc;
 
   // Settle each outcome against the frees. A top that names a freed slot
@@ -416,8 +410,14 @@ module af_ras (
     reg below_kept;
     begin
       below_kept = new_below_live && !below_freed && !top_freed;
-      settle = {top_freed ? new_wptr : new_top, new_top_live && !top_freed, new_wptr, new_sp,
-                below_kept ? new_below : new_wptr, below_kept};
+      settle = {
+        top_freed ? new_wptr : new_top,
+        new_top_live && !top_freed,
+        new_wptr,
+        new_sp,
+        below_kept ? new_below : new_wptr,
+        below_kept
+      };
     end
   endfunction
 
@@ -452,7 +452,14 @@ module af_ras (
       reg_freed_below
   );
   wire [STATE_W-1:0] pop_push_state = settle(
-      wptr_reg, 1'b1, reg_wptr_inc, sp_reg, below_reg, below_live_reg, reg_freed_wptr, reg_freed_below
+      wptr_reg,
+      1'b1,
+      reg_wptr_inc,
+      sp_reg,
+      below_reg,
+      below_live_reg,
+      reg_freed_wptr,
+      reg_freed_below
   );
   wire [STATE_W-1:0] pop_pop_state = settle(
       reg_pop2_top,
@@ -500,6 +507,18 @@ module af_ras (
   wire [PTR_W-1:0] bos_neg_dec = bos_neg_reg - 1'b1;
   wire [PTR_W-1:0] bos_neg_next = free_second ? bos_neg_dec - 1'b1 : free_first ? bos_neg_dec : bos_neg_reg;
 
+  // Compare the links of the next cycle with its bos
+  reg [SLOTS-1:0] link_at_bos_next;
+  reg [SLOTS-1:0] link_at_bos_inc_next;
+
+  integer f;
+  always @* begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      link_at_bos_next[f] = link_now[f] == bos_next;
+      link_at_bos_inc_next[f] = link_now[f] == bos_inc_next;
+    end
+  end
+
   // Write the slots and clear every link that names a freed slot. Each
   // source of a link is tested before the slot writes pick one.
   wire freed_fix_top = freed(fix_top, free_first, free_second, bos_reg, bos_inc_reg);
@@ -516,7 +535,7 @@ module af_ras (
       end else if (pend_hit_reg[e]) begin
         slot_freed[e] = free_first && pend_at_bos[0] || free_second && pend_at_bos_inc[0];
       end else begin
-        slot_freed[e] = free_first && link_at_bos[e] || free_second && link_at_bos_inc[e];
+        slot_freed[e] = free_first && link_at_bos_reg[e] || free_second && link_at_bos_inc_reg[e];
       end
     end
   end
@@ -538,7 +557,7 @@ module af_ras (
   integer k;
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      wr0_dec[k] = wr0_slot == k[SLOT_W-1:0];
+      wr0_dec[k]  = wr0_slot == k[SLOT_W-1:0];
       wptr_dec[k] = base_wptr[SLOT_W-1:0] == k[SLOT_W-1:0];
     end
   end
@@ -555,6 +574,8 @@ module af_ras (
         slot_link_reg[w] <= {PTR_W{1'b0}};
       end
       slot_link_valid_reg <= {SLOTS{1'b0}};
+      link_at_bos_reg <= {SLOTS{1'b1}};
+      link_at_bos_inc_reg <= {SLOTS{1'b0}};
       pend_en_reg <= 2'b00;
       pend_hit_reg <= {2 * SLOTS{1'b0}};
     end else begin
@@ -563,6 +584,8 @@ module af_ras (
         slot_link_reg[w] <= link_now[w];
       end
       slot_link_valid_reg <= link_valid_next;
+      link_at_bos_reg <= link_at_bos_next;
+      link_at_bos_inc_reg <= link_at_bos_inc_next;
       pend_en_reg <= {wr1_en, wr0_en};
       pend_hit_reg <= pend_hit_next;
     end
