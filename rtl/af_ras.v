@@ -42,7 +42,7 @@ module af_ras (
   localparam [1:0] OP_POP = `AF_RAS_POP;
   localparam [PTR_W-1:0] PTR_TWO = 2;
   localparam [SP_W-1:0] SP_TWO = 2;
-  localparam STATE_W = 3 * PTR_W + SP_W + 2;
+  localparam STATE_W = 2 * PTR_W + 2;
 
   // Speculative state
   reg [PTR_W-1:0] top_reg;
@@ -313,7 +313,8 @@ module af_ras (
   wire push1 = op1 == OP_PUSH;
   wire pop1 = op1 == OP_POP;
   wire [PTR_W-1:0] wptr_inc = base_wptr + 1'b1;
-  wire [CKPT_W-1:0] push_ckpt = {base_sp + 1'b1, wptr_inc, base_wptr};
+  wire [SP_W-1:0] sp_inc = base_sp + 1'b1;
+  wire [CKPT_W-1:0] push_ckpt = {sp_inc, wptr_inc, base_wptr};
   wire [CKPT_W-1:0] pop_ckpt = {sp_below, base_wptr, pop_top};
 
   assign ras_ckpt1 = push0 ? push_ckpt : pop0 ? pop_ckpt : ras_ckpt;
@@ -402,7 +403,6 @@ module af_ras (
     input [PTR_W-1:0] new_top;
     input new_top_live;
     input [PTR_W-1:0] new_wptr;
-    input [SP_W-1:0] new_sp;
     input [PTR_W-1:0] new_below;
     input new_below_live;
     input top_freed;
@@ -413,8 +413,6 @@ module af_ras (
       settle = {
         top_freed ? new_wptr : new_top,
         new_top_live && !top_freed,
-        new_wptr,
-        new_sp,
         below_kept ? new_below : new_wptr,
         below_kept
       };
@@ -422,54 +420,32 @@ module af_ras (
   endfunction
 
   wire [STATE_W-1:0] stay_state = settle(
-      base_top, top_live, base_wptr, base_sp, pop_top, pop_live, freed_top, freed_pop
+      base_top, top_live, base_wptr, pop_top, pop_live, freed_top, freed_pop
   );
   wire [STATE_W-1:0] push_state = settle(
-      base_wptr, 1'b1, wptr_inc, base_sp + 1'b1, base_top, top_live, freed_wptr, freed_top
+      base_wptr, 1'b1, wptr_inc, base_top, top_live, freed_wptr, freed_top
   );
   wire [STATE_W-1:0] pop_state = settle(
-      pop_top, pop_live, base_wptr, sp_below, base_link2, pop2_live, freed_pop, freed_link2
+      pop_top, pop_live, base_wptr, base_link2, pop2_live, freed_pop, freed_link2
   );
   wire [STATE_W-1:0] push_push_state = settle(
-      reg_wptr_inc,
-      1'b1,
-      reg_wptr_inc2,
-      sp_reg + SP_TWO,
-      wptr_reg,
-      1'b1,
-      reg_freed_wptr_inc,
-      reg_freed_wptr
+      reg_wptr_inc, 1'b1, reg_wptr_inc2, wptr_reg, 1'b1, reg_freed_wptr_inc, reg_freed_wptr
   );
   // A pop after a push follows the link that the push writes, the old top
   wire [STATE_W-1:0] push_pop_state = settle(
       top_live_reg ? top_reg : reg_wptr_inc,
       top_live_reg,
       reg_wptr_inc,
-      sp_reg,
       below_reg,
       below_live_reg,
       top_live_reg ? reg_freed_top : reg_freed_wptr_inc,
       reg_freed_below
   );
   wire [STATE_W-1:0] pop_push_state = settle(
-      wptr_reg,
-      1'b1,
-      reg_wptr_inc,
-      sp_reg,
-      below_reg,
-      below_live_reg,
-      reg_freed_wptr,
-      reg_freed_below
+      wptr_reg, 1'b1, reg_wptr_inc, below_reg, below_live_reg, reg_freed_wptr, reg_freed_below
   );
   wire [STATE_W-1:0] pop_pop_state = settle(
-      reg_pop2_top,
-      reg_link2_live,
-      wptr_reg,
-      sp_reg - SP_TWO,
-      link3,
-      link3_live,
-      reg_freed_pop2,
-      link3_freed
+      reg_pop2_top, reg_link2_live, wptr_reg, link3, link3_live, reg_freed_pop2, link3_freed
   );
 
   // Pick the outcome of P1's operations. Every outcome is settled before
@@ -494,12 +470,24 @@ module af_ras (
 
   wire [PTR_W-1:0] top_next;
   wire top_live_next;
-  wire [PTR_W-1:0] wptr_next;
-  wire [SP_W-1:0] sp_next;
   wire [PTR_W-1:0] below_next;
   wire below_live_next;
 
-  assign {top_next, top_live_next, wptr_next, sp_next, below_next, below_live_next} = next_state;
+  assign {top_next, top_live_next, below_next, below_live_next} = next_state;
+
+  // Move wptr and sp by entry 1's operation among the three results of
+  // entry 0's, on the decoded operations rather than the picks above, so
+  // that no pick fans out to every field. Two operations never meet a held
+  // restore, so those results start from the registers.
+  wire [PTR_W-1:0] push0_wptr = push1 ? reg_wptr_inc2 : wptr_inc;
+  wire [PTR_W-1:0] other_wptr = push1 ? wptr_inc : base_wptr;
+  wire [SP_W-1:0] push0_sp = push1 ? sp_reg + SP_TWO : pop1 ? sp_reg : sp_inc;
+  wire [SP_W-1:0] pop0_sp = push1 ? sp_reg : pop1 ? sp_reg - SP_TWO : sp_below;
+  wire [SP_W-1:0] none0_sp = push1 ? sp_inc : pop1 ? sp_below : base_sp;
+  wire [PTR_W-1:0] op_wptr = push0 ? push0_wptr : other_wptr;
+  wire [SP_W-1:0] op_sp = push0 ? push0_sp : pop0 ? pop0_sp : none0_sp;
+  wire [PTR_W-1:0] wptr_next = p1_go ? op_wptr : base_wptr;
+  wire [SP_W-1:0] sp_next = p1_go ? op_sp : base_sp;
 
   wire [PTR_W-1:0] bos_inc2 = bos_inc_reg + 1'b1;
   wire [PTR_W-1:0] bos_next = free_second ? bos_inc2 : free_first ? bos_inc : bos_reg;
