@@ -65,7 +65,8 @@ module af_ras (
   // the pool as the held writes leave it, so the stack behaves as if they
   // had been made at once. The held writes are also kept decoded, one bit a
   // slot for each port with the enable applied, to keep the decode and the
-  // enable's fan-out off the per-slot view.
+  // enable's fan-out off the links of the per-slot view. The addresses take
+  // the held slots by compare, so that each decoded bit steers only a link.
   reg [1:0] pend_en_reg;
   reg [2*SLOT_W-1:0] pend_slot_reg;
   reg [2*SLOTS-1:0] pend_hit_reg;
@@ -80,17 +81,22 @@ module af_ras (
   always @* begin
     for (v = 0; v < SLOTS; v = v + 1) begin
       if (pend_hit_reg[SLOTS+v]) begin
-        addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
         link_now[v] = pend_link_reg[PTR_W+:PTR_W];
         link_valid_now[v] = pend_keep_reg[1];
       end else if (pend_hit_reg[v]) begin
-        addr_now[v] = pend_addr_reg[0+:ADDR_W];
         link_now[v] = pend_link_reg[0+:PTR_W];
         link_valid_now[v] = pend_keep_reg[0];
       end else begin
-        addr_now[v] = slot_addr_reg[v];
         link_now[v] = slot_link_reg[v];
         link_valid_now[v] = slot_link_valid_reg[v];
+      end
+
+      if (pend_en_reg[1] && pend_slot_reg[SLOT_W+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[ADDR_W+:ADDR_W];
+      end else if (pend_en_reg[0] && pend_slot_reg[0+:SLOT_W] == v[SLOT_W-1:0]) begin
+        addr_now[v] = pend_addr_reg[0+:ADDR_W];
+      end else begin
+        addr_now[v] = slot_addr_reg[v];
       end
     end
   end
@@ -355,12 +361,32 @@ module af_ras (
   // Compare the stored and the held links with the two slots that commit
   // can free. Reads pick these flags like the links, and the free flags of
   // the commit records, which fan out widely, are applied after the pick.
-  // The stored links are compared a cycle early, as they and bos are
-  // written, to keep 128 compares off bos and the restore's live test.
-  reg [SLOTS-1:0] link_at_bos_reg;
-  reg [SLOTS-1:0] link_at_bos_inc_reg;
+  // The stored links are compared a cycle early, as they are written, with
+  // bos + 0 to bos + 3, and the frees of that cycle pick two of the four.
+  // That keeps 256 compares off bos, whose bits also start the restore's
+  // live test, and the late free flags off the compares.
+  reg [4*SLOTS-1:0] link_near_bos_reg;
+  reg [1:0] frees_reg;
+  reg [SLOTS-1:0] link_at_bos;
+  reg [SLOTS-1:0] link_at_bos_inc;
   wire [1:0] pend_at_bos;
   wire [1:0] pend_at_bos_inc;
+
+  integer n;
+  always @* begin
+    for (n = 0; n < SLOTS; n = n + 1) begin
+      if (frees_reg[1]) begin
+        link_at_bos[n] = link_near_bos_reg[2*SLOTS+n];
+        link_at_bos_inc[n] = link_near_bos_reg[3*SLOTS+n];
+      end else if (frees_reg[0]) begin
+        link_at_bos[n] = link_near_bos_reg[SLOTS+n];
+        link_at_bos_inc[n] = link_near_bos_reg[2*SLOTS+n];
+      end else begin
+        link_at_bos[n] = link_near_bos_reg[n];
+        link_at_bos_inc[n] = link_near_bos_reg[SLOTS+n];
+      end
+    end
+  end
 
   assign pend_at_bos[1] = pend_link_reg[PTR_W+:PTR_W] == bos_reg;
   assign pend_at_bos[0] = pend_link_reg[0+:PTR_W] == bos_reg;
@@ -368,9 +394,9 @@ module af_ras (
   assign pend_at_bos_inc[0] = pend_link_reg[0+:PTR_W] == bos_inc_reg;
 
   wire link2_at_bos = below_hit[1] ? pend_at_bos[1] : below_hit[0] ? pend_at_bos[0] :
-      link_at_bos_reg[below_slot];
+      link_at_bos[below_slot];
   wire link2_at_bos_inc = below_hit[1] ? pend_at_bos_inc[1] :
-      below_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc_reg[below_slot];
+      below_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[below_slot];
   wire reg_link2_freed = free_first && link2_at_bos || free_second && link2_at_bos_inc;
 
   // Form the two-operation outcomes from the registers. A held restore
@@ -392,9 +418,9 @@ module af_ras (
   wire link3_live = reg_link2_live && (link2_hit[1] ? pend_keep_reg[1] :
       link2_hit[0] ? pend_keep_reg[0] : slot_link_valid_reg[link2_slot]);
   wire link3_at_bos = link2_hit[1] ? pend_at_bos[1] : link2_hit[0] ? pend_at_bos[0] :
-      link_at_bos_reg[link2_slot];
+      link_at_bos[link2_slot];
   wire link3_at_bos_inc = link2_hit[1] ? pend_at_bos_inc[1] :
-      link2_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc_reg[link2_slot];
+      link2_hit[0] ? pend_at_bos_inc[0] : link_at_bos_inc[link2_slot];
   wire link3_freed = free_first && link3_at_bos || free_second && link3_at_bos_inc;
 
   // Settle each outcome against the frees. A top that names a freed slot
@@ -495,15 +521,17 @@ module af_ras (
   wire [PTR_W-1:0] bos_neg_dec = bos_neg_reg - 1'b1;
   wire [PTR_W-1:0] bos_neg_next = free_second ? bos_neg_dec - 1'b1 : free_first ? bos_neg_dec : bos_neg_reg;
 
-  // Compare the links of the next cycle with its bos
-  reg [SLOTS-1:0] link_at_bos_next;
-  reg [SLOTS-1:0] link_at_bos_inc_next;
+  // Compare the links of the next cycle with the four slots above bos
+  wire [PTR_W-1:0] bos_inc3 = bos_inc2 + 1'b1;
+  reg [4*SLOTS-1:0] link_near_bos_next;
 
   integer f;
   always @* begin
     for (f = 0; f < SLOTS; f = f + 1) begin
-      link_at_bos_next[f] = link_now[f] == bos_next;
-      link_at_bos_inc_next[f] = link_now[f] == bos_inc_next;
+      link_near_bos_next[f] = link_now[f] == bos_reg;
+      link_near_bos_next[SLOTS+f] = link_now[f] == bos_inc_reg;
+      link_near_bos_next[2*SLOTS+f] = link_now[f] == bos_inc2;
+      link_near_bos_next[3*SLOTS+f] = link_now[f] == bos_inc3;
     end
   end
 
@@ -523,7 +551,7 @@ module af_ras (
       end else if (pend_hit_reg[e]) begin
         slot_freed[e] = free_first && pend_at_bos[0] || free_second && pend_at_bos_inc[0];
       end else begin
-        slot_freed[e] = free_first && link_at_bos_reg[e] || free_second && link_at_bos_inc_reg[e];
+        slot_freed[e] = free_first && link_at_bos[e] || free_second && link_at_bos_inc[e];
       end
     end
   end
@@ -562,8 +590,8 @@ module af_ras (
         slot_link_reg[w] <= {PTR_W{1'b0}};
       end
       slot_link_valid_reg <= {SLOTS{1'b0}};
-      link_at_bos_reg <= {SLOTS{1'b1}};
-      link_at_bos_inc_reg <= {SLOTS{1'b0}};
+      link_near_bos_reg <= {{(3 * SLOTS) {1'b0}}, {SLOTS{1'b1}}};
+      frees_reg <= 2'b00;
       pend_en_reg <= 2'b00;
       pend_hit_reg <= {2 * SLOTS{1'b0}};
     end else begin
@@ -572,8 +600,8 @@ module af_ras (
         slot_link_reg[w] <= link_now[w];
       end
       slot_link_valid_reg <= link_valid_next;
-      link_at_bos_reg <= link_at_bos_next;
-      link_at_bos_inc_reg <= link_at_bos_inc_next;
+      link_near_bos_reg <= link_near_bos_next;
+      frees_reg <= {free_second, free_first};
       pend_en_reg <= {wr1_en, wr0_en};
       pend_hit_reg <= pend_hit_next;
     end
