@@ -475,23 +475,13 @@ module af_ras (
   );
 
   // Pick the outcome of P1's operations. Every outcome is settled before
-  // the operation codes arrive, so they only steer one AND-OR of one-hot
-  // selects. The restore's valid comes later still and picks last.
-  wire pick_push = push0 && !push1 && !pop1 || !push0 && !pop0 && push1;
-  wire pick_pop = pop0 && !push1 && !pop1 || !push0 && !pop0 && pop1;
-  wire pick_push_push = push0 && push1;
-  wire pick_push_pop = push0 && pop1;
-  wire pick_pop_push = pop0 && push1;
-  wire pick_pop_pop = pop0 && pop1;
-  wire pick_none = !(push0 || pop0 || push1 || pop1);
-
-  wire [STATE_W-1:0] op_state = {STATE_W{pick_none}} & stay_state |
-      {STATE_W{pick_push}} & push_state |
-      {STATE_W{pick_pop}} & pop_state |
-      {STATE_W{pick_push_push}} & push_push_state |
-      {STATE_W{pick_push_pop}} & push_pop_state |
-      {STATE_W{pick_pop_push}} & pop_push_state |
-      {STATE_W{pick_pop_pop}} & pop_pop_state;
+  // the operation codes arrive. Entry 0's operation picks among the outcomes
+  // of each operation of entry 1, whose code comes last from the L0's second
+  // port, and the restore's valid picks last of all.
+  wire [STATE_W-1:0] push1_state = push0 ? push_push_state : pop0 ? pop_push_state : push_state;
+  wire [STATE_W-1:0] pop1_state = push0 ? push_pop_state : pop0 ? pop_pop_state : pop_state;
+  wire [STATE_W-1:0] none1_state = push0 ? push_state : pop0 ? pop_state : stay_state;
+  wire [STATE_W-1:0] op_state = push1 ? push1_state : pop1 ? pop1_state : none1_state;
   wire [STATE_W-1:0] next_state = p1_go ? op_state : stay_state;
 
   wire [PTR_W-1:0] top_next;
@@ -501,17 +491,15 @@ module af_ras (
 
   assign {top_next, top_live_next, below_next, below_live_next} = next_state;
 
-  // Move wptr and sp by entry 1's operation among the three results of
-  // entry 0's, on the decoded operations rather than the picks above, so
-  // that no pick fans out to every field. Two operations never meet a held
-  // restore, so those results start from the registers.
-  wire [PTR_W-1:0] push0_wptr = push1 ? reg_wptr_inc2 : wptr_inc;
-  wire [PTR_W-1:0] other_wptr = push1 ? wptr_inc : base_wptr;
-  wire [SP_W-1:0] push0_sp = push1 ? sp_reg + SP_TWO : pop1 ? sp_reg : sp_inc;
-  wire [SP_W-1:0] pop0_sp = push1 ? sp_reg : pop1 ? sp_reg - SP_TWO : sp_below;
-  wire [SP_W-1:0] none0_sp = push1 ? sp_inc : pop1 ? sp_below : base_sp;
-  wire [PTR_W-1:0] op_wptr = push0 ? push0_wptr : other_wptr;
-  wire [SP_W-1:0] op_sp = push0 ? push0_sp : pop0 ? pop0_sp : none0_sp;
+  // Move wptr and sp on the same order of picks. Two operations never meet
+  // a held restore, so their results start from the registers.
+  wire [PTR_W-1:0] push1_wptr = push0 ? reg_wptr_inc2 : wptr_inc;
+  wire [PTR_W-1:0] none1_wptr = push0 ? wptr_inc : base_wptr;
+  wire [SP_W-1:0] push1_sp = push0 ? sp_reg + SP_TWO : pop0 ? sp_reg : sp_inc;
+  wire [SP_W-1:0] pop1_sp = push0 ? sp_reg : pop0 ? sp_reg - SP_TWO : sp_below;
+  wire [SP_W-1:0] none1_sp = push0 ? sp_inc : pop0 ? sp_below : base_sp;
+  wire [PTR_W-1:0] op_wptr = push1 ? push1_wptr : none1_wptr;
+  wire [SP_W-1:0] op_sp = push1 ? push1_sp : pop1 ? pop1_sp : none1_sp;
   wire [PTR_W-1:0] wptr_next = p1_go ? op_wptr : base_wptr;
   wire [SP_W-1:0] sp_next = p1_go ? op_sp : base_sp;
 
