@@ -28,6 +28,15 @@ module af_ras_chk (
     input logic                      below_live,
     input logic [ `AF_RAS_PTR_W-1:0] link         [`AF_RAS_SLOTS],
     input logic [ `AF_RAS_SLOTS-1:0] link_valid,
+    input logic [ `AF_RAS_PTR_W-1:0] stored_link  [`AF_RAS_SLOTS],
+    input logic [ `AF_RAS_PTR_W-1:0] bos_inc,
+    input logic [               1:0] held_en,
+    input logic [ `AF_RAS_PTR_W-2:0] held_slot1,
+    input logic [ `AF_RAS_PTR_W-2:0] held_slot0,
+    input logic [ `AF_RAS_SLOTS-1:0] held_hit1,
+    input logic [ `AF_RAS_SLOTS-1:0] held_hit0,
+    input logic [ `AF_RAS_SLOTS-1:0] at_bos,
+    input logic [ `AF_RAS_SLOTS-1:0] at_bos_inc,
     input logic [      `AF_PC_W-2:0] stack_addr   [`AF_RAS_DEPTH],
     input logic [  `AF_RAS_SP_W-1:0] csp
 );
@@ -166,6 +175,19 @@ module af_ras_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && slot_live && link_valid[s] |-> link_dist < slot_dist)
     else $error("af_ras_chk: live slot %0d links to %0d, which is not older", s, link[s]);
+
+    // The decoded held writes and the early bos compares follow the
+    // registers that they stand for
+    a_held_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n |-> held_hit1[s] == (held_en[1] && held_slot1 == SLOT_W'(s)) &&
+        held_hit0[s] == (held_en[0] && held_slot0 == SLOT_W'(s)))
+    else $error("af_ras_chk: decoded held write of slot %0d differs from the held slots", s);
+
+    a_at_bos :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n |-> at_bos[s] == (stored_link[s] == bos) && at_bos_inc[s] == (stored_link[s] == bos_inc))
+    else $error("af_ras_chk: early bos compare of slot %0d differs from its link", s);
   end
 
   // A freed slot is named by no top
@@ -327,6 +349,15 @@ bind af_ras af_ras_chk u_ras_chk (
     .below_live   (below_live_reg),
     .link         (link_now),
     .link_valid   (link_valid_now),
+    .stored_link  (slot_link_reg),
+    .bos_inc      (bos_inc_reg),
+    .held_en      (pend_en_reg),
+    .held_slot1   (pend_slot_reg[2*`AF_RAS_PTR_W-3:`AF_RAS_PTR_W-1]),
+    .held_slot0   (pend_slot_reg[`AF_RAS_PTR_W-2:0]),
+    .held_hit1    (pend_hit_reg[2*`AF_RAS_SLOTS-1:`AF_RAS_SLOTS]),
+    .held_hit0    (pend_hit_reg[`AF_RAS_SLOTS-1:0]),
+    .at_bos       (link_at_bos),
+    .at_bos_inc   (link_at_bos_inc),
     .stack_addr   (stack_addr_reg),
     .csp          (csp_reg)
 );
