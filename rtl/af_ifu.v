@@ -114,8 +114,15 @@ module af_ifu #(
   wire                    rs_valid = rst_n & (flush_live | redir_valid | uq_bnd_valid | boot_rs_valid);
   wire                    rs_flush = flush_live | bnd_restart | boot_restart;
   wire [`AF_FLUSH_W-1:0]  rs_flush_kind = flush_live ? flush_kind : `AF_FLUSH_TRAP;
-  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_live ? flush_ftq_idx : redir_valid ? redir_ftq_idx :
+
+  // Select the restart index with a flush select of its own
+  // The shared select fans out to every restart field, and the index behind
+  // it starts the FTQ's restart room compares, the latest logic after a
+  // flush.
+  (* dont_touch *) wire flush_live_idx = flush_valid && !bpu_walk;
+  wire [`AF_FTQ_IDX_W-1:0] rs_ftq_idx = flush_live_idx ? flush_ftq_idx : redir_valid ? redir_ftq_idx :
                                         boot_rs_valid ? ftq_tail[`AF_FTQ_IDX_W-1:0] : uq_bnd_ftq_idx;
+
   wire [`AF_OFF_W-1:0]    rs_pc_off = redir_pc_off;
   wire [2:0]              rs_hw_len = redir_hw_len;
   wire [`AF_KIND_W-1:0]   rs_kind = redir_kind;
