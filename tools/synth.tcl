@@ -72,6 +72,16 @@ read_rtl -top $top -include $root/rtl/include -define AF_ASAP7_MACROS \
 progress "reading constraints"
 set pre_layout 1
 read_sdc $sdc
+
+# Build for 80% of the period
+# The synthesis tool trades every picosecond that its own layout estimate
+# leaves for area. That estimate credits inputs with the clock tree's delay
+# and counts the buffers that layout puts on wide nets, and the ideal-clock
+# timing that this target checks counts neither, so without a margin paths
+# moved by a few hundred picoseconds either way between builds of nearly the
+# same sources. At 85% paths still failed by up to 97 ps. The area grows by
+# about 0.3%.
+set_layout_estimate -figures {aim 0.80}
 # Build from a fixed seed. gatesyn then gives the same netlist for the same
 # sources, libraries, constraints and settings at any thread count, and a
 # figure moves only when one of these changes.
