@@ -23,9 +23,9 @@ $(UNIT_OUT)/%/synth/netlist.v: $(UNIT_RTL) syn/constraints.sdc tools/synth_unit.
 synth-units: $(foreach unit,$(PNR_UNITS),$(UNIT_OUT)/$(unit)/synth/netlist.v)
 
 # Bound the clock tree's skew in the micro-op cache
-# Left free, the tree builder spends skew on setup and delays the registers
-# that capture the unit's inputs by up to 650 ps, and hold repair then adds
-# more cells than the channels between the RAM macros can route.
+# Left free, the tree builder spent skew on setup and delayed the registers
+# that capture the unit's inputs by up to 650 ps, and hold repair stopped at
+# its limit of about 43,000 buffers.
 PNR_CTS_ARGS_af_uop_cache := -sink_clustering_enable -repair_clock_nets -max_skew 50
 
 # Lay out one unit from its own netlist, from a clean flow folder
